@@ -400,6 +400,41 @@ Start
    boundary and is flagged ``partial`` unless ``start_idx`` is itself a boundary (code phase
    zero and period index zero).
 
+Run generation
+   Every accepted START of a channel (from the host or from the acquisition handover)
+   increments the channel's 4-bit run generation (``chan_gen_t``). The lane copies it into every
+   ``epoch_out_t``, the loop engine into every ``loop_upd_t`` and the epoch record; the channel
+   state RAM stores a loop update only when its generation equals the channel's current one, so
+   an update computed from an earlier run, which may arrive after a new START, is dropped and
+   never applied.
+
+Acquisition
+-----------
+
+The group-correlator acquisition unit (:doc:`units/acq`) reads a band buffer through its
+acquisition read port at an absolute sample index, runs the jobs of a descriptor ring in
+system memory (fetched through the AXI4 manager's read channel), writes correlation maps and
+job-done records to the correlation-map ring, and hands a confirmed signal over to a free
+tracking channel with a ``ChanCmdHandover`` command to that channel's scheduler, computed so
+that the channel starts at a code-period start and needs no long LFSR seek.
+
+Unit pages
+----------
+
+.. toctree::
+   :maxdepth: 1
+
+   units/frontend
+   units/sbuf
+   units/codegen
+   units/lane
+   units/chanram
+   units/sched
+   units/acq
+   units/loop
+   units/dma
+   units/regs
+
 Memory ownership
 ----------------
 

@@ -237,7 +237,10 @@ One record per channel and epoch in the epoch-record ring; ``4 + num_fingers/2``
      - [95:64]
      - DLL discriminator (loop engine; 0 until present)
    * - 3
-     - [127:96]
+     - [99:96]
+     - run generation of the channel (``chan_gen_t``: incremented by every accepted START)
+   * - 3
+     - [127:100]
      - reserved, 0
    * - 4 + f/2
      - [64(f mod 2) +: 32]
@@ -249,8 +252,47 @@ One record per channel and epoch in the epoch-record ring; ``4 + num_fingers/2``
 Correlation-map record
 ----------------------
 
-Written by the acquisition engine into the correlation-map ring, one per job and Doppler bin
-and dump: a header beat then the amplitudes.
+Written by the acquisition unit into the correlation-map ring (:doc:`units/acq`, "Correlation-map
+records"): a dump of one map is B records (B = ``doppler_bins``), record r holding the memory
+addresses ``d = r T/B .. (r+1) T/B - 1`` (T = ``gc_taps``) in dump order, that is ``S T`` values
+(S = ``gc_sections``): for each address d in turn, the entries ``e = s B + b`` for
+``e = 0 .. S B - 1`` (section s, bin b; section s and address d give the code and hypothesis
+of the value as :doc:`units/acq` states). Beat 0 is the header (``acg_acq_pkg::map_header_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [7:0]
+     - record type ``RecCorrMap`` = 0x02
+   * - [15:8]
+     - job tag
+   * - [23:16]
+     - record index r (0 .. B-1)
+   * - [31:24]
+     - format: 0 amplitude (16 bits per value), 1 complex coherent (bypass: I in bits [15:0],
+       Q in [31:16] of a 32-bit value)
+   * - [47:32]
+     - coherent interval q of a bypass dump; 0xFFFF for the final map
+   * - [63:48]
+     - value count ``S T``
+   * - [111:64]
+     - start sample index n0 of the dwell
+   * - [113:112]
+     - log2 of the code count G
+   * - [115:114]
+     - rate code
+
+From beat 1 the values follow as one little-endian bit stream, value v at bits ``[16v +: 16]``
+(amplitude) or ``[32v +: 32]`` (complex): ``S T / 8`` beats (handset 256, wearable 16) or
+``S T / 4`` beats (handset 512, wearable 32).
+
+Job-done record
+---------------
+
+One per job on the correlation-map ring, after the job's map records (``acg_acq_pkg``:
+``job_beat0_t``, ``job_beat1_t``, ``peak_rec_t``, ``job_beat10_t``); 11 beats.
 
 .. list-table::
    :header-rows: 1
@@ -260,28 +302,46 @@ and dump: a header beat then the amplitudes.
      - field
    * - 0
      - [7:0]
-     - record type ``RecCorrMap`` = 0x02
+     - record type ``RecJobDone`` = 0x04
    * - 0
      - [15:8]
      - job tag
    * - 0
      - [23:16]
-     - Doppler bin
+     - status (:doc:`units/acq`, "Statuses")
    * - 0
      - [31:24]
-     - format: 0 amplitude, 1 complex coherent (bypass)
+     - valid peak entries, 0 .. 8
    * - 0
      - [47:32]
-     - first code-phase hypothesis
+     - handover channel, 0xFFFF for none
    * - 0
-     - [63:48]
-     - hypothesis count n
+     - [48], [49], [50]
+     - detected, confirmed, handed over
    * - 0
      - [111:64]
-     - start sample index
-   * - 1 ..
-     - 16 bits per hypothesis (amplitude) or 32 bits (I 16, Q 16)
-     - values, hypothesis 0 in the lowest bits, padded to a whole beat
+     - start sample index n0 of the detection dwell (0 for a refused descriptor)
+   * - 1
+     - [31:0]
+     - noise floor F of the detection dwell
+   * - 1
+     - [63:32]
+     - correlator running cycles of the job
+   * - 1
+     - [95:64]
+     - job cycles
+   * - 1
+     - [127:96]
+     - noise floor of the confirmation dwell (0 if none)
+   * - 2 + k
+     - 
+     - peak record k (below), k = 0 .. 7; entries beyond the valid count are 0
+   * - 10
+     - [15:0], [23:16], [31:24], [63:32]
+     - confirmation peak 0: hypothesis, bin, code, amplitude (0 if no confirmation)
+   * - 10
+     - [111:64]
+     - handover start index (0 without handover)
 
 Snapshot record
 ---------------
@@ -354,45 +414,104 @@ are logged, the error interrupt is raised; other rings keep running.
 Acquisition job descriptor
 --------------------------
 
-Descriptors are 64 bytes (4 beats) in a host-written ring in system memory, read by the job
-queue through the AXI4 read channel.
+Descriptors are 128 bytes (8 beats) in a host-written ring in system memory, read by the job
+queue through the AXI4 read channel (``acg_acq_pkg::acq_desc_t``). Meanings and checks are in
+:doc:`units/acq`. Reserved bits must be 0.
 
 .. list-table::
    :header-rows: 1
 
-   * - bytes
+   * - beat
+     - bits
      - field
    * - 0
+     - [7:0]
      - job tag
-   * - 1
-     - priority (0 lowest .. 7)
-   * - 2
+   * - 0
+     - [10:8]
+     - priority, 0 lowest .. 7
+   * - 0
+     - [12]
      - band
-   * - 3
-     - section mode: one code over many phases, or several codes
-   * - 4..7
-     - flags: map dump, bypass (complex dump), handover enable
-   * - 8..31
-     - code description (as ``chan_cfg_t`` code fields)
-   * - 32..35
-     - first code phase (chips x 2^8), phase count
-   * - 36..39
-     - Doppler centre (Hz x 2^4, signed), bin spacing (Hz x 2^4)
-   * - 40..43
-     - coherent count (code periods), non-coherent count
-   * - 44..47
-     - detection threshold
-   * - 48..55
-     - start sample index (0 = newest available)
-   * - 56..63
+   * - 0
+     - [17:16]
+     - rate: 0 1x (A = 4), 1 2x (A = 2), 2 4x (A = 1)
+   * - 0
+     - [19:18]
+     - groups: log2 of the number of codes G (1, 2 or 4 codes)
+   * - 0
+     - [20], [21], [22]
+     - map dump, bypass (complex coherent dumps, no peaks), handover (confirm, then hand over)
+   * - 0
+     - [24]
+     - start mode: 0 absolute start index, 1 start index behind the write index
+   * - 0
+     - [36:32]
+     - map shift (right shift of map values)
+   * - 0
+     - [63:48]
+     - ``ncoh``: blocks of ``gc_taps`` correlator samples per coherent interval
+   * - 0
+     - [79:64]
+     - ``ncnc``: coherent intervals summed non-coherently
+   * - 0
+     - [95:80]
+     - ``phase_count``: hypotheses per code that enter the peak list (1 .. H)
+   * - 0
+     - [111:96]
+     - detection threshold, 12.4 fixed point, times the noise floor
+   * - 0
+     - [127:112]
+     - requantizer magnitude threshold ``qthr``
+   * - 1
+     - [47:0]
+     - start sample index (mode 0) or offset behind the write index (mode 1)
+   * - 1
+     - [95:64]
+     - ``dopp_centre``: carrier-rate word of the centre (IF plus Doppler), cycles per band
+       sample x 2^32, signed
+   * - 1
+     - [127:96]
+     - ``dopp_step``: bin spacing, same units, signed
+   * - 2
+     - [31:0]
+     - ``code_rate``: chips per band sample x 2^32 (at most ``CodeRateMax``)
+   * - 2
+     - [45:32], [95:64]
+     - replica phase ``rho`` at correlator sample 0: chip, fraction
+   * - 3 + g
+     - [0]
+     - code description g (g = 0 .. 3; the first G are used): code source, 0 LFSR, 1 memory
+   * - 3 + g
+     - [1]
+     - BOC(1,1)
+   * - 3 + g
+     - [3:2]
+     - handover template
+   * - 3 + g
+     - [8:4]
+     - memory-code slot of the tracking channel (handover of a memory code)
+   * - 3 + g
+     - [29:16]
+     - code length in chips (32 .. ``acq_code_chips`` / G)
+   * - 3 + g
+     - [35:32], [49:36], [63:50], [77:64]
+     - LFSR A: length, taps, initial state, short-cycle length (as ``chan_cfg_t``)
+   * - 3 + g
+     - [81:78], [95:82], [109:96]
+     - LFSR B: length, taps, initial state
+   * - 3 + g
+     - [103:64]
+     - memory code (code source 1): byte address of the chips in system memory, 16-byte
+       aligned, chip k in bit ``k mod 8`` of byte ``k / 8`` (overlays the LFSR fields)
+   * - 7
+     -
      - reserved
-
-The acquisition unit page completes this table when the engine lands.
 
 Peak record
 -----------
 
-Eight per job, written after the job's status word in the job-result area.
+Eight per job, beats 2 .. 9 of the job-done record (``acg_acq_pkg::peak_rec_t``).
 
 .. list-table::
    :header-rows: 1
@@ -400,14 +519,12 @@ Eight per job, written after the job's status word in the job-result area.
    * - bits
      - field
    * - [15:0]
-     - code-phase hypothesis
+     - hypothesis h (code phase: :doc:`units/acq`, "Hypothesis index")
    * - [23:16]
-     - Doppler bin
+     - Doppler bin b
    * - [31:24]
-     - code index (several-codes mode)
+     - code index g (0 .. G-1)
    * - [63:32]
-     - amplitude
-   * - [95:64]
-     - noise-floor estimate of the job
-   * - [127:96]
-     - start sample index of the dwell, low 32 bits
+     - amplitude N (final non-coherent sum)
+   * - [127:64]
+     - reserved, 0

@@ -255,3 +255,40 @@ epoch's ``band``, ``cn0`` and ``lock`` are 0 until the lock unit exists. A regis
 answered one cycle after its request. The engine is sized so that with every channel closing
 epochs together it keeps up (the epoch-close-to-write-back target: at most 1,500 core cycles
 per channel); details in :doc:`units/loop`.
+
+Group-correlator acquisition: ``acg_acq``
+-----------------------------------------
+
+Core clock. Parameters: ``Cfg`` and the types ``band_status_t``, ``sbuf_rd_req_t``,
+``sbuf_rd_rsp_t``, ``dma_rd_req_t``, ``dma_rd_rsp_t``, ``rec_beat_t``, ``host_cmd_t``,
+``chan_idx_t``, ``reg_req_t``, ``reg_rsp_t``. NB = ``num_bands``, NL = ``num_lanes``,
+NLoc = ``num_channels / num_lanes`` (local channel k of lane l is channel ``k NL + l``).
+
+.. code-block:: text
+
+   clk_i, rst_ni
+   band_status_i[NB] : band_status_t                 write index and run state per band
+   rd_req_valid_o[NB], rd_req_ready_i[NB], rd_req_o : sbuf_rd_req_t   acquisition read port of
+   rd_rsp_valid_i[NB], rd_rsp_ready_o[NB], rd_rsp_i[NB] : sbuf_rd_rsp_t  each band buffer
+   rd_abort_o[NB]
+   dma_rd_req_valid_o, dma_rd_req_ready_i, dma_rd_req_o : dma_rd_req_t   DMA read client:
+   dma_rd_rsp_valid_i, dma_rd_rsp_ready_o, dma_rd_rsp_i : dma_rd_rsp_t   descriptors, codes
+   map_valid_o, map_ready_i, map_o : rec_beat_t       correlation-map ring: map and job records
+   ho_cmd_valid_o[NL], ho_cmd_ready_i[NL], ho_cmd_o : host_cmd_t   handover commands per lane
+   ho_cmd_done_i[NL], ho_cmd_refused_i[NL]            the scheduler's answer (one pulse each)
+   chan_state_i[NL][NLoc] : chan_state_e              channel states
+   ho_pool_o[NL][NLoc]                                handover pool bits to the schedulers
+   grant_first_i[NL], grant_chan_i[NL] : chan_idx_t   a slot grant with first = 1 handshaken
+   reg_req_valid_i, reg_req_i, reg_rsp_valid_o, reg_rsp_o   register window 0x0C000
+                                                      (pulses, answered within 2 cycles)
+   evt_job_done_o, evt_error_o                        one-cycle events (IRQ bits 16, 5)
+   idle_o                                             ACQ_STATUS idle
+
+A handover command is ``host_cmd_t`` with ``op = ChanCmdHandover``; its valid stays high until
+ready, its payload stable; the unit has at most one command outstanding and waits for
+``ho_cmd_done_i`` or ``ho_cmd_refused_i`` of that lane before the next.
+
+The schedulers take host commands (from ``acg_regs``) and handover commands through one
+arbiter per lane (``acg_sched_cmd_arb``): a waiting host command goes first; each command's
+answer is returned to the port that issued it. ``ChanCmdHandover`` is refused like START and also
+when the channel's ``ho_pool_i`` bit is clear at the check.

@@ -51,6 +51,9 @@ Address bits [19:12] select a 4 KiB region; a region not listed here answers SLV
    * - 0x0A000
      - loop parameters, aiding, override, loop state
      - tracking-loop engine (forwarded unchanged)
+   * - 0x0C000
+     - acquisition job queue, handover pool and templates, counters
+     - acquisition unit (forwarded unchanged)
 
 The register file refuses a misaligned or partial-strobe access to a forwarded window itself;
 every other access to a window is answered by the unit that decodes it, with the same rules
@@ -63,7 +66,7 @@ Quiesced
    :doc:`integration`, "Q-Channel"), the writes that would give a unit work return SLVERR and
    change nothing (no status bit, not even CHAN_CMD_STATUS or LOOP_CMD_STATUS, moves):
    ``BAND_CTRL`` with [0] = 1, every ``CHAN_CMD``, ``MCODE_DATA``, ``RING_CTRL`` with [0] = 1,
-   and every ``LOOP_CMD``. Reads and all other writes, disables included, are executed.
+   every ``LOOP_CMD`` and ``ACQ_CTRL`` with [0] = 1. Reads and all other writes, disables included, are executed.
 
 Identification and interrupts (0x00000)
 ---------------------------------------
@@ -100,7 +103,8 @@ Identification and interrupts (0x00000)
      - IRQ_STATUS = 0
      - W1C
      - [0] front-end error (FIFO overflow on any port), [1] channel overrun, [2] channel
-       configuration error, [3] DMA error, [4] band configuration refused, [8] epoch ring
+       configuration error, [3] DMA error, [4] band configuration refused, [5] acquisition
+       queue stopped on a read error, [8] epoch ring
        threshold, [9] correlation-map ring threshold, [10] snapshot ring threshold,
        [16] job done, [24] lock change
    * - 0x00044
@@ -112,8 +116,8 @@ Identification and interrupts (0x00000)
      - RO
      - IRQ_STATUS before enabling
 
-Event sources: bits 0 and 4 the front end and bands, bits 1 and 2 the channel schedulers, bit 3
-and bits 8..10 the results DMA (a ring stopped on an AXI error; a ring's threshold or coalescing
+Event sources: bits 0 and 4 the front end and bands, bits 1 and 2 the channel schedulers, bit 5
+the acquisition job queue, bit 3 and bits 8..10 the results DMA (a ring stopped on an AXI error; a ring's threshold or coalescing
 event), bit 16 the acquisition job queue, bit 24 the lock unit.
 
 Interrupt outputs: ``irq_error_o`` = OR of enabled bits [7:0], ``irq_ring_o`` = OR of enabled
@@ -438,3 +442,92 @@ LOOP_UPDATES (0x0A084) count processed epochs and written loop updates, and COEF
 0x20 s + 4 k) holds the seven coefficients of each of the eight coefficient sets. The general
 rules above apply (whole words only, SLVERR on an unmapped offset, a partial strobe or a write
 to an RO register); a staging write while busy also returns SLVERR.
+
+Acquisition (0x0C000)
+---------------------
+
+Decoded by the acquisition unit (:doc:`units/acq`); offsets in ``acg_acq_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - fields
+   * - 0x0C000
+     - ACQ_CTRL = 0
+     - RW
+     - [0] enable. Writing 1 while disabled checks ACQ_BASE (4 KiB aligned, below 2^40) and
+       ACQ_SIZE (1..12); a refusal sets ACQ_STATUS bit 2 and leaves the queue disabled; an
+       accepted enable sets ACQ_HEAD and ACQ_TAIL to 0 and clears the cycle counters. Writing
+       0 stops fetching and dispatching: fetched descriptors not yet dispatched are dropped, the
+       job on the correlator completes.
+   * - 0x0C004
+     - ACQ_STATUS = 0x8
+     - RO / W1C
+     - [0] running (RO), [1] stopped on a read error (W1C), [2] enable refused (W1C), [3] idle
+       (RO: no descriptor queued, no job prepared or running, no record waiting)
+   * - 0x0C008, 0x0C00C
+     - ACQ_BASE_LO = 0, ACQ_BASE_HI = 0
+     - RW
+     - descriptor ring base [31:0] ([11:0] must be 0), [39:32] in HI [7:0]
+   * - 0x0C010
+     - ACQ_SIZE = 0
+     - RW
+     - [3:0] log2 of the descriptor slots, 1..12
+   * - 0x0C014
+     - ACQ_HEAD = 0
+     - RW
+     - host write index: descriptors ``TAIL .. HEAD - 1`` are ready
+   * - 0x0C018
+     - ACQ_TAIL = 0
+     - RO
+     - descriptors dispatched or refused; the host may rewrite a slot once TAIL has passed it
+   * - 0x0C01C, 0x0C020
+     - ACQ_ERR_ADDR_LO, _HI
+     - RO
+     - address of the read request that returned an error
+   * - 0x0C024
+     - ACQ_ERR_RESP = 0
+     - RO
+     - [1:0] response (SLVERR, DECERR), [8] valid
+   * - 0x0C028
+     - ACQ_JOBS_DONE = 0
+     - RO
+     - job-done records sent, wrapping
+   * - 0x0C02C
+     - ACQ_JOBS_REFUSED = 0
+     - RO
+     - descriptors refused by the checks, wrapping
+   * - 0x0C030
+     - ACQ_CYC_JOB = 0
+     - RO
+     - job cycles of all jobs since the enable, wrapping (:doc:`units/acq`, "Throughput")
+   * - 0x0C034
+     - ACQ_CYC_MAC = 0
+     - RO
+     - correlator running cycles of all jobs since the enable, wrapping
+   * - 0x0C038
+     - ACQ_LAST = 0x00FF0000
+     - RO
+     - last completed job: [7:0] tag, [15:8] status, [31:16] handover channel (0xFFFF none)
+   * - 0x0C03C
+     - ACQ_HO_LATENCY = 0
+     - RO
+     - core cycles from the last confirmation to the first slot grant of its channel,
+       saturating
+   * - 0x0C040 + 4w
+     - ACQ_HO_POOL[w] = 0
+     - RW
+     - handover pool: bit k = channel 32w + k may be allocated by the handover (w below
+       ``num_channels / 32``, at least one word)
+   * - 0x0C080 + 0x20t + 4k
+     - ACQ_TEMPLATE[t][k] = 0, t = 0..3, k = 0..4
+     - RW
+     - handover template t: T0 [7:0] epoch_periods, [8] loop_closed, [11:9] profile, [13:12]
+       tap_spacing, [21:14] sec_len; T1..T4 sec_code[31:0] .. sec_code[127:96]
+   * - 0x0C100
+     - ACQ_CFG
+     - RO
+     - [7:0] gc_sections, [15:8] log2 gc_taps, [23:16] doppler_bins, [31:24] gc_codes_max

@@ -26,7 +26,9 @@ package acg_pkg;
     int unsigned gc_sections;       // group-correlator sections
     int unsigned gc_taps;           // taps per group-correlator section
     int unsigned doppler_bins;      // Doppler bins of the post-integrator mixer bank
-    int unsigned integ_mem_bytes;   // post-integrator memory, bytes
+    int unsigned gc_codes_max;      // codes searched at once (code groups of sections), 2^n
+    int unsigned acq_code_chips;    // chips of one acquisition code-RAM buffer, 2^n
+    int unsigned integ_mem_bytes;   // post-integrator memory, bytes (16 per search bin)
     int unsigned integ_mem_rams;    // post-integrator memory, RAM instances
     int unsigned num_rings;         // DMA rings: epoch records, correlation maps, snapshots
   } acg_cfg_t;
@@ -47,8 +49,10 @@ package acg_pkg;
     gc_sections:      16,
     gc_taps:          128,
     doppler_bins:     8,
+    gc_codes_max:     4,
+    acq_code_chips:   16384,
     integ_mem_bytes:  262144,
-    integ_mem_rams:   16,
+    integ_mem_rams:   6,
     num_rings:        3
   };
 
@@ -68,8 +72,10 @@ package acg_pkg;
     gc_sections:      2,
     gc_taps:          64,
     doppler_bins:     4,
+    gc_codes_max:     2,
+    acq_code_chips:   4096,
     integ_mem_bytes:  8192,
-    integ_mem_rams:   8,
+    integ_mem_rams:   6,
     num_rings:        3
   };
 
@@ -106,10 +112,16 @@ package acg_pkg;
         && (cfg.lane_samples inside {4, 8})
         && acg_is_pow2(cfg.num_profiles)
         && (cfg.mcode_slots >= 1)
-        && (cfg.gc_sections >= 1) && acg_is_pow2(cfg.gc_taps)
-        && acg_is_pow2(cfg.doppler_bins)
-        && acg_is_pow2(cfg.integ_mem_bytes) && (cfg.integ_mem_rams >= 1)
-        && (cfg.integ_mem_bytes % cfg.integ_mem_rams == 0)
+        && acg_is_pow2(cfg.gc_sections) && (cfg.gc_sections >= 2)
+        && acg_is_pow2(cfg.gc_taps) && (cfg.gc_taps >= 32) && (cfg.gc_taps <= 256)
+        && acg_is_pow2(cfg.doppler_bins) && (cfg.doppler_bins >= 2)
+        && (cfg.doppler_bins <= cfg.gc_taps / 16)
+        && acg_is_pow2(cfg.gc_codes_max) && (cfg.gc_codes_max <= cfg.gc_sections)
+        && (cfg.gc_codes_max <= 4)
+        && acg_is_pow2(cfg.acq_code_chips) && (cfg.acq_code_chips >= 1024)
+        && (cfg.acq_code_chips <= 16384)
+        && (cfg.integ_mem_bytes == 16 * cfg.gc_sections * cfg.gc_taps * cfg.doppler_bins)
+        && (cfg.integ_mem_rams == 6)
         && (cfg.num_rings == 3);
   endfunction
 
@@ -309,8 +321,17 @@ package acg_pkg;
     ChanCmdStart  = 4'd1,
     ChanCmdStop   = 4'd2,
     ChanCmdShadow = 4'd3,
-    ChanCmdRead   = 4'd4
+    ChanCmdRead   = 4'd4,
+    // START issued by the acquisition handover: also refused unless the channel's handover
+    // pool bit is set when the scheduler checks the command (doc/units/acq.rst).
+    ChanCmdHandover = 4'd5
   } chan_cmd_op_e;
+
+  // Run generation of a channel: incremented by every accepted START (host or handover);
+  // epoch outputs, loop updates and epoch records carry it, and a loop update of another
+  // generation is never applied (doc/architecture.rst, "Timing contract").
+  localparam int unsigned ChanGenWidth = 4;
+  typedef logic [ChanGenWidth-1:0] chan_gen_t;
 
   // Operations of the channel state RAM command port.
   typedef enum logic [1:0] {

@@ -1,0 +1,389 @@
+Group-correlator acquisition (``acg_acq``)
+==========================================
+
+The acquisition unit searches code phase and Doppler for one or several codes on the samples of
+a band buffer, keeps the eight strongest hypotheses of every job, confirms a detection with a
+second dwell and hands a confirmed signal over to a free tracking channel in hardware. Jobs
+come from a descriptor ring in system memory; results and correlation maps go to the results
+DMA's correlation-map ring.
+
+The structure follows the group correlator of *Design and silicon area optimization of
+time-domain GNSS receiver baseband architectures*, section 4.4 (the serial-parallel correlator
+with code holding registers, figures 24 to 26; the programmable group correlator, figure 27;
+the group-correlator receiver of section 4.4.3 with its IF removal, group-correlator core,
+mixer bank and integrator blocks, figure 29) and the common integrator block of its section
+4.1 (figure 10: mixer bank, coherent memory, norm, non-coherent memory, bypass), and the paper
+*A novel flexible correlator architecture for GNSS receivers* appended to that thesis (the
+group-correlator block and its integrator block). This page is the numeric specification: the
+reference model (``dv/model/acg_model/acq.py``) and the RTL implement every value below with
+integer arithmetic; both are written from this page.
+
+Notation: ``floor(x / 2^k)`` is the arithmetic right shift; ``sat_n(x)`` clamps to
+``+-(2^(n-1) - 1)`` (symmetric); ``usat_n(x)`` clamps to ``0 .. 2^n - 1``; ``x mod 2^32`` wraps.
+
+Parameters and sizes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - configuration field
+     - handset
+     - wearable
+     - meaning
+   * - S
+     - ``gc_sections``
+     - 16
+     - 2
+     - sections: code holding registers with one multiply-and-sum each
+   * - T
+     - ``gc_taps``
+     - 128
+     - 64
+     - taps per section (correlator samples per partial correlation)
+   * - B
+     - ``doppler_bins``
+     - 8
+     - 4
+     - Doppler bins of the mixer bank
+   * - Gmax
+     - ``gc_codes_max``
+     - 4
+     - 2
+     - most codes searched at once (code groups)
+   * - K
+     - ``acq_code_chips``
+     - 16,384
+     - 4,096
+     - chips of one code-RAM buffer (all codes of a job together)
+   * - U
+     - ``min(16, S B)``
+     - 16
+     - 8
+     - hypotheses per dump step (amplitude units)
+   * - P
+     - ``S B / U``
+     - 8
+     - 1
+     - dump steps per memory address
+
+``S T`` = 2,048 (handset) or 128 (wearable) tap products are formed in every core cycle in
+which the correlator runs: the 2,048 partial correlations per core cycle of the specification.
+Parallel search bins (code phase x Doppler bin): ``S T B`` = 16,384 (handset), 512 (wearable).
+Integration memory: two coherent copies of ``S T B`` complex 24-bit values and one non-coherent
+copy of ``S T B`` 32-bit values, ``16 S T B`` bytes: 262,144 (256 KiB) handset, 8,192 wearable
+(``integ_mem_bytes``).
+
+Job arithmetic
+--------------
+
+A job reads band ``band`` from band sample index ``n0`` (absolute, see "Start index") and uses
+the descriptor fields of :doc:`../formats` ("Acquisition job descriptor"). Derived values:
+
+* ``A = 4 >> rate`` band samples per correlator sample (``rate`` 0: 1x, A = 4; 1: 2x, A = 2;
+  2: 4x, A = 1). The three rates are the programmable group correlator's 1x, 2x and 4x: the
+  same sections and memories at one, two or four correlator samples per base period of four
+  band samples. At 4.092 Msps on the L1/E1 band they give 1, 2 and 4 samples per chip.
+* ``G = 2^groups`` codes (``groups`` 0..log2 Gmax), ``C = S / G`` sections per code,
+  ``H = C T`` hypotheses per code and bin.
+* ``N = ncoh ncnc`` blocks in all (``ncoh`` blocks of T correlator samples per coherent
+  interval, ``ncnc`` intervals).
+* Code rate per correlator sample ``Rc = A code_rate`` (34 bits, chips x 2^32); carrier words
+  per correlator sample ``Wc = (A dopp_centre) mod 2^32`` and, for bin b in 0..B-1,
+  ``Wb = (A (b - B/2) dopp_step) mod 2^32`` (signed words; bin ``B/2`` is the centre).
+
+Input stage (IF removal and requantization)
+   Correlator sample m (m >= 0) of the job is the exact complex sum of A band samples,
+   ``u[m] = sum_{a=0}^{A-1} s[n0 + A m + a]``. The centre carrier is removed with the lane's
+   carrier table (:doc:`../architecture`, "Carrier NCO and mixing"): ``k = theta[31:26]`` of
+   ``theta = (m Wc) mod 2^32``, ``c = COS[k]``, ``s = SIN[k]``, ``v_I = u_I c + u_Q s``,
+   ``v_Q = u_Q c - u_I s``. Each component is requantized to two bits, sign ``sg = (v < 0)`` and
+   magnitude ``mg = (|v| >= qthr)`` with the descriptor's threshold ``qthr`` (16 bits; 0 gives
+   one-bit data). The correlator sample is ``x = (1 - 2 sg)(1 + 2 mg)`` per component, in
+   {-3, -1, +1, +3}.
+
+Replica
+   Code group g (0..G-1) has the code description g of the descriptor and a code NCO
+   ``P_g(m) = (rho_g + m Rc) mod (code_len 2^32)`` (chips x 2^32) for m >= 0, where ``rho_g``
+   is the descriptor's replica phase (``rho_chip``, ``rho_frac``, shared by all groups). The
+   replica bit is ``r_g(m) = chip_g(floor(P_g(m) / 2^32)) XOR (boc_en AND P_g(m)[31])``, bit 1
+   meaning -1, ``chip_g(k)`` chip k of the code: for an LFSR code the dual-LFSR Gold chip of
+   :doc:`../architecture` ("Dual-LFSR Gold generator", with the register-A short cycle), for a
+   memory code bit ``k mod 8`` of byte ``floor(k / 8)`` of the code's bytes in system memory at
+   ``mcode_addr``. Secondary codes are not applied in acquisition.
+
+Group correlator
+   Section s belongs to code group ``g = floor(s / C)`` at chain position ``c = s mod C``. In
+   block j (j = 0..N-1) and cycle d (d = 0..T-1) of the block, section s forms the partial
+   correlation
+
+   ``Z_s(j, d) = sum_{k=0}^{T-1} x[j T + d + k] * (1 - 2 r_g((j + c) T + k))``
+
+   separately for I and Q (exact; ``|Z| <= 3T``: 10 bits handset, 9 bits wearable). The data
+   shift register holds the window ``x[jT+d .. jT+d+T-1]`` and shifts by one correlator sample
+   per cycle; code holding register c of group g holds the replica block ``(j + c)``: at each
+   block boundary holding register c takes register c + 1's block and the last one takes the
+   code shift register, which meanwhile loads block ``j + C``. Holding registers further along
+   a chain therefore hold later code blocks. Before block 0 the chains are filled with blocks
+   0 .. C-1 (the prefill).
+
+Hypothesis index
+   The output of section s in cycle d is hypothesis ``h = c T + (T - 1 - d)`` (0 .. H-1) of code
+   g. The pairs multiplied are ``x[i]`` and the replica at ``i - (T - 1) + h``, so hypothesis h
+   says that the signal's code phase at correlator sample i is ``P_g(i + h - (T - 1))``; at band
+   sample n of the job's band,
+
+   ``code phase(n) = (rho_g + (n - n0 + A (h - T + 1)) code_rate) mod (code_len 2^32)``.
+
+   The descriptor's ``phase_count`` (1..H) limits the hypotheses that enter the peak list; the
+   map holds all H.
+
+Mixer bank
+   Bin b rotates each partial correlation by its own residual carrier at the window's first
+   sample ``i = j T + d``: ``phi = (i Wb) mod 2^32``, ``q = phi[31:29]``, with the two-bit
+   staircase tables ``CB = [2, 1, -1, -2, -2, -1, 1, 2]`` and ``SB = [1, 2, 2, 1, -1, -2, -2,
+   -1]`` (``CB[q]``, ``SB[q]``: eight phases of equal magnitude sqrt(5), each within 26.6
+   degrees of the exact phase):
+
+   ``M_I = Z_I CB[q] + Z_Q SB[q]``, ``M_Q = Z_Q CB[q] - Z_I SB[q]`` (exact, ``|M| <= 9T``).
+
+   A multiplication by +-1 or +-2 is a shift and a sign, so the mixer bank of ``S B`` complex
+   rotations per cycle has no multiplier. Loss: the phase error is uniform within the eight
+   sectors, offset by 4.07 degrees, a coherent amplitude loss of 0.25 dB against an exact
+   rotation (the mean of cos over the sector).
+
+Coherent integration
+   Coherent interval q (q = 0..ncnc-1) covers blocks ``q ncoh .. (q+1) ncoh - 1``. The coherent
+   value of (g, h, b) is ``C_q = sum of M`` over the interval's blocks, each addition saturated,
+   ``C <- sat_24(C + M)`` (24-bit I and Q); the first block of an interval writes
+   ``sat_24(M)`` (no read of the old value). Interval q uses coherent copy ``q mod 2`` of the
+   job; the copies alternate from the job's first interval.
+
+Amplitude
+   At the end of interval q the dump reads the copy and forms the amplitude of every value with
+   the alpha-max-plus-beta-min norm, ``a = max + floor(min/4) + floor(min/8)`` with
+   ``max = max(|C_I|, |C_Q|)``, ``min = min(|C_I|, |C_Q|)`` (25 bits unsigned; ``a / |C|``
+   lies in 0.972 .. 1.068). Loss against the exact magnitude: at most 0.25 dB on the
+   peak-to-noise ratio of a non-coherent sum (the norm's spread over the phase), stated here and
+   measured by the sensitivity test against an exact-magnitude search.
+
+Non-coherent integration
+   ``N_q = usat_32(N_{q-1} + a)`` for q > 0 and ``N_0 = a``. The final map is ``N = N_{ncnc-1}``.
+
+Bypass
+   With the descriptor's ``bypass`` flag the amplitudes and the non-coherent memory are not used:
+   every interval's coherent values are dumped as complex map records (below) and the job has
+   no peak list (peak count 0, status ``Done``).
+
+Peak list and noise floor
+   From the final map (not in bypass), the eight largest N over (g, h, b) with
+   ``h < phase_count``, largest first, in dump order (below): a value enters the list only if it
+   is strictly greater than the current eighth entry (or the list has fewer than eight), and
+   goes below every entry equal to it, so among equal values the one dumped first ranks
+   higher. Each entry keeps g, h, b and N. The noise floor is
+   ``F = floor((sum of N over all S T B hypotheses of the map) / 2^log2(S T B))``
+   (all hypotheses, also those beyond ``phase_count``; the sum is exact in 46 bits).
+
+Detection
+   The job detects when it has a peak and ``16 N_peak0 >= thr F`` with the descriptor's
+   threshold ``thr`` (16 bits, 12.4 fixed point: 16 * 5.0 = 80 asks for five times the floor);
+   both sides are exact 48-bit integers.
+
+Dump order
+   A dump visits memory address d = 0 .. T-1 (the intra-block cycle index of the accumulation),
+   and at each address the hypotheses ``e = s B + b`` for e = 0 .. S B - 1 in U-wide steps
+   (e = pU .. pU + U - 1 at step p = 0..P-1). Entry e of address d is section s = floor(e / B),
+   bin b = e mod B, hence code g and hypothesis h of section s at cycle d.
+
+Start index
+   ``start_mode`` 0: ``n0 = start_idx``. Mode 1: ``n0 = wr_idx - start_idx`` with the band's
+   write index when the job is dispatched (an offset behind the writer; a job that would start
+   before sample 0 ends with status ``StartInvalid``). A job reads band samples
+   ``n0 .. n0 + A (N T + T - 1) - 1``; it waits while they are not yet written, and ends with
+   status ``Overrun`` (no peaks, no handover) if any of them was overwritten before it was read
+   (the buffer's ``SbufOverrun``) or status ``BandStopped`` if the band stopped (``SbufDisabled``,
+   or ``SbufNotWritten`` for a group already announced written, which happens when the band
+   restarted). A job is never fed stale samples.
+
+Confirmation and handover
+-------------------------
+
+A job with ``handover`` set that detects runs a confirmation dwell at once, before any other
+job: the same descriptor with ``n1 = n0 + A N T`` as start index and ``rho_g`` replaced by
+``P_g(N T)`` (the replica continues where the detection dwell ended, so that a signal keeps its
+hypothesis index). The confirmation is another pass through the same correlator, with its own
+peak list and floor, and is part of the job. The job is confirmed when the confirmation
+detects (the same threshold rule) and its peak 0 has the same code g, a hypothesis within 2 of
+the detection's peak 0 (``|h1 - h0| <= 2``) and a bin within 1 (``|b1 - b0| <= 1``). A job that
+does not confirm ends with status ``NotConfirmed``; one confirmation per job.
+
+The replica of the confirmation dwell records its first period start at or after ``m = H``:
+the first m >= H with ``floor((rho1_g + m Rc) / (code_len 2^32)) > floor((rho1_g + (m-1) Rc)
+/ (code_len 2^32))``, and the code phase there, ``p_w = P_g(m_w)`` (below ``Rc``). With the
+confirmed peak ``(g, h1, b1)`` the channel starts at
+
+* ``start_idx = n1 + A (m_w - h1 + T - 1)`` (after n1; at this band sample the signal's code
+  phase is ``p_w``, the start of a code period plus less than ``Rc``);
+* ``code_chip = floor(p_w / 2^32)``, ``code_frac = p_w mod 2^32``, ``sec_idx = 0``,
+  ``period_idx = 0``, ``carr_phase = 0``;
+* ``code_rate`` = the descriptor's ``code_rate``; ``carr_rate = (dopp_centre + (b1 - B/2)
+  dopp_step) mod 2^32``;
+* configuration: the job's band, the code description g (LFSR fields, length, BOC, code
+  source; ``mcode_slot`` is the description's tracking slot), and from the handover template
+  selected by the description: ``epoch_periods``, ``loop_closed``, ``sec_len``, ``sec_code``,
+  ``profile`` and ``tap_spacing``.
+
+A confirmation whose replica has no period start at or after m = H within the dwell ends with
+status ``NoBoundary`` (the dwell must cover H correlator samples plus one code period).
+Because the start chip is 0 (or at most 2), the scheduler's LFSR seek takes at most three
+cycles and the channel never waits on a long seek.
+
+Channel allocation
+   The candidates are the channels with their bit set in ``ACQ_HO_POOL`` whose state is
+   ``ChanIdle``, ``ChanOverrun`` or ``ChanCfgError`` and not yet tried for this job. The unit
+   takes the lowest-numbered candidate and sends it a ``ChanCmdHandover`` command (the START of
+   :doc:`sched` with the extra condition that the channel's pool bit is still set when the
+   scheduler checks the command). The scheduler executes channel commands one at a time in the
+   order it accepts them; host commands and handover commands of a lane are accepted through
+   one arbiter in which a host command waiting in the same cycle goes first. If the command is
+   refused (the channel was started or taken out of the pool since the choice), the channel is
+   marked tried and the next candidate is taken; with no candidate left the job ends with
+   status ``NoChannel``. A handover START that is accepted is the channel's START in every
+   respect (generation, state, records).
+
+Race with a host release
+   The host releases a channel by clearing its pool bit, and stops a channel it owns with STOP.
+   Whichever of the handover START and the host command the scheduler checks first decides: a
+   pool bit cleared before the check refuses the handover (the next candidate is taken); a
+   handover checked first owns the channel, and a host STOP or pool clear after it applies to
+   the new owner. Every accepted START, host or handover, increments the channel's 4-bit run
+   generation; epoch outputs, loop updates and epoch records carry it, and the channel state
+   RAM applies a loop update only when its generation is the channel's current one, so no
+   update computed from an earlier run reaches the new owner.
+
+Handover latency
+   ``ACQ_HO_LATENCY`` counts core cycles from the cycle the job is confirmed to the cycle the
+   scheduler grants the handed-over channel its first slot (``slot_grant_t.first``); the lane's
+   first prompt accumulation follows the grant by the lane's fixed pipeline latency
+   (:doc:`lane`). Target: within one epoch plus 200 core cycles (moonshot: plus 50).
+
+Job queue
+---------
+
+Registers (window 0x0C000, :doc:`../registers`) give the descriptor ring: base (4 KiB
+aligned, below 2^40), log2 of the slot count (1..12), the host's write index ``ACQ_HEAD`` and
+the hardware read index ``ACQ_TAIL``, both counting descriptors modulo 2^32; descriptor i is
+at ``base + (i mod size) 128``. While enabled, the queue fetches the descriptor at TAIL (one
+read of 8 beats) whenever it has a free entry and ``TAIL != HEAD``, then increments TAIL.
+``AcqQueueDepth`` = 4 fetched descriptors wait in the queue. When the engine can take a job,
+the queue dispatches the waiting descriptor of the highest priority, the oldest among equal
+priorities (priority order is among the fetched descriptors).
+
+A dispatched descriptor is checked (below); a refused one is not executed and gives its
+job-done record at once with its status. An accepted one has its codes loaded into the free
+code-RAM buffer (LFSR codes generated, memory codes read from system memory) while the
+previous job runs, and starts as soon as the correlator has finished the previous job's last
+block: the prefill of its code chains and data register is the only time the correlator waits
+between two jobs whose samples are in the buffer.
+
+Descriptor checks, in this order (first failing check gives the status):
+
+#. ``rate`` = 3: ``BadRate``.
+#. ``groups > log2 Gmax``: ``BadMode``; ``bypass`` together with ``handover``: ``BadMode``.
+#. ``band >= num_bands``: ``BadBand``.
+#. ``ncoh = 0`` or ``ncnc = 0``: ``BadCount``.
+#. ``phase_count = 0`` or ``phase_count > H``: ``BadRange``.
+#. for each used code description g < G: ``code_len < 32`` or ``code_len > K / G``, a code
+   rate of 0 or above ``CodeRateMax``, an LFSR length outside 2..14 (LFSR code), a memory-code
+   address not 16-byte aligned or whose bytes would pass 2^40 (memory code), a template index
+   beyond 3: ``BadCode``.
+
+An AXI read error (SLVERR or DECERR) on a descriptor or memory-code read stops the queue: the
+address of the read request is logged (``ACQ_ERR_ADDR``, ``ACQ_ERR_RESP``), ``ACQ_STATUS``
+shows the stop, the error event (IRQ_STATUS bit 5) pulses once, no further descriptor is
+fetched or dispatched, the job whose read failed is not run (its record carries status
+``ReadError``), and the job running on the correlator completes. The host clears the stop and
+enables the queue again.
+
+Job completion
+   A job's results leave as one job-done record on the correlation-map ring after its map
+   records, then ``evt_job_done`` pulses (IRQ_STATUS bit 16); ``ACQ_JOBS_DONE`` counts it. The
+   record is written when the DMA ring accepts it; the host reads it once the ring's write index
+   has passed it.
+
+Correlation-map records
+   With ``map_dump`` set, the final map (amplitudes ``usat_16(floor(N / 2^map_shift))``) goes
+   out as B records, record r holding addresses ``d = r T/B .. (r+1) T/B - 1`` in dump order
+   (``S T`` values of 16 bits, ``S T / 8`` beats). With ``bypass``, each interval's coherent
+   copy goes out as B records of complex values (``sat_16(floor(C_I / 2^map_shift))`` in bits
+   [15:0], Q in [31:16]; ``S T / 4`` beats). The layouts are in :doc:`../formats`.
+
+Statuses
+   ``Done`` 0 (no detection or detection without handover), ``Detected`` 1, ``HandedOver`` 2,
+   ``NotConfirmed`` 3, ``NoChannel`` 4, ``NoBoundary`` 5, ``Overrun`` 6, ``BandStopped`` 7,
+   ``StartInvalid`` 8, ``ReadError`` 9, ``HoCfgError`` 10 (the scheduler took the handover START
+   but found the configuration illegal, for example a memory-code slot not loaded: the channel
+   is in ``ChanCfgError``), ``BadRate`` 16, ``BadMode`` 17, ``BadBand`` 18,
+   ``BadCount`` 19, ``BadRange`` 20, ``BadCode`` 21.
+
+Throughput and busy fraction
+----------------------------
+
+The correlator forms ``S T`` products in every cycle it runs (a valid data window). A job's
+cycles count from the cycle it takes the correlator (the cycle after the previous job's last
+block, or its dispatch when the correlator was idle) to the cycle of its last block;
+``ACQ_CYC_JOB`` and ``ACQ_CYC_MAC`` accumulate the job cycles and the running cycles of all
+jobs, so their ratio is the busy fraction (target at least 90 %, moonshot 98 %) for jobs whose
+samples are already in the buffer. The correlator waits in the prefill (about ``C T / 8`` cycles
+for the code chains), while samples are not yet written, while the dump of interval q is
+still running when interval q + 2 needs its copy (only when ``ncoh`` is below about P blocks or
+the map ring back-pressures), and for the next job's code load when it is longer than the
+current job. A confirmation dwell counts as part of its job.
+
+Memories
+--------
+
+All memories are one-port RAM wrappers (``acg_ram_1p``), whose read data holds until the next
+read and is not changed by a write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - instances
+     - words x bits (handset / wearable)
+     - access per cycle
+   * - coherent copy x, address parity e
+     - 4 (x = 0, 1; e = 0, 1)
+     - T/2 x (48 S B): 64 x 6,144 / 32 x 384
+     - the accumulation reads address d and writes address d - L (L odd) of one copy, which
+       are in different parity banks; the dump reads the other copy once per address and uses
+       its P steps over P cycles from the held read data
+   * - non-coherent, parity of ``d P + p``
+     - 2
+     - T P / 2 x (32 U): 512 x 512 / 32 x 256
+     - the dump reads entry ``d P + p`` and writes entry ``d P + p - L2`` (L2 odd)
+   * - code RAM buffer
+     - 2
+     - K / 64 x 64: 256 x 64 / 64 x 64
+     - one job's codes; the replica generators read the active buffer, the code load writes the
+       other
+   * - descriptor queue
+     - flops
+     - ``AcqQueueDepth`` x 1,024 bits
+     -
+
+The accumulation pipeline and the dump pipeline each advance in lockstep: a stall freezes
+every stage, so the read-to-write distance (L, L2) is constant and the parity rule holds in
+every cycle.
+
+Area
+----
+
+The figure of merit is gate equivalents per parallel search bin, the synthesized area of the
+unit divided by the area of the two-input NAND of the standard-cell library and by ``S T B``,
+reported by ``make synth CONFIG=handset UNIT=acg_acq`` (the thesis's group-correlator figure is
+0.021 kgates per bin; the target is to be below it). The two-bit data, the popcount form of the
+sections' sums, the shift-only mixer bank and the shared amplitude units keep the logic small;
+the integration memory is counted apart, as macros.
