@@ -115,7 +115,7 @@ package acg_acq_pkg;
     logic [2:0]               rsvd_13;      // [15:13]
     logic                     band;         // [12]
     logic                     rsvd_11;      // [11]
-    logic [2:0]               priority;     // [10:8]    7 highest
+    logic [2:0]               prio;         // [10:8]    priority, 7 highest
     logic [7:0]               tag;          // [7:0]
   } desc_beat0_t;
 
