@@ -387,3 +387,67 @@ reported by ``make synth CONFIG=handset UNIT=acg_acq`` (the thesis's group-corre
 0.021 kgates per bin; the target is to be below it). The two-bit data, the popcount form of the
 sections' sums, the shift-only mixer bank and the shared amplitude units keep the logic small;
 the integration memory is counted apart, as macros.
+
+Microarchitecture
+-----------------
+
+The unit is three parts joined by the interfaces below; every part takes ``Cfg`` and builds its
+widths from it (``ZW = acg_acq_pkg::zwidth(Cfg)``, ``MW = mwidth(Cfg)``, ``AW = log2 T``).
+
+.. code-block:: text
+
+   band buffers --> front end (acg_acq_front) -- Z stream --> integrator (acg_acq_back)
+                     input stage, code load,                    mixer bank, coherent RMW,
+                     code RAM, replica, GC core                 dump, amplitude, non-coherent,
+                          ^        | DMA reads                  peak list, floor, map records
+                          |        v (codes)                        |  results, map beats
+   descriptor ring --> control (acg_acq_ctrl, acg_acq_queue, acg_acq_handover, acg_acq_regs,
+                       acg_acq_rec) --> map port (map and job-done records), handover commands
+
+Files: ``rtl/acq/acg_acq_pkg.sv``; front end ``acg_acq_front.sv`` with ``acg_acq_input.sv``,
+``acg_acq_codeload.sv``, ``acg_acq_replica.sv``, ``acg_acq_gc.sv``; integrator
+``acg_acq_back.sv`` with ``acg_acq_mixer.sv``, ``acg_acq_coh.sv``, ``acg_acq_dump.sv``,
+``acg_acq_peaks.sv``, ``acg_acq_maprec.sv``; control ``acg_acq_regs.sv``, ``acg_acq_queue.sv``,
+``acg_acq_ctrl.sv``, ``acg_acq_handover.sv``, ``acg_acq_rec.sv``; unit top ``acg_acq.sv``
+(the three parts, and the arbiter that shares the DMA read client between the queue and the
+code load, returning each in-order response to the client that asked).
+
+Control to front end
+   * ``run_valid_i`` / ``run_ready_o``, ``run_job_i : acq_job_t``: one dwell with an absolute
+     ``n0``; the front end takes the next run while the integrator still works on the last
+     one. ``run_done_o`` (pulse) when the dwell's last item has left, with
+     ``run_status_o : dwell_status_e``, and for every code group g: ``run_rho_end_o[g]``
+     (``P_g(N T)``: chip, fraction), ``run_wrap_found_o[g]``, ``run_wrap_m_o[g]`` (32 bits) and
+     ``run_wrap_p_o[g]`` (chip, fraction): the first period start at or after m = H.
+   * ``load_valid_i`` / ``load_ready_o``, ``load_codes_i : code_desc_t [4]``,
+     ``load_groups_i``, ``load_buf_i``: generate or fetch the G codes into code-RAM buffer
+     ``load_buf_i`` (code g at chip ``g K / G``). ``load_done_o`` (pulse) with
+     ``load_error_o``, ``load_err_addr_o``, ``load_err_resp_o``. A load never writes the
+     buffer a run is reading: the control alternates the buffers by job.
+   * The front end owns a DMA read client port (memory codes), merged in ``acg_acq``.
+
+Front end to integrator (the Z stream, valid/ready, one item per correlator cycle)
+   ``z_valid_o`` / ``z_ready_i``; ``z_o[S][2]`` (signed ``ZW``: ``[s][0]`` I, ``[s][1]`` Q);
+   ``z_addr_o`` (d); ``z_first_o`` (first item of a dwell; ``z_job_o : acq_job_t`` is valid
+   and stable while it is presented); ``z_int_first_o`` / ``z_int_last_o`` (the item belongs
+   to the first / last block of a coherent interval); ``z_last_o`` (last item of the dwell);
+   ``z_abort_o`` (with ``z_last_o``: the dwell ended early, the item carries no data, the
+   interval in progress is discarded and the dwell gives no peaks). Items come in the order
+   (j, d); the window index of an item is ``i = j T + d``, counted by the integrator from
+   ``z_first_o``. The integrator lowers ``z_ready_i`` only for its interlock (a dump still
+   reading the copy that the next interval needs) or its internal back-pressure; the front end
+   holds the item and freezes its pipeline.
+
+Integrator to control
+   ``res_valid_o`` (pulse) once the final map of a dwell is complete: ``res_aborted_o``,
+   ``res_count_o`` (0..8), ``res_peaks_o[8]`` (g, h, b, N, largest first), ``res_floor_o``;
+   in dwell order. ``mapb_valid_o`` / ``mapb_ready_i`` / ``mapb_o : rec_beat_t``: the dwell's
+   map records (``last`` on each record's final beat), all before its ``res_valid_o``.
+   ``idle_o``: nothing in flight.
+
+Control to the rest of the block
+   The ports of :doc:`../interfaces`. The control resolves the start index, checks the
+   descriptor, asks for the code load of the next job while a job runs, runs the detection
+   dwell, waits for its result when the job has ``handover`` set, runs the confirmation dwell,
+   allocates the channel, and sends the map beats and then the job-done record to the map
+   port.

@@ -169,6 +169,42 @@ package acg_acq_pkg;
   } acq_desc_t;
 
   // -------------------------------------------------------------------------------------------
+  // One dwell as the control hands it to the correlator front end (and the front end passes it
+  // with the dwell's first partial correlation to the integrator): doc/units/acq.rst,
+  // "Microarchitecture". Arrays are indexed by code group g; groups beyond G are unused.
+  // -------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                                             confirm;      // confirmation dwell
+    logic                                             code_buf;     // code-RAM buffer 0 or 1
+    acg_pkg::sample_idx_t                             n0;           // absolute start index
+    logic [CodeDescMax-1:0][acg_pkg::CodeChipWidth-1:0] code_len;
+    logic [CodeDescMax-1:0]                           boc_en;
+    logic [CodeDescMax-1:0][acg_pkg::CodeChipWidth-1:0] rho_chip;   // replica phase, m = 0
+    logic [CodeDescMax-1:0][acg_pkg::CodeFracWidth-1:0] rho_frac;
+    logic [acg_pkg::CodeRateWidth-1:0]                code_rate;    // per band sample
+    logic [31:0]                                      dopp_centre;  // per band sample
+    logic [31:0]                                      dopp_step;    // per band sample
+    logic [QthrWidth-1:0]                             qthr;
+    logic [CountWidth-1:0]                            phase_count;
+    logic [CountWidth-1:0]                            ncnc;
+    logic [CountWidth-1:0]                            ncoh;
+    logic [MapShiftWidth-1:0]                         map_shift;
+    logic                                             map_dump;
+    logic                                             bypass;
+    logic [1:0]                                       groups;       // log2 G
+    acq_rate_e                                        rate;
+    logic                                             band;
+    logic [7:0]                                       tag;
+  } acq_job_t;
+
+  // Outcome of a dwell on the front end's side.
+  typedef enum logic [1:0] {
+    DwellOk          = 2'd0,  // every sample read with SbufOk
+    DwellOverrun     = 2'd1,  // a group came back SbufOverrun
+    DwellBandStopped = 2'd2   // SbufDisabled, or SbufNotWritten for an announced group
+  } dwell_status_e;
+
+  // -------------------------------------------------------------------------------------------
   // Handover template (registers ACQ_TEMPLATE[t])
   // -------------------------------------------------------------------------------------------
   typedef struct packed {
