@@ -219,7 +219,7 @@ the detection's peak 0 (``|h1 - h0| <= 2``) and a bin within 1 (``|b1 - b0| <= 1
 does not confirm ends with status ``NotConfirmed``; one confirmation per job.
 
 The replica of the confirmation dwell records its first period start at or after ``m = H``:
-the first m >= H with ``floor((rho1_g + m Rc) / (code_len 2^32)) > floor((rho1_g + (m-1) Rc)
+the first m with ``H <= m < N T`` and ``floor((rho1_g + m Rc) / (code_len 2^32)) > floor((rho1_g + (m-1) Rc)
 / (code_len 2^32))``, and the code phase there, ``p_w = P_g(m_w)`` (below ``Rc``). With the
 confirmed peak ``(g, h1, b1)`` the channel starts at
 
@@ -234,8 +234,8 @@ confirmed peak ``(g, h1, b1)`` the channel starts at
   selected by the description: ``epoch_periods``, ``loop_closed``, ``sec_len``, ``sec_code``,
   ``profile`` and ``tap_spacing``.
 
-A confirmation whose replica has no period start at or after m = H within the dwell ends with
-status ``NoBoundary`` (the dwell must cover H correlator samples plus one code period).
+A confirmation whose replica has no period start in ``H <= m < N T`` ends with status
+``NoBoundary`` (the dwell must cover H correlator samples plus one code period).
 Because the start chip is 0 (or at most 2), the scheduler's LFSR seek takes at most three
 cycles and the channel never waits on a long seek.
 
@@ -295,7 +295,8 @@ Descriptor checks, in this order (first failing check gives the status):
 #. ``ncoh = 0`` or ``ncnc = 0``: ``BadCount``.
 #. ``phase_count = 0`` or ``phase_count > H``: ``BadRange``.
 #. for each used code description g < G: ``code_len < 32`` or ``code_len > K / G``, a code
-   rate of 0 or above ``CodeRateMax``, an LFSR length outside 2..14 (LFSR code), a memory-code
+   rate of 0 or above ``CodeRateMax``, ``rho_chip >= code_len``, an LFSR length outside 2..14
+   (LFSR code), a memory-code
    address not 16-byte aligned or whose bytes would pass 2^40 (memory code), a template index
    beyond 3: ``BadCode``.
 
@@ -317,7 +318,8 @@ Correlation-map records
    out as B records, record r holding addresses ``d = r T/B .. (r+1) T/B - 1`` in dump order
    (``S T`` values of 16 bits, ``S T / 8`` beats). With ``bypass``, each interval's coherent
    copy goes out as B records of complex values (``sat_16(floor(C_I / 2^map_shift))`` in bits
-   [15:0], Q in [31:16]; ``S T / 4`` beats). The layouts are in :doc:`../formats`.
+   [15:0], Q in [31:16]; ``S T / 4`` beats) whether or not ``map_dump`` is set. A confirmation
+   dwell dumps no map. The layouts are in :doc:`../formats`.
 
 Statuses
    ``Done`` 0 (no detection or detection without handover), ``Detected`` 1, ``HandedOver`` 2,
@@ -335,7 +337,9 @@ cycles count from the cycle it takes the correlator (the cycle after the previou
 block, or its dispatch when the correlator was idle) to the cycle of its last block;
 ``ACQ_CYC_JOB`` and ``ACQ_CYC_MAC`` accumulate the job cycles and the running cycles of all
 jobs, so their ratio is the busy fraction (target at least 90 %, moonshot 98 %) for jobs whose
-samples are already in the buffer. The correlator waits in the prefill (about ``C T / 8`` cycles
+samples are already in the buffer. These counts, and the two cycle fields of the job-done
+record, depend on the implementation's timing and are not part of the bit-exact contract that
+the model reproduces; every other field of every record is. The correlator waits in the prefill (about ``C T / 8`` cycles
 for the code chains), while samples are not yet written, while the dump of interval q is
 still running when interval q + 2 needs its copy (only when ``ncoh`` is below about P blocks or
 the map ring back-pressures), and for the next job's code load when it is longer than the
