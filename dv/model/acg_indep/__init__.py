@@ -1,0 +1,10 @@
+"""Independent floating-point references, written apart from the bit-exact model: this package
+imports nothing from acg_model and shares none of its code, so that an agreement between the
+two is evidence and not a shared mistake.
+
+Modules: acq_float (FFT acquisition search with exact complex exponentials and exact magnitude,
+and its own GPS L1 C/A code generator).
+"""
+
+from .acq_float import (FloatSearchResult, gps_ca_code, hypothesis_distance,  # noqa: F401
+                        replica, search)
