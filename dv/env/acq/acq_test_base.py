@@ -1,0 +1,217 @@
+"""Base of the acquisition unit tests (harness dv/tb/acq/acg_tb_acq.sv).
+
+Reset from random initial state, the configuration register, the descriptor ring, band
+samples through the players, jobs submitted with their expected records from the reference
+model, waiting helpers, and the end-of-test checks: every expected job completed and matched,
+one job-done event per job-done record, ACQ_JOBS_DONE and ACQ_JOBS_REFUSED as counted, the
+memory agent and the unit idle. Subclasses set SEED, WATCHDOG_CYCLES and write run_body().
+
+Memory map (1 MiB, aliased modulo its size so that the ring base can carry high address
+bits): descriptor ring at RING_BASE, memory codes from MCODE_BASE."""
+
+from __future__ import annotations
+
+import logging
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import acg_model.params as mp
+from acg_model import acq as macq
+from acg_model.acq_desc import ACQ_CONFIGS, REFUSED_STATUSES, encode_descriptor
+
+from env.acq import acq_regmap as rm
+from env.acq.acq_env import AcqEnv
+from env.acq.acq_mem import AcqMem
+from env.acq.acq_predictor import AcqPredictor
+from env.reset_edge import assert_resets
+
+MEM_SIZE = 1 << 20
+RING_BASE = 0x3C_A501_0000
+MCODE_BASE = 0x3C_A504_0000
+DESC_BYTES = 128
+
+logging.getLogger("cocotb.acg_tb_acq").setLevel(logging.WARNING)
+
+
+class AcqTestBase(pyuvm.uvm_test):
+    SEED = 1
+    WATCHDOG_CYCLES = 2_000_000
+    CORE_PS = 2444
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.cfg_name = "wearable" if int(self.dut.cfg_wearable_o.value) else "handset"
+        self.cfg = dict(ACQ_CONFIGS[self.cfg_name])
+        self.acq = macq.acq_cfg(self.cfg_name)
+        self.mem = AcqMem(MEM_SIZE)
+        cdb = pyuvm.ConfigDB()
+        cdb.set(None, "*", "dut", self.dut)
+        cdb.set(None, "*", "acg_cfg", self.cfg)
+        cdb.set(None, "*", "acq_cfg", self.acq)
+        cdb.set(None, "*", "acq_mem", self.mem)
+        cdb.set(None, "*", "seed", self.SEED)
+        cdb.set(None, "*", "watchdog_cycles", self.WATCHDOG_CYCLES)
+        cdb.set(None, "*", "watchdog_period_ps", self.CORE_PS)
+        self.env = AcqEnv("env", self)
+        self.rng = random.Random(self.SEED)
+        self.head = 0
+        self.ring_size = 0
+        self.refused_count = 0
+        self.submitted: list = []
+
+    def connect_phase(self):
+        self.regs = self.env.regs
+        self.memory = self.env.mem_agent
+        self.player = self.env.player
+        self.ho = self.env.ho
+        self.sink = self.env.map_agent
+        self.monitor = self.env.map_agent.monitor
+        self.sb = self.env.sb
+        self.predictor = AcqPredictor(self.acq, self.player, self.mem)
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            bits = int(self.dut.host_cmd_bits_o.value)
+            assert bits == self.ho.types.host_cmd.width, \
+                f"host_cmd_t has {bits} bits, the test decodes {self.ho.types.host_cmd.width}"
+            await self.reset_design()
+            cfg = await self.regs.read(rm.CFG)
+            assert cfg == rm.cfg_value(self.acq), \
+                f"ACQ_CFG reads {cfg:#010x}, the configuration gives {rm.cfg_value(self.acq):#010x}"
+            await self.run_body()
+        finally:
+            self.drop_objection()
+
+    async def run_body(self):
+        raise NotImplementedError
+
+    def cycle(self) -> int:
+        return int(self.dut.cycle_o.value)
+
+    # ---- Reset --------------------------------------------------------------------------------
+    async def reset_design(self, unit: bool = True, band: bool = True, hold: int = 8) -> None:
+        """Assert the chosen resets with a real falling edge, hold them, release them at a
+        falling clock edge and wait for the synchronizers."""
+        dut = self.dut
+        handles = ([dut.rst_ni] if unit else []) + ([dut.rst_band_ni] if band else [])
+        if unit:
+            self.monitor.note_reset(self.cycle())
+            self.memory.flush()
+        await assert_resets(handles)
+        await ClockCycles(dut.clk_o, hold)
+        await FallingEdge(dut.clk_o)
+        for handle in handles:
+            handle.value = 1
+        await ClockCycles(dut.clk_o, 8)
+
+    # ---- Descriptor ring ----------------------------------------------------------------------
+    async def enable_queue(self, log2_size: int = 4, base: int = RING_BASE) -> None:
+        """Program and enable the ring; the queue must run with HEAD and TAIL at 0."""
+        self.ring_base = base
+        self.ring_size = 1 << log2_size
+        await self.regs.write(rm.BASE_LO, base & 0xFFFF_FFFF)
+        await self.regs.write(rm.BASE_HI, base >> 32)
+        await self.regs.write(rm.SIZE, log2_size)
+        await self.regs.write(rm.CTRL, rm.CTRL_ENABLE)
+        status = await self.regs.read(rm.STATUS)
+        assert status & rm.STATUS_RUNNING and not status & rm.STATUS_REFUSED, \
+            f"queue enable: ACQ_STATUS {status:#x} (running and not refused expected)"
+        for reg, name in ((rm.HEAD, "ACQ_HEAD"), (rm.TAIL, "ACQ_TAIL")):
+            value = await self.regs.read(reg)
+            assert value == 0, f"{name} = {value} after the enable"
+        self.head = 0
+
+    def slot_addr(self, index: int) -> int:
+        return self.ring_base + (index % self.ring_size) * DESC_BYTES
+
+    def place(self, desc) -> int:
+        """Write a descriptor into the slot at the host's head (not yet published)."""
+        index = self.head
+        self.mem.write(self.slot_addr(index), encode_descriptor(desc))
+        self.head = (self.head + 1) & 0xFFFF_FFFF
+        return index
+
+    async def publish(self) -> None:
+        await self.regs.write(rm.HEAD, self.head)
+
+    def expect(self, desc, note: str = "", **kw):
+        """Register the model's records of a job; returns the model's JobResult."""
+        exp = self.predictor.expect(desc, note=note, **kw)
+        self.sb.expect(exp)
+        if exp.status in REFUSED_STATUSES:
+            self.refused_count += 1
+        self.submitted.append((desc, exp))
+        return exp
+
+    async def submit(self, descs, note: str = "", publish: bool = True, **kw) -> list:
+        exps = []
+        for desc in descs:
+            self.place(desc)
+            exps.append(self.expect(desc, note=note, **kw))
+        if publish:
+            await self.publish()
+        return exps
+
+    # ---- Bands --------------------------------------------------------------------------------
+    async def load_band(self, band: int, i, q, release: int | None = None,
+                        period: int = 1, wait: bool = True) -> None:
+        """Load the band's samples, start the band and let the player write `release` samples
+        (default all) at one word every `period` cycles."""
+        await self.player.load(band, i, q)
+        total = len(i) if release is None else release
+        await self.player.start(band, limit_words=-(-total // 8), period=period)
+        if wait:
+            await self.player.wait_written(band, total - total % 8,
+                                           limit_cycles=8 * period * len(i) + 1000)
+
+    # ---- Waiting ------------------------------------------------------------------------------
+    async def wait_for(self, what: str, predicate, limit_cycles: int, step: int = 64) -> None:
+        for _ in range(0, limit_cycles, step):
+            if predicate():
+                return
+            await ClockCycles(self.dut.clk_o, step)
+        if not predicate():
+            raise AssertionError(f"{what}: not reached within {limit_cycles} core cycles "
+                                 f"({self.state_text()})")
+
+    def state_text(self) -> str:
+        dut = self.dut
+        return (f"{self.sb.jobs_compared} jobs compared, {self.sb.pending()} expected, "
+                f"{len(self.monitor.records)} records, job-done events "
+                f"{int(dut.evt_job_done_count_o.value)}, error events "
+                f"{int(dut.evt_error_count_o.value)}, idle {int(dut.idle_o.value)}, reads "
+                f"{len(self.memory.served)}, handover answers {len(self.ho.items)}")
+
+    async def wait_jobs(self, count: int | None = None, limit_cycles: int = 400_000) -> None:
+        """Until `count` jobs (default every expected one) have been compared."""
+        target = self.sb.jobs_compared + self.sb.pending() if count is None else count
+        await self.wait_for(f"{target} jobs completed", lambda: self.sb.jobs_compared >= target,
+                            limit_cycles)
+
+    async def wait_idle(self, limit_cycles: int = 20_000) -> None:
+        await self.wait_for("unit idle", lambda: int(self.dut.idle_o.value) == 1 and
+                            not self.memory.busy(), limit_cycles, step=16)
+
+    # ---- End of test --------------------------------------------------------------------------
+    async def final_checks(self, events: bool = True) -> None:
+        await self.wait_idle()
+        await ClockCycles(self.dut.clk_o, 16)
+        self.monitor.poll()
+        self.ho.poll()
+        jobs = len(self.sb.job_order)
+        status = await self.regs.read(rm.STATUS)
+        assert status & rm.STATUS_IDLE, f"ACQ_STATUS {status:#x}: not idle at the end"
+        if events:
+            evt = int(self.dut.evt_job_done_count_o.value)
+            assert evt == jobs, f"{evt} job-done events for {jobs} job-done records"
+            done = await self.regs.read(rm.JOBS_DONE)
+            assert done == jobs, f"ACQ_JOBS_DONE = {done}, {jobs} job-done records were sent"
+            refused = await self.regs.read(rm.JOBS_REFUSED)
+            assert refused == self.refused_count, \
+                f"ACQ_JOBS_REFUSED = {refused}, {self.refused_count} descriptors were refused"
+        assert self.monitor.cut_records == 0 or events is False, \
+            f"{self.monitor.cut_records} records cut"
