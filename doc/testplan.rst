@@ -456,6 +456,65 @@ rules, pull-in sets, clamps and aiding, override, counters, the register window,
 hand), ``test_loop_pullin`` (closed loop: Costas lock, no slip on a data-bit change during
 pull-in, and a four-quadrant PLL that does slip, which proves the slip measure).
 
+Acquisition sensitivity
+-----------------------
+
+The detection reference is ``dv/model/acg_indep`` (``acq_float``), a floating-point search
+written apart from the model and sharing none of its code: its own GPS L1 C/A generator (or
+codes given as chip arrays), mixing of the band samples with exact complex exponentials per
+Doppler bin, pre-sums of A samples, a linear correlation per coherent interval computed by FFT,
+the exact magnitude and the non-coherent sum; its statistic is the largest value over the map's
+mean. Self-checks (pytest): ``test_acq_float_codes`` (the first ten chips of every PRN in octal
+from the code phase assignments table of IS-GPS-200, Gold-code balance and correlation values,
+the model's codes), ``test_acq_float_search`` (the FFT correlation against a direct sum, the
+exact peak of a noise-free signal, the floor against the Rayleigh mean, the best hypothesis of
+noisy signals with pre-sums 1, 2 and 4, BOC(1,1) and two codes, a signal between bins with a
+data-bit edge, signal and noise ratios apart).
+
+Scenario (``dv/env/acq_sens.py``, handset configuration): band rate 4.092 Msps; GPS L1 C/A,
+rate code 1 (2x, A = 2), one code (H = 2,048 hypotheses at half-chip spacing: the whole code),
+``ncoh`` = 16 blocks (1.001 ms coherent), ``ncnc`` = 10, eight 500 Hz bins from -2,000 to
++1,500 Hz, ``qthr`` at one standard deviation of a mixed correlator-sample component. Each
+signal is the target satellite (code phase, Doppler within the outer bin centres, carrier
+phase, 50 bit/s data bits at a random bit phase) with three other C/A satellites at 38 to
+44 dB-Hz and complex Gaussian noise of 4 LSB per component, rounded and clipped to the band
+buffer's 5-bit components; C/N0 = amp^2 fs / (2 sigma^2). A detection counts when the job
+detects and its peak 0 lies within half a chip and one bin (of the bin nearest the true
+Doppler) of the injected signal.
+
+Thresholds, chosen once and then fixed: from 200 noise-only jobs (seeds kept apart from the
+measurement) a Gumbel fit to the peak-to-floor ratios at a false-alarm design point of 0.2 %
+per job gives ``thr`` = 32 (2.0 times the floor, 12.4 fixed point) for the model and 2.03 for
+the float search.
+
+Targets. The specification states no detection or false-alarm figure, so these apply:
+
+* false-alarm rate at most 1 % per job on noise only (five times the design point, so that a
+  correct threshold passes the 150-job measurement with a wide margin);
+* detection rate at least the textbook square-law detector's for the dwell (ten sums of a
+  1 ms coherent value, per-cell false-alarm probability 0.2 % over the 16,384 cells), averaged
+  over a code phase uniform between two hypotheses (correlation triangle) and a Doppler
+  uniform within half a bin (sinc of the coherent time), at the C/N0 less a loss budget, and
+  less two binomial standard errors of the trial count. Budget of the float search 0.35 dB
+  (data-bit edges in the dwell 0.15 dB, magnitude against squared sums 0.2 dB); the model
+  adds its implementation-loss target;
+* implementation loss of the fixed-point chain against the float search at most 1.2 dB: the
+  unit page's mixer-bank loss (0.25 dB) and norm loss (at most 0.25 dB), the textbook loss of a
+  two-bit requantizer with levels 1 and 3 at its best threshold (0.55 dB) and the residual
+  rotation the mixer bank holds over a 128-sample block (below 0.1 dB averaged over the bins),
+  rounded up. It is measured on the 45 and 40 dB-Hz signals from the mean amplitude of the true
+  cell against the mean of the noise cells in each chain's final map, converted to a coherent
+  SNR through the Rice-to-Rayleigh mean ratio.
+
+``test_acq_sensitivity`` (pytest, ``dv/model/tests``, about 100 s): 30 signals at 45, 40 and
+30 dB-Hz and 60 at 35 dB-Hz, 150 noise-only jobs, each through ``acg_model.acq.run_dwell`` and
+the float search on the same samples and hypothesis grid. It prints ``FIGURE acq_pd_<cn0>dbhz``
+and ``FIGURE acq_float_pd_<cn0>dbhz``, ``FIGURE acq_pfa``, ``FIGURE acq_float_pfa`` and
+``FIGURE acq_impl_loss`` with their targets, and the agreement of the two searches' peaks;
+at 45 and 40 dB-Hz every job that both detect must have the model's peak 0 within half a chip
+and one bin of the float search's best. At 30 dB-Hz this dwell is below its reach (the
+textbook probability is near 0): the figure is reported, its target is 0.
+
 What was run
 ------------
 
