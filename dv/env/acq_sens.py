@@ -48,6 +48,12 @@ RHO = (T - 1) * A * CODE_RATE                    # replica phase of h = T - 1 at
 OTHER_CN0 = (38.0, 44.0)
 DOPP_RANGE = (-2000.0, 1500.0)                   # the outer bin centres
 PRNS = tuple(range(1, 33))
+# Detection thresholds, chosen once from 200 noise-only jobs (seeds 1000 .. 1199) at a 0.2 %
+# false-alarm design point (doc/testplan.rst, "Acquisition sensitivity") and fixed since: the
+# model's and the unit's thr (12.4 fixed point: 2.0 times the floor) and the float search's
+# peak-to-floor ratio.
+THR_MODEL = 32
+THR_FLOAT = 2.03
 
 
 def word_of_hz(hz: float) -> int:

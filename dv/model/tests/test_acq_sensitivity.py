@@ -16,9 +16,9 @@ design point over the map's cells, code-phase and Doppler straddle averaged) wit
 budget of each chain, less two binomial standard errors of the trial count; the
 implementation loss at most 1.2 dB.
 
-Thresholds, chosen once from 200 noise-only jobs (seeds 1000 .. 1199, not used here) for the
-0.2 % design point of a Gumbel fit to their peak-to-floor ratios, and fixed since: the model's
-thr (12.4 fixed point) THR_MODEL, the float search's ratio THR_FLOAT.
+Thresholds (acq_sens.THR_MODEL, THR_FLOAT), chosen once from 200 noise-only jobs (seeds
+1000 .. 1199, not used here) for the 0.2 % design point of a Gumbel fit to their peak-to-floor
+ratios, and fixed since.
 """
 
 from __future__ import annotations
@@ -36,8 +36,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))  # dv/: the scenari
 from env import acq_sens as sc  # noqa: E402
 
 CFG = "handset"
-THR_MODEL = 32           # 2.0 times the floor
-THR_FLOAT = 2.03
+THR_MODEL = sc.THR_MODEL
+THR_FLOAT = sc.THR_FLOAT
 PFA_DESIGN = 0.002
 PFA_TARGET = 0.01
 IMPL_LOSS_TARGET_DB = 1.2
