@@ -24,7 +24,7 @@ Descriptor (acq_desc)
     gives ACQ_TEMPLATE[t][0..4], HoTemplate.from_regs(words).
     AcqStatus (IntEnum of the statuses).
 
-Dwell (this module): one pass through the correlator
+Dwell (acq_dwell): one pass through the correlator
     Dwell: the acq_job_t of one dwell (absolute n0, per-group replica phase rho and chips).
     dwell_from_descriptor(desc, cfg, n0, mem=None) -> Dwell (codes loaded as the code load
     does: LFSR codes generated, memory codes read from mem; AcqReadError on a read error).
@@ -34,7 +34,8 @@ Dwell (this module): one pass through the correlator
         hypothesis, coherent [(C_I, C_Q)] per interval ((T, S, B) each; bypass or keep),
         peaks [Peak(g, h, b, amp)], floor, detected, rho_end [P_g(N T)] per group, wrap
         [Wrap(found, m, p)] per group (first period start at or after m = H), records (the
-        dwell's map records, each a list of beats), intervals_done, mac_cycles.
+        dwell's map records, each a list of beats; none for a confirmation dwell),
+        intervals_done, mac_cycles (N T, None when cut).
     samples: complex integer NumPy array of the job's band, index = absolute band sample
     index (or a dict band -> array). abort = (band sample index, DWELL_OVERRUN or
     DWELL_BAND_STOPPED): the first sample of the first read group that came back with that
@@ -42,181 +43,62 @@ Dwell (this module): one pass through the correlator
     Building blocks: correlator_samples, replica_bits, partial_correlations (Z),
     mix (M), dump_order_hypotheses.
 
-Job (this module)
+Job (acq_job)
     run_job(samples, desc, cfg, *, wr_idx=None, templates=None, mem=None, channels=None,
-            abort=None) -> JobResult:
+            abort=None) -> JobResult (abort may name its dwell: (index, kind, 'confirmation')):
         status, tag, n0, refused, detection, confirmation (DwellResult or None), confirmed,
         handover (Handover(chan, cfg, start, shadow) or None; cfg a chan_cfg_t dict, start
         chan_start_t, shadow chan_shadow_t), ho_values (the start values computed for a
         confirmed job, also when no channel took them), job_done (JobDone), records (map
         records then the job-done record, each a list of beats), beats (all beats in the
         order the unit writes them).
-    channels: HandoverChannels(pool, states, refuse=(), mcode_loaded=None, loop_present=True):
-    the ACQ_HO_POOL bits, the channel states, the channels whose handover START the
-    scheduler refuses (a race the test sets up), the memory-code slots loaded.
+    channels: HandoverChannels(pool, states, refuse=set(), mcode_loaded=None,
+    loop_present=True): the ACQ_HO_POOL bits, the channel states, the channels whose handover
+    command the scheduler refuses (a race the test sets up), the memory-code slots loaded.
+    run_job leaves it unchanged; result.channels is the copy after the job (the taken
+    channel ChanStarting, or ChanCfgError), result.ho_tried the channels the command went to.
     job_records(result) -> the beats of a job; acq_records.JOB_DONE_MASK / job_mask() give
     the bits the model predicts.
 
-Job queue (this module)
+Job queue (acq_job)
     AcqQueue(cfg, base, log2_size, mem, *, samples, templates=None, channels=None,
-             wr_idx=None, aborts=None): write_head(head), run(), results, tail, stopped,
-             err_addr; run_queue(...) the same in one call.
-    Dispatch order: a job is dispatched when the previous one has started on the correlator
-    (its code load overlaps the running job); among the fetched descriptors (at most
-    QUEUE_DEPTH) the highest priority, then the oldest.
+             wr_idx=None, aborts=None): write_head(head), run(head_writes) -> results
+    (JobResult per job in record order, index = ring index), order (ring indices in dispatch
+    order), records, beats, tail, stopped, err_addr, err_resp.
+    run_queue(cfg, base, log2_size, mem, head_writes, **kwargs) -> the AcqQueue after run().
+    head_writes: (k, head) pairs, HEAD written before the k-th dispatch.
+    Dispatch order: a job is dispatched when the correlator is idle and the next one when a
+    job starts on the correlator (its code load overlaps the running job); each dispatch takes
+    the fetched descriptor (at most QUEUE_DEPTH) of the highest priority, then the oldest.
+    mem: an object with read(addr, length) -> bytes raising AcqReadError (SparseMemory is one;
+    an AxiRam-like memory wrapped so that it raises works too).
 
 Records (acq_records)
     amplitude_map_records, complex_map_records, map_header, decode_map_header,
     map_record_values, JobDone (.beats()), decode_job_done, Peak, JOB_DONE_MASK, job_mask,
     beats_to_bytes, bytes_to_beats.
 
-Not modelled: cycle counts other than mac_cycles (job cycles, busy fraction, handover latency),
-the register window, interrupts, the map ring's slots and back-pressure, the AXI burst split
-of a read (the logged error address is the request's, which the model does not know).
+Not modelled: cycle counts (the job-done record's correlator and job cycle fields are outside
+the bit-exact contract: the model writes 0 there and JOB_DONE_MASK clears them; busy fraction,
+handover latency), the register window, interrupts, the map ring's slots and back-pressure,
+the AXI burst split of a read (the logged error address is that of the failing request).
 """
 
-from __future__ import annotations
+from .acq_desc import (ACQ_CFG_HANDSET, ACQ_CFG_WEARABLE, ACQ_CONFIGS,  # noqa: F401
+                       CODE_DESC_MAX, DESC_BYTES, NO_CHANNEL, PEAK_COUNT, QUEUE_DEPTH, AcqCfg,
+                       AcqStatus, CodeDesc, Descriptor, HoTemplate, acq_cfg, beats_to_bytes,
+                       bytes_to_beats, check_descriptor, decode_descriptor, default_templates,
+                       descriptor_beats, descriptor_errors, encode_descriptor)
+from .acq_dwell import (CB_TABLE, DWELL_BAND_STOPPED, DWELL_OK,  # noqa: F401
+                        DWELL_OVERRUN, SB_TABLE, AcqReadError, Dwell, DwellResult, DwellStatus,
+                        Wrap, amplitude, bin_words, confirmation_dwell, correlator_samples,
+                        dump_order_hypotheses, dwell_from_descriptor, dwell_samples, load_codes,
+                        map_by_hypothesis, mix, noise_floor, partial_correlations, peak_list,
+                        replica_bits, replica_end, replica_phases, replica_wrap, run_dwell)
+from .acq_job import (AcqQueue, Handover, HandoverChannels, JobResult,  # noqa: F401
+                      SparseMemory, allocate_channel, handover_values, job_records,
+                      resolve_start, run_job, run_queue)
+from .acq_records import (JOB_DONE_MASK, JobDone, Peak, amplitude_map_records,  # noqa: F401
+                          complex_map_records, decode_job_done, decode_map_header, job_mask,
+                          map_header, map_record_values)
 
-import dataclasses
-import enum
-
-import numpy as np
-
-from . import params
-from .acq_desc import (AcqCfg, AcqStatus, CodeDesc, Descriptor, HoTemplate,  # noqa: F401
-                       acq_cfg, check_descriptor, decode_descriptor, descriptor_beats,
-                       descriptor_errors, encode_descriptor)
-from .acq_records import JobDone, Peak  # noqa: F401
-
-MASK32 = (1 << 32) - 1
-
-
-class DwellStatus(enum.IntEnum):
-    """dwell_status_e."""
-    OK = 0
-    OVERRUN = 1
-    BAND_STOPPED = 2
-
-
-DWELL_OK = DwellStatus.OK
-DWELL_OVERRUN = DwellStatus.OVERRUN
-DWELL_BAND_STOPPED = DwellStatus.BAND_STOPPED
-
-
-class AcqReadError(Exception):
-    """An AXI read (descriptor or memory code) answered SLVERR (2) or DECERR (3)."""
-
-    def __init__(self, addr: int, resp: int = 2):
-        super().__init__(f"read error {resp} at {addr:#x}")
-        self.addr = addr
-        self.resp = resp
-
-
-@dataclasses.dataclass
-class Dwell:
-    """One dwell (acq_job_t): absolute start n0, the job's fields, per code group g the
-    replica phase rho[g] (chips x 2^32 at correlator sample 0), the chips (uint8 0/1, one code
-    period) and boc_en[g]."""
-    n0: int
-    rate: int
-    groups: int
-    code_rate: int
-    dopp_centre: int
-    dopp_step: int
-    qthr: int
-    phase_count: int
-    ncoh: int
-    ncnc: int
-    rho: list
-    chips: list
-    boc_en: list
-    thr: int = 0
-    map_shift: int = 0
-    map_dump: int = 0
-    bypass: int = 0
-    band: int = 0
-    tag: int = 0
-    confirm: int = 0
-
-
-@dataclasses.dataclass
-class Wrap:
-    """First code-period start of a group's replica at or after m = H: found, m_w, p_w."""
-    found: bool
-    m: int = 0
-    p: int = 0
-
-
-@dataclasses.dataclass
-class DwellResult:
-    status: DwellStatus
-    final: np.ndarray | None
-    coherent: list
-    peaks: list
-    floor: int
-    detected: bool
-    rho_end: list
-    wrap: list
-    records: list
-    intervals_done: int
-    mac_cycles: int | None
-    x: np.ndarray | None = None
-
-
-@dataclasses.dataclass
-class Handover:
-    chan: int
-    cfg: dict
-    start: dict
-    shadow: dict
-
-
-@dataclasses.dataclass
-class HandoverChannels:
-    """Channel side of the handover: pool (ACQ_HO_POOL bits as an int mask or channel list),
-    states (chan -> chan_state_e; absent means ChanIdle), refuse (channels whose handover START
-    the scheduler refuses), mcode_loaded (memory-code slots loaded since reset; None: all),
-    loop_present (the block has a loop engine: loop_closed is legal)."""
-    pool: object = 0
-    states: dict = dataclasses.field(default_factory=dict)
-    refuse: set = dataclasses.field(default_factory=set)
-    mcode_loaded: set | None = None
-    loop_present: bool = True
-
-
-@dataclasses.dataclass
-class JobResult:
-    status: AcqStatus
-    tag: int
-    n0: int
-    refused: bool
-    detection: DwellResult | None
-    confirmation: DwellResult | None
-    confirmed: bool
-    handover: Handover | None
-    ho_values: Handover | None
-    job_done: JobDone
-    records: list
-
-    @property
-    def beats(self) -> list[int]:
-        return [beat for rec in self.records for beat in rec]
-
-
-def dwell_from_descriptor(desc: Descriptor, cfg, n0: int, mem=None) -> Dwell:
-    raise NotImplementedError
-
-
-def run_dwell(samples, dwell: Dwell, cfg=None, abort=None, keep: bool = False) -> DwellResult:
-    raise NotImplementedError
-
-
-def run_job(samples, desc: Descriptor, cfg=None, *, wr_idx: int | None = None,
-            templates=None, mem=None, channels: HandoverChannels | None = None,
-            abort=None) -> JobResult:
-    raise NotImplementedError
-
-
-def job_records(result: JobResult) -> list[int]:
-    """Every beat of a job in the order the unit writes them."""
-    return result.beats

@@ -335,6 +335,8 @@ def _code_errors(code: CodeDesc, desc: Descriptor, cfg: AcqCfg, G: int) -> list[
         errors.append(f"code_len {code_len} outside 32..K/G = {cfg.K // G}")
     if int(desc.code_rate) == 0 or int(desc.code_rate) > params.CODE_RATE_MAX:
         errors.append(f"code_rate {int(desc.code_rate):#x} is 0 or above CodeRateMax")
+    if int(desc.rho_chip) >= code_len:
+        errors.append(f"rho_chip {int(desc.rho_chip)} >= code_len")
     if int(code.code_src) == params.CODE_SRC_LFSR:
         for name in ("lfsr_a_len", "lfsr_b_len"):
             if not params.LFSR_MIN_STAGES <= int(getattr(code, name)) <= params.LFSR_MAX_STAGES:

@@ -125,9 +125,8 @@ def decode_peak_beat(beat: int) -> Peak:
 
 @dataclasses.dataclass
 class JobDone:
-    """Fields of a job-done record. mac_cycles and job_cycles are the design's cycle counts;
-    the model gives mac_cycles for dwells that ran to the end and cannot give job_cycles (see
-    JOB_DONE_MASK)."""
+    """Fields of a job-done record. mac_cycles and job_cycles are the design's cycle counts,
+    outside the bit-exact contract: the model leaves them 0 (see JOB_DONE_MASK)."""
     tag: int = 0
     status: int = 0
     peaks: list = dataclasses.field(default_factory=list)
@@ -180,14 +179,14 @@ def decode_job_done(beats) -> JobDone:
                    ho_start=get_field(beats[10], 64, 48))
 
 
-# Bits of each job-done beat that the model predicts: everything but the job cycles (beat 1
-# [95:64]), which depend on the design's stalls. mac_cycles is predicted for jobs whose dwells
-# ran to the end; job_mask() also clears it for an aborted dwell.
-JOB_DONE_MASK = [MASK128, MASK128 & ~(((1 << 32) - 1) << 64)] + [MASK128] * 9
+# Bits of each job-done beat that the model predicts: everything but the two cycle fields of
+# beat 1 (correlator running cycles [63:32], job cycles [95:64]), which depend on the
+# implementation's timing (acquisition unit page, "Throughput and busy fraction"); the model
+# writes them as 0.
+JOB_DONE_MASK = [MASK128, MASK128 & ~(((1 << 64) - 1) << 32)] + [MASK128] * 9
 
 
 def job_mask(mac_known: bool = True) -> list[int]:
-    mask = list(JOB_DONE_MASK)
-    if not mac_known:
-        mask[1] &= ~(((1 << 32) - 1) << 32)
-    return mask
+    """JOB_DONE_MASK (mac_known is accepted for callers that pass it; both cycle fields are
+    outside the bit-exact contract whatever it is)."""
+    return list(JOB_DONE_MASK)
