@@ -157,8 +157,11 @@ Coherent integration
    Coherent interval q (q = 0..ncnc-1) covers blocks ``q ncoh .. (q+1) ncoh - 1``. The coherent
    value of (g, h, b) is ``C_q = sum of M`` over the interval's blocks, each addition saturated,
    ``C <- sat_24(C + M)`` (24-bit I and Q); the first block of an interval writes
-   ``sat_24(M)`` (no read of the old value). Interval q uses coherent copy ``q mod 2`` of the
-   job; the copies alternate from the job's first interval.
+   ``sat_24(M)`` (no read of the old value). Each interval uses the other coherent copy than
+   the interval before it, of the same or an earlier dwell, so the copies alternate from
+   interval to interval across dwells and jobs (interval q of a job need not use copy
+   ``q mod 2``; the copy is not visible in any result, and a job's first interval then never
+   waits for the previous job's last dump).
 
 Amplitude
    At the end of interval q the dump reads the copy and forms the amplitude of every value with
@@ -173,8 +176,8 @@ Non-coherent integration
 
 Bypass
    With the descriptor's ``bypass`` flag the amplitudes and the non-coherent memory are not used:
-   every interval's coherent values are dumped as complex map records (below) and the job has
-   no peak list (peak count 0, status ``Done``).
+   every interval's coherent values are dumped as complex map records (below), whatever
+   ``map_dump``, and the job has no peak list (peak count 0, status ``Done``, floor 0).
 
 Peak list and noise floor
    From the final map (not in bypass), the eight largest N over (g, h, b) with
@@ -380,7 +383,10 @@ read and is not changed by a write:
 
 The accumulation pipeline and the dump pipeline each advance in lockstep: a stall freezes
 every stage, so the read-to-write distance (L, L2) is constant and the parity rule holds in
-every cycle.
+every cycle. A pipeline takes bubbles only to drain: the accumulation after a dwell's last
+item (the next dwell's first item waits until it is empty), the dump after a dump's last step
+(the next dump starts on an empty pipeline, once the previous one's map beats and peak
+insertions have left).
 
 Area
 ----
@@ -445,8 +451,11 @@ Front end to integrator (the Z stream, valid/ready, one item per correlator cycl
 Integrator to control
    ``res_valid_o`` (pulse) once the final map of a dwell is complete: ``res_aborted_o``,
    ``res_count_o`` (0..8), ``res_peaks_o[8]`` (g, h, b, N, largest first), ``res_floor_o``;
-   in dwell order. ``mapb_valid_o`` / ``mapb_ready_i`` / ``mapb_o : rec_beat_t``: the dwell's
-   map records (``last`` on each record's final beat), all before its ``res_valid_o``.
+   in dwell order. The fields are valid in the cycle of the pulse; ``res_peaks_o`` is
+   ``acg_acq_pkg::peak_rec_t [8]``, entries from ``res_count_o`` on are 0; an aborted or bypass
+   dwell gives count 0 and floor 0. ``mapb_valid_o`` / ``mapb_ready_i`` /
+   ``mapb_o : rec_beat_t``: the dwell's map records (``last`` on each record's final beat), all
+   before its ``res_valid_o``.
    ``idle_o``: nothing in flight.
 
 Control to the rest of the block

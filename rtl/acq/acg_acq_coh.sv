@@ -1,0 +1,460 @@
+// Coherent integration of the acquisition integrator: the Z stream input, the mixer bank, and the
+// read-modify-write of the two coherent copies, each two parity banks of T/2 words x 48 S B bits
+// (one-port RAM wrappers; address d in bank d mod 2, entry e = s B + b at bits [48e +: 48], I in
+// the low 24 bits). Pipeline, advanced in lockstep (one stage per item taken): S0 input register
+// and bin sectors; S0 -> S1 issues the read of address d (not in an interval's first block);
+// S1 -> S2 mixes (register in acg_acq_mixer); S2 -> S3 adds sat_24(C + M) from the held read data
+// (sat_24(M) in a first block); S3 -> out writes address d. Read and write of one advance are
+// L = 3 items apart, hence in different parity banks. A stall freezes every stage: the front end
+// may pause between items; after a dwell's last item the pipeline drains with bubbles and takes
+// no item until it is empty, so the item sequence in the pipeline is always contiguous.
+// Copies: an interval uses the copy that the previous interval did not; it starts (first item)
+// only when its copy's dump has released it (interlock). An interval's last write pushes a dump
+// command (cmd_valid_o, one pulse, no ready: an item that ends an interval is taken only with a
+// free command credit; a credit returns with cmd_pop_i). An aborted dwell pushes a command with
+// abort set and frees the copy of its unfinished interval.
+// Latency: Z item taken to its RAM write: 4 advances (4 cycles in a steady stream).
+// Handshakes: z_valid_i / z_ready_o (the front end holds the item while ready is low); the dump
+// reads the finished copy through dump_rd_* and selects the held word with dump_sel_*.
+`include "acg/registers.svh"
+`include "acg/assertions.svh"
+
+module acg_acq_coh #(
+  parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
+  parameter type dump_cmd_t = logic,  // dump command (acg_acq_back)
+  parameter int unsigned CmdDepth = 2,  // dump commands the dump can hold
+  localparam int unsigned NumSections = Cfg.gc_sections,
+  localparam int unsigned NumBins = Cfg.doppler_bins,
+  localparam int unsigned ZWidth = acg_acq_pkg::zwidth(Cfg),
+  localparam int unsigned AddrWidth = $clog2(Cfg.gc_taps),
+  localparam int unsigned WordBits = 2 * acg_acq_pkg::CohWidth * NumSections * NumBins
+) (
+  input logic clk_i,  // core clock
+  input logic rst_ni,  // core reset
+  // Z stream from the front end
+  input logic z_valid_i,  // item valid
+  output logic z_ready_o,  // item taken
+  input logic [NumSections-1:0][1:0][ZWidth-1:0] z_i,  // [s][0] I, Q
+  input logic [AddrWidth-1:0] z_addr_i,  // d
+  input logic z_first_i,  // dwell start
+  input acg_acq_pkg::acq_job_t z_job_i,  // with z_first_i
+  input logic z_int_first_i,  // first block
+  input logic z_int_last_i,  // last block
+  input logic z_last_i,  // dwell end
+  input logic z_abort_i,  // with z_last_i
+  // Dump commands
+  output logic cmd_valid_o,  // push (pulse)
+  output dump_cmd_t cmd_o,  // the command
+  input logic cmd_pop_i,  // credit back
+  // Dump access to the finished copy
+  input logic dump_rd_req_i,  // read address
+  input logic dump_rd_copy_i,  // of this copy
+  input logic [AddrWidth-1:0] dump_rd_addr_i,  // d
+  input logic dump_sel_copy_i,  // held word of
+  input logic dump_sel_bank_i,  // copy, bank
+  output logic [WordBits-1:0] dump_rd_data_o,  // held word
+  input logic release_i,  // dump has read
+  input logic release_copy_i,  // this copy
+  // Status
+  output logic idle_o  // nothing held
+);
+
+  import acg_acq_pkg::*;
+
+  localparam int unsigned MWidth = mwidth(Cfg);
+  localparam int unsigned BankWords = Cfg.gc_taps / 2;
+  localparam int unsigned BankAddrWidth = AddrWidth - 1;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned CreditWidth = $clog2(CmdDepth + 1);
+  localparam int unsigned SectorWidth = 3;
+  localparam logic [AddrWidth-1:0] AddrLast = '1;
+  localparam logic signed [CohWidth-1:0] CohMax = CohWidth'((1 << (CohWidth - 1)) - 1);
+
+  typedef logic signed [CohWidth-1:0] coh_t;
+  typedef logic signed [CohWidth:0] coh_sum_t;
+  typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
+  typedef logic [WordBits-1:0] word_t;
+  // A word as values: entry e = s B + b at bits [48e +: 48], I then Q.
+  typedef logic [NumSections-1:0][NumBins-1:0][1:0][CohWidth-1:0] coh_word_t;
+
+  // Control of an item in the pipeline.
+  typedef struct packed {
+    logic                 data;     // carries partial correlations (not an abort item)
+    logic                 reads;    // not in an interval's first block: read-modify-write
+    logic                 copy;     // coherent copy of its interval
+    logic [AddrWidth-1:0] addr;     // d
+    logic                 push;     // ends an interval or the dwell: a dump command
+    logic                 last;     // last item of the dwell
+    logic                 aborted;  // the dwell ended early
+    logic                 discard;  // abort inside an interval: free that interval's copy
+  } item_ctl_t;
+
+  function automatic coh_t sat_coh(coh_sum_t value);
+    if (value > coh_sum_t'(CohMax)) begin
+      return CohMax;
+    end
+    if (value < -coh_sum_t'(CohMax)) begin
+      return -CohMax;
+    end
+    return coh_t'(value);
+  endfunction
+
+  // Input and interlock
+  logic                                                                  int_start;
+  logic                                                                  int_end;
+  logic                                                                  next_copy;
+  logic                                                                  interlock;
+  logic                                                                  no_credit;
+  logic                                                                  take;
+  logic                                                                  adv;
+  item_ctl_t                                                             ctl_in;
+  // Copy and dwell state
+  logic                                                                  acc_copy_d;
+  logic                                                                  acc_copy_q;
+  logic       [            1:0]                                          busy_d;
+  logic       [            1:0]                                          busy_q;
+  logic                                                                  int_open_d;
+  logic                                                                  int_open_q;
+  logic                                                                  dwell_open_d;
+  logic                                                                  dwell_open_q;
+  logic                                                                  drain_d;
+  logic                                                                  drain_q;
+  credit_t                                                               credit_d;
+  credit_t                                                               credit_q;
+  logic       [           15:0]                                          int_cnt_d;
+  logic       [           15:0]                                          int_cnt_q;
+  dump_cmd_t                                                             job_q;
+  dump_cmd_t                                                             job_d;
+  logic                                                                  unused_job;
+  // Pipeline
+  logic       [     Stages-1:0]                                          valid_d;
+  logic       [     Stages-1:0]                                          valid_q;
+  item_ctl_t  [     Stages-1:0]                                          ctl_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]             z0_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]             z1_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                         sector_in;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                         sector0_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                         sector1_q;
+  logic       [NumSections-1:0][    NumBins-1:0][       1:0][MWidth-1:0] m2;
+  word_t                                                                 acc_rdata;
+  word_t                                                                 sum_d;
+  word_t                                                                 sum_q;
+  logic                                                                  exit_item;
+  // RAMs [copy][bank]
+  logic       [            1:0][            1:0]                         acc_rd_sel;
+  logic       [            1:0][            1:0]                         acc_wr_sel;
+  logic       [            1:0][            1:0]                         dump_sel;
+  logic       [            1:0][            1:0]                         ram_req;
+  logic       [            1:0][            1:0]                         ram_we;
+  bank_addr_t [            1:0][            1:0]                         ram_addr;
+  word_t      [            1:0][            1:0]                         ram_rdata;
+
+  // -------------------------------------------------------------------------------------------
+  // Input: interval start and end, interlock, drain, command credits
+  // -------------------------------------------------------------------------------------------
+  // z_ready_o depends on flops and on the item's own flags, never on the datapath.
+  always_comb begin : input_control
+    int_start = z_valid_i && !z_abort_i && z_int_first_i && (z_addr_i == '0);
+    int_end   = z_valid_i && (z_last_i || (z_int_last_i && (z_addr_i == AddrLast)));
+    next_copy = !acc_copy_q;
+    interlock = int_start && busy_q[next_copy];
+    no_credit = int_end && (credit_q == '0);
+    z_ready_o = !drain_q && !interlock && !no_credit;
+    take      = z_valid_i && z_ready_o;
+    adv       = take || drain_q;
+  end
+
+  always_comb begin : item_control
+    ctl_in.data    = !z_abort_i;
+    ctl_in.reads   = !z_abort_i && !z_int_first_i;
+    ctl_in.copy    = int_start ? next_copy : acc_copy_q;
+    ctl_in.addr    = z_addr_i;
+    ctl_in.push    = int_end;
+    ctl_in.last    = z_last_i;
+    ctl_in.aborted   = z_abort_i;
+    ctl_in.discard = z_abort_i && int_open_q;
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Copy state: a copy is busy from its interval's first item until the dump releases it (or
+  // the abort that discards the interval leaves the pipeline, after the interval's writes)
+  // -------------------------------------------------------------------------------------------
+  assign exit_item = adv && valid_q[Stages-1];
+
+  always_comb begin : copy_state
+    acc_copy_d = acc_copy_q;
+    busy_d     = busy_q;
+    int_open_d = int_open_q;
+    if (take && int_start) begin
+      acc_copy_d        = next_copy;
+      busy_d[next_copy] = 1'b1;
+      int_open_d        = 1'b1;
+    end
+    if (take && (int_end || z_abort_i)) begin
+      int_open_d = 1'b0;
+    end
+    if (release_i) begin
+      busy_d[release_copy_i] = 1'b0;
+    end
+    if (exit_item && ctl_q[Stages-1].discard) begin
+      busy_d[ctl_q[Stages-1].copy] = 1'b0;
+    end
+  end
+
+  always_comb begin : dwell_state
+    dwell_open_d = dwell_open_q;
+    drain_d      = drain_q;
+    if (take && z_first_i) begin
+      dwell_open_d = 1'b1;
+    end
+    if (take && z_last_i) begin
+      dwell_open_d = 1'b0;
+      drain_d      = 1'b1;
+    end
+    if (exit_item && ctl_q[Stages-1].last) begin
+      drain_d = 1'b0;
+    end
+  end
+
+  always_comb begin : command_credits
+    credit_d = credit_q;
+    if (take && int_end && !cmd_pop_i) begin
+      credit_d = credit_q - 1'b1;
+    end else if (cmd_pop_i && !(take && int_end)) begin
+      credit_d = credit_q + 1'b1;
+    end
+  end
+
+  `ACG_FF(acc_copy_q, acc_copy_d, 1'b1, clk_i, rst_ni)
+  `ACG_FF(busy_q, busy_d, 2'b00, clk_i, rst_ni)
+  `ACG_FF(int_open_q, int_open_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(dwell_open_q, dwell_open_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(drain_q, drain_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(credit_q, credit_d, credit_t'(CmdDepth), clk_i, rst_ni)
+
+  // -------------------------------------------------------------------------------------------
+  // Dwell parameters the dumps need, taken with the dwell's first item; the next dwell's first
+  // item comes only after the drain, so every command of a dwell is built from its own values
+  // -------------------------------------------------------------------------------------------
+  always_comb begin : job_fields
+    job_d             = '0;
+    job_d.n0          = z_job_i.n0;
+    job_d.tag         = z_job_i.tag;
+    job_d.phase_count = z_job_i.phase_count;
+    job_d.map_shift   = z_job_i.map_shift;
+    job_d.map_dump    = z_job_i.map_dump;
+    job_d.bypass      = z_job_i.bypass;
+    job_d.groups      = z_job_i.groups;
+    job_d.rate        = z_job_i.rate;
+  end
+
+  // The code, carrier and count fields belong to the front end and the control.
+  assign unused_job = ^z_job_i;
+
+  `ACG_FFLNR(job_q, job_d, take && z_first_i, clk_i)
+
+  // Interval index, counted where the commands leave, in stream order.
+  always_comb begin : interval_count
+    int_cnt_d = int_cnt_q;
+    if (exit_item && ctl_q[Stages-1].push) begin
+      int_cnt_d = ctl_q[Stages-1].last ? '0 : int_cnt_q + 1'b1;
+    end
+  end
+
+  `ACG_FF(int_cnt_q, int_cnt_d, '0, clk_i, rst_ni)
+
+  always_comb begin : command
+    cmd_valid_o    = exit_item && ctl_q[Stages-1].push;
+    cmd_o          = job_q;
+    cmd_o.copy     = ctl_q[Stages-1].copy;
+    cmd_o.interval = int_cnt_q;
+    cmd_o.first    = (int_cnt_q == '0);
+    cmd_o.last     = ctl_q[Stages-1].last;
+    cmd_o.aborted  = ctl_q[Stages-1].aborted;
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Pipeline registers
+  // -------------------------------------------------------------------------------------------
+  always_comb begin : stage_valid
+    valid_d = {valid_q[Stages-2:0], take};
+  end
+
+  `ACG_FFL(valid_q, valid_d, adv, '0, clk_i, rst_ni)
+  `ACG_FFLNR(ctl_q[0], ctl_in, take, clk_i)
+  for (genvar k = 1; k < Stages; k++) begin : gen_stage_ctl
+    `ACG_FFLNR(ctl_q[k], ctl_q[k-1], adv && valid_q[k-1], clk_i)
+  end
+  `ACG_FFLNR(z0_q, z_i, take, clk_i)
+  `ACG_FFLNR(sector0_q, sector_in, take, clk_i)
+  `ACG_FFLNR(z1_q, z0_q, adv && valid_q[0], clk_i)
+  `ACG_FFLNR(sector1_q, sector0_q, adv && valid_q[0], clk_i)
+
+  acg_acq_mixer #(
+    .Cfg(Cfg)
+  ) u_mixer (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .take_i      (take && !z_abort_i),
+    .first_i     (z_first_i),
+    .dopp_step_i (z_job_i.dopp_step),
+    .rate_i      (z_job_i.rate),
+    .sector_o    (sector_in),
+    .rot_load_i  (adv && valid_q[1]),
+    .rot_z_i     (z1_q),
+    .rot_sector_i(sector1_q),
+    .m_o         (m2)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Accumulation: the word read at S0 -> S1 is held by the RAM until S2 -> S3 (the next read of
+  // that bank is issued in the same cycle and changes the output only after the edge)
+  // -------------------------------------------------------------------------------------------
+  assign acc_rdata = ram_rdata[ctl_q[2].copy][ctl_q[2].addr[0]];
+
+  always_comb begin : accumulate
+    coh_word_t old_word;
+    coh_word_t new_word;
+    old_word = coh_word_t'(acc_rdata);
+    for (int unsigned s = 0; s < NumSections; s++) begin
+      for (int unsigned b = 0; b < NumBins; b++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          coh_sum_t mixed;
+          mixed = coh_sum_t'($signed(m2[s][b][c]));
+          new_word[s][b][c] = ctl_q[2].reads ?
+            sat_coh(coh_sum_t'($signed(old_word[s][b][c])) + mixed) : coh_t'(mixed);
+        end
+      end
+    end
+    sum_d = word_t'(new_word);
+  end
+
+  `ACG_FFLNR(sum_q, sum_d, adv && valid_q[2], clk_i)
+
+  // -------------------------------------------------------------------------------------------
+  // RAM accesses: accumulation read (S0) and write (S3) in advance cycles, dump reads any cycle
+  // -------------------------------------------------------------------------------------------
+  always_comb begin : ram_access
+    for (int unsigned x = 0; x < 2; x++) begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        acc_rd_sel[x][e] = adv && valid_q[0] && ctl_q[0].reads && (ctl_q[0].copy == x[0])
+                           && (ctl_q[0].addr[0] == e[0]);
+        acc_wr_sel[x][e] = adv && valid_q[Stages-1] && ctl_q[Stages-1].data
+                           && (ctl_q[Stages-1].copy == x[0])
+                           && (ctl_q[Stages-1].addr[0] == e[0]);
+        dump_sel[x][e] = dump_rd_req_i && (dump_rd_copy_i == x[0]) && (dump_rd_addr_i[0] == e[0]);
+        ram_req[x][e] = acc_rd_sel[x][e] || acc_wr_sel[x][e] || dump_sel[x][e];
+        ram_we[x][e] = acc_wr_sel[x][e];
+        ram_addr[x][e]   = acc_wr_sel[x][e] ? ctl_q[Stages-1].addr[AddrWidth-1:1]
+                         : acc_rd_sel[x][e] ? ctl_q[0].addr[AddrWidth-1:1]
+                         : dump_rd_addr_i[AddrWidth-1:1];
+      end
+    end
+  end
+
+  for (genvar x = 0; x < 2; x++) begin : gen_copy
+    for (genvar e = 0; e < 2; e++) begin : gen_bank
+      acg_ram_1p #(
+        .Words    (BankWords),
+        .DataWidth(WordBits),
+        .MaskWidth(1)
+      ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (ram_req[x][e]),
+        .we_i   (ram_we[x][e]),
+        .addr_i (ram_addr[x][e]),
+        .wdata_i(sum_q),
+        .wmask_i(1'b1),
+        .rdata_o(ram_rdata[x][e])
+      );
+    end
+  end
+
+  assign dump_rd_data_o = ram_rdata[dump_sel_copy_i][dump_sel_bank_i];
+  assign idle_o         = !(|valid_q) && !dwell_open_q;
+
+  // -------------------------------------------------------------------------------------------
+  // Parameter checks
+  // -------------------------------------------------------------------------------------------
+  `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
+  `ACG_ASSERT_INIT(check_cmd_depth, CmdDepth >= 2)
+  // Odd read-to-write distance, shorter than a block: the read of the next block's address d
+  // comes after this block's write of d.
+  `ACG_ASSERT_INIT(check_distance, ((Stages - 1) % 2 == 1) && (Stages < Cfg.gc_taps))
+  `ACG_ASSERT_INIT(check_no_saturation_in_m, MWidth < CohWidth)
+
+  // -------------------------------------------------------------------------------------------
+  // Assertions
+  // -------------------------------------------------------------------------------------------
+`ifdef ACG_ASSERTIONS_ENABLED
+  logic [AddrWidth-1:0] prev_addr_q;
+
+  `ACG_FFLNR(prev_addr_q, z_addr_i, take, clk_i)
+
+  `ACG_ASSERT(z_valid_known, !$isunknown(z_valid_i), clk_i, rst_ni)
+  `ACG_ASSERT(z_flags_known, z_valid_i |-> !$isunknown({z_addr_i, z_first_i, z_int_first_i,
+                                                        z_int_last_i, z_last_i, z_abort_i}), clk_i,
+              rst_ni)
+  `ACG_ASSUME(z_valid_held, z_valid_i && !z_ready_o |=> z_valid_i, clk_i, rst_ni)
+  `ACG_ASSUME(z_item_stable, z_valid_i && !z_ready_o |=> $stable({z_i, z_addr_i, z_first_i,
+                                                                  z_int_first_i, z_int_last_i,
+                                                                  z_last_i, z_abort_i}), clk_i,
+              rst_ni)
+  `ACG_ASSUME(z_job_stable, z_valid_i && z_first_i && !z_ready_o |=> $stable(z_job_i), clk_i,
+              rst_ni)
+  // Items come in the order (j, d): a dwell starts at d = 0, each item follows the last.
+  `ACG_ASSUME(z_first_at_zero, z_valid_i && z_first_i && !z_abort_i |-> z_addr_i == '0, clk_i,
+              rst_ni)
+  `ACG_ASSUME(z_first_when_closed, z_valid_i && z_first_i |-> !dwell_open_q, clk_i, rst_ni)
+  `ACG_ASSUME(z_item_in_dwell, z_valid_i && !z_first_i |-> dwell_open_q, clk_i, rst_ni)
+  `ACG_ASSUME(z_addr_contiguous,
+              z_valid_i && !z_first_i && !z_abort_i |-> z_addr_i == prev_addr_q + 1'b1, clk_i,
+              rst_ni)
+  `ACG_ASSUME(z_abort_with_last, z_valid_i && z_abort_i |-> z_last_i, clk_i, rst_ni)
+  `ACG_ASSUME(z_last_ends_interval,
+              z_valid_i && z_last_i && !z_abort_i |-> z_int_last_i && (z_addr_i == AddrLast),
+              clk_i, rst_ni)
+  // One access per RAM per cycle; accumulation read and write of a copy in distinct banks.
+  for (genvar x = 0; x < 2; x++) begin : gen_ram_checks
+    for (genvar e = 0; e < 2; e++) begin : gen_bank_checks
+      `ACG_ASSERT(one_access, $onehot0({acc_rd_sel[x][e], acc_wr_sel[x][e], dump_sel[x][e]}), clk_i,
+                  rst_ni)
+    end
+    // The dump reads only a copy that no accumulation item in flight uses.
+    `ACG_ASSERT(
+      dump_copy_not_accumulated,
+      dump_rd_req_i && (dump_rd_copy_i == x[0]) |-> !(|acc_rd_sel[x]) && !(|acc_wr_sel[x]), clk_i,
+      rst_ni)
+  end
+  logic acc_rd_any;
+  logic acc_wr_any;
+  logic acc_same_copy;
+  logic acc_same_bank;
+
+  assign acc_rd_any    = |acc_rd_sel;
+  assign acc_wr_any    = |acc_wr_sel;
+  assign acc_same_copy = ctl_q[0].copy == ctl_q[Stages-1].copy;
+  assign acc_same_bank = ctl_q[0].addr[0] == ctl_q[Stages-1].addr[0];
+
+  `ACG_ASSERT(parity_banks_distinct, acc_rd_any && acc_wr_any && acc_same_copy |-> !acc_same_bank,
+              clk_i, rst_ni)
+  `ACG_ASSERT(release_of_busy, release_i |-> busy_q[release_copy_i], clk_i, rst_ni)
+  `ACG_ASSERT(start_on_free_copy, take && int_start |-> !busy_q[next_copy], clk_i, rst_ni)
+  `ACG_ASSERT(credit_in_range, credit_q <= credit_t'(CmdDepth), clk_i, rst_ni)
+  `ACG_ASSERT(credit_for_push, take && int_end |-> credit_q != '0, clk_i, rst_ni)
+  `ACG_ASSERT(no_take_in_drain, drain_q |-> !take, clk_i, rst_ni)
+  // Consecutive data items in S0 and S1 have consecutive addresses.
+  logic pair_data;
+
+  assign pair_data = valid_q[0] && valid_q[1] && ctl_q[0].data && ctl_q[1].data;
+
+  `ACG_ASSERT(pipeline_contiguous, pair_data |-> ctl_q[0].addr == ctl_q[1].addr + 1'b1, clk_i,
+              rst_ni)
+  `ACG_COVER(cover_interlock, z_valid_i && interlock, clk_i, rst_ni)
+  `ACG_COVER(cover_no_credit, z_valid_i && no_credit, clk_i, rst_ni)
+  `ACG_COVER(cover_discard, exit_item && ctl_q[Stages-1].discard, clk_i, rst_ni)
+`endif
+
+endmodule
