@@ -56,10 +56,14 @@ Scope
        host's coefficient formulas
    * - ``records``
      - epoch-record bytes and their decoding
+   * - ``acq`` (``acq_desc``, ``acq_dwell``, ``acq_job``, ``acq_records``)
+     - the group-correlator acquisition unit of :doc:`units/acq`: descriptor, checks, dwell,
+       job with confirmation and handover, job queue, correlation-map and job-done records
+       (section "Acquisition" below)
 
 Not modelled yet: slot scheduling and deadlines (the model is stated in epochs, never cycles,
-as the timing contract is), acquisition, lock and C/N0, DMA rings,
-correlation-map and snapshot records, the register file, time capture, FIFO overflow.
+as the timing contract is), lock and C/N0, DMA rings, snapshot records, the register file,
+time capture, FIFO overflow.
 
 Conventions
 -----------
@@ -156,6 +160,65 @@ API
 ``records``
    ``pack_epoch_record(epoch_out, num_fingers, *, band=0, lock_status=0, cn0=0,
    pll_disc=0, fll_disc=0, dll_disc=0) -> bytes``; ``unpack_epoch_record(data, num_fingers)``.
+
+Acquisition
+-----------
+
+``acq`` is the acquisition unit's model; its docstring lists the whole API. It computes every
+value of :doc:`units/acq` with integer arithmetic: the input stage (sums of A band samples,
+centre-carrier removal with the lane's table, two-bit requantization), the replica of each
+code group (code NCO, Gold codes from ``codes.gold_chips``, memory codes from bytes, BOC), the
+partial correlations Z of every section, chain position and cycle, the mixer bank with the
+staircase tables, the coherent copies with ``sat_24``, the amplitudes, the non-coherent sums
+with ``usat_32``, bypass, the final map in memory (dump) order, the peak list with its tie rule
+and ``phase_count``, the noise floor and the detection rule; the replica end ``P_g(N T)`` and
+the first period start in ``H <= m < N T``; the confirmation dwell and rule, the handover start
+values and configuration, channel allocation, every status, the map and job-done records as
+128-bit beats, and the descriptor ring with priority dispatch and read errors.
+
+Entry points
+   ``acq_cfg(name)`` (``AcqCfg``: S, T, B, Gmax, K, U, P); ``Descriptor``, ``CodeDesc``,
+   ``encode_descriptor``, ``decode_descriptor``, ``check_descriptor``, ``HoTemplate``;
+   ``run_dwell(samples, dwell, cfg, abort=None) -> DwellResult`` (final map, peaks, floor,
+   detection, ``rho_end``, ``wrap``, map records); ``run_job(samples, desc, cfg, wr_idx=,
+   templates=, mem=, channels=, abort=) -> JobResult`` (status, dwells, handover, records in
+   the order the unit writes them, the mask of the predicted job-done bits);
+   ``AcqQueue`` / ``run_queue`` (dispatch order and the records of a descriptor ring).
+   Band samples are a complex integer array indexed by absolute band sample index.
+
+The correlator is vectorized: the partial correlations of a chunk of blocks are one batched
+matrix product of a strided view of the correlator samples (T x T windows) with the replica
+blocks of every section, exact in float64 (sums of at most 3 T small integers); saturation is
+applied block by block whenever a running sum could reach the limit. A handset dwell of 200
+blocks takes about 0.3 s.
+
+Not modelled: the cycle counts (job cycles, correlator running cycles, busy fraction, handover
+latency; the job-done record's two cycle fields are outside the bit-exact contract, the model
+writes 0 there and ``JOB_DONE_MASK`` clears them), the register window and interrupts, the
+map ring's slots and back-pressure, the wait for samples not yet written, the AXI burst split
+of a read. A read or buffer error is an input: ``mem`` raises ``AcqReadError``, and ``abort``
+gives the first sample of the first group read back as ``SbufOverrun`` or stopped.
+
+Readings of the acquisition page where it leaves a choice (the RTL must agree or the page
+must say otherwise):
+
+* A detection without ``handover`` ends with ``Detected`` (the page's status list also puts
+  "detection without handover" under ``Done``); a job that does not detect ends with ``Done``.
+* Descriptor checks come first; the start index is resolved after them (a refused descriptor
+  never gives ``StartInvalid``); ``StartInvalid`` and refused records carry n0 = 0.
+* ``NotConfirmed`` is decided before the period-start search: ``NoBoundary`` only for a
+  confirmed job.
+* A cut dwell (``Overrun``, ``BandStopped``) gives no peaks even when the cut is in the
+  confirmation; the detected bit keeps the detection's result. In bypass, the intervals whose
+  samples all lie before the cut are dumped.
+* ``HoCfgError``: the job-done record names the channel and its start index, with the
+  handed-over bit clear.
+* A descriptor read that errors gives a job-done record with tag 0; the jobs already
+  dispatched (running or with their codes loaded) complete. TAIL counts fetched descriptors,
+  as the page's job queue paragraph says.
+* Dispatch: the next job is dispatched when a job starts on the correlator, and a dispatched
+  entry is refilled at once; records of refused, invalid and read-error jobs are written at
+  their dispatch, before the records of the job then running.
 
 Timing contract in the model
 ----------------------------
@@ -288,6 +351,21 @@ model against values that do not come from it:
        data-bit change during the PLL pull-in, and a four-quadrant PLL that does slip
    * - ``test_quantize``
      - port codes worked by hand
+   * - ``test_acq_vs_slow``
+     - ``slow_acq.py``, a scalar re-derivation of the acquisition dwell that imports nothing
+       from the model: correlator samples, coherent values of every interval, final map, peaks,
+       floor, detection, replica end and period start, map records in its own dump order;
+       both section arrangements, every rate, bypass, BOC, one-bit data, P of 1 and 2, both
+       configurations, and the saturations with the widths narrowed in both
+   * - ``test_acq_peak_position``
+     - a floating-point signal placed by the hypothesis formula is found at its (g, h, b),
+       for one and several codes, LFSR and memory codes, BOC, every rate
+   * - ``test_acq_descriptor``, ``test_acq_records``
+     - field positions typed from the formats tables and records assembled with ``struct``;
+       each check and their order; the ring's slot size
+   * - ``test_acq_job``, ``test_acq_queue``
+     - every status from a scenario built for it; the handover start index checked against
+       the signal's own code phase; confirmation tolerances; dispatch orders worked by hand
    * - ``test_signal_correlation_peak``
      - three C/A satellites in noise, quantized and passed through the front end: an FFT
        search finds each at its injected code phase and Doppler; the lane started on one

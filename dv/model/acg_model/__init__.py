@@ -3,10 +3,12 @@
 Modules: params (constants), codes (spreading codes), signals (composite stimulus), frontend
 (sample path), sbuf (buffer words and read status), codegen (code NCO, replica, finger
 functions), lane (correlator lane, epoch outputs), loop (tracking-loop engine), records (epoch
-records).
+records), acq (group-correlator acquisition: descriptor, dwell, job, queue, records; its
+docstring lists the API).
 """
 
-from . import codegen, codes, frontend, lane, loop, params, records, sbuf, signals  # noqa: F401
+from . import (acq, codegen, codes, frontend, lane, loop, params, records,  # noqa: F401
+               sbuf, signals)
 from .codegen import (ReplicaGen, chan_cfg_errors, decode_finger_func,  # noqa: F401
                       encode_finger_func, finger_weights_from_profile, profile_regs,
                       strobe_weights)

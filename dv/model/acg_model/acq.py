@@ -33,7 +33,7 @@ Dwell (acq_dwell): one pass through the correlator
         memory order (None in bypass or when aborted), map() (G, H, B) the same by
         hypothesis, coherent [(C_I, C_Q)] per interval ((T, S, B) each; bypass or keep),
         peaks [Peak(g, h, b, amp)], floor, detected, rho_end [P_g(N T)] per group, wrap
-        [Wrap(found, m, p)] per group (first period start at or after m = H), records (the
+        [Wrap(found, m, p)] per group (first period start in H <= m < N T), records (the
         dwell's map records, each a list of beats; none for a confirmation dwell),
         intervals_done, mac_cycles (N T, None when cut).
     samples: complex integer NumPy array of the job's band, index = absolute band sample
@@ -49,9 +49,10 @@ Job (acq_job)
         status, tag, n0, refused, detection, confirmation (DwellResult or None), confirmed,
         handover (Handover(chan, cfg, start, shadow) or None; cfg a chan_cfg_t dict, start
         chan_start_t, shadow chan_shadow_t), ho_values (the start values computed for a
-        confirmed job, also when no channel took them), job_done (JobDone), records (map
-        records then the job-done record, each a list of beats), beats (all beats in the
-        order the unit writes them).
+        confirmed job, also when no channel took them), job_done (JobDone), records (the
+        detection's map records then the job-done record, each a list of beats), beats (all
+        beats in the order the unit writes them), mask (per job-done beat, the bits the model
+        predicts), ho_tried, channels, mac_known, read_error.
     channels: HandoverChannels(pool, states, refuse=set(), mcode_loaded=None,
     loop_present=True): the ACQ_HO_POOL bits, the channel states, the channels whose handover
     command the scheduler refuses (a race the test sets up), the memory-code slots loaded.

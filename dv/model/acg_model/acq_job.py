@@ -66,12 +66,11 @@ class HandoverChannels:
 
 @dataclasses.dataclass
 class JobResult:
-    """Outcome of one job; records are the job's records in the order the unit writes them
-    (map records of the detection dwell, then the job-done record; a confirmation dwell dumps
-    no map), mask the bits of the job-done beats the model predicts (all but the two cycle
-    fields); mac_known: every dwell ran to the end (mac_cycles() is then the design's count of
-    correlator items, N T per dwell, a figure outside the bit-exact contract); ho_tried the channels the
-    handover command went to, in order; channels the channel side after the job."""
+    """Outcome of one job. records: the job's records in the order the unit writes them (map
+    records of the detection dwell, then the job-done record; a confirmation dwell dumps no
+    map); mask: the bits of the job-done beats the model predicts (all but the two cycle
+    fields); ho_tried: the channels the handover command went to, in order; channels: the
+    channel side after the job; mac_known: every dwell ran to the end."""
     status: AcqStatus
     tag: int
     n0: int
@@ -240,10 +239,8 @@ def run_job(samples, desc: Descriptor, cfg=None, *, wr_idx: int | None = None,
     tried = []
     mac_known = det.mac_cycles is not None
     if det.status != DwellStatus.OK:
+        # A cut detection dwell has no final map: no peaks, floor 0, no detection.
         status = _ABORT_STATUS[det.status]
-        jd.peaks = []
-        jd.floor = 0
-        jd.detected = 0
     elif not det.detected:
         status = AcqStatus.DONE
     elif not int(desc.handover):
@@ -304,12 +301,13 @@ class AcqQueue:
     (band, ring index) -> int); aborts: ring index -> the abort of run_job.
 
     Schedule: the queue fetches descriptors at TAIL while it has fewer than QUEUE_DEPTH and
-    TAIL != HEAD. A job is dispatched when the correlator is idle, and the next one as soon as
-    a job starts on the correlator (its code load overlaps the running job); each dispatch
-    takes the waiting descriptor of the highest priority, the oldest among equal priorities,
-    and the queue refills before the next dispatch. A refused descriptor, a StartInvalid job
-    and a job whose read failed give their job-done record at their dispatch (before the
-    records of the job running then); a job's own records follow when it has run.
+    TAIL != HEAD, and refills an entry as soon as it is dispatched. A job is dispatched when the
+    correlator is idle, and the next one as soon as a job starts on the correlator (its code
+    load overlaps the running job); each dispatch takes the waiting descriptor of the highest
+    priority, the oldest among equal priorities. A refused descriptor, a StartInvalid job and
+    a job whose code read failed give their job-done record at their dispatch, a descriptor
+    read error (tag 0) when it happens, in both cases before the records of the job running
+    then; after a read error the jobs already dispatched complete and no other is dispatched.
     """
 
     def __init__(self, cfg, base: int, log2_size: int, mem, *, samples=None, templates=None,
@@ -388,6 +386,9 @@ class AcqQueue:
             index, desc = self.queue.pop(pick)
             self.dispatches += 1
             self.order.append(index)
+            # The freed entry is refilled at once; a read error there stops later dispatches,
+            # not this one.
+            self._fetch()
             status = check_descriptor(desc, self.cfg)
             if status is not None:
                 self.results.append(_ended(desc, status, refused=True, index=index))

@@ -49,3 +49,54 @@ def slow_params(dwell: acq.Dwell, cfg) -> dict:
             "phase_count": dwell.phase_count, "ncoh": dwell.ncoh, "ncnc": dwell.ncnc,
             "thr": dwell.thr, "bypass": dwell.bypass, "rho": list(dwell.rho),
             "chips": [[int(c) for c in ch] for ch in dwell.chips], "boc": list(dwell.boc_en)}
+
+
+def signal(n_samples, chips, *, boc, code_phase0, code_rate, carrier_word, amp, sigma, seed):
+    """Floating-point samples rounded to integers: code phase at band sample n is
+    code_phase0 + n code_rate (chips x 2^32), the carrier advances carrier_word / 2^32 cycles
+    per sample, plus complex Gaussian noise of sigma per component."""
+    n = np.arange(n_samples, dtype=np.int64)
+    span = len(chips) << 32
+    phase = (code_phase0 + n * code_rate) % span
+    bit = chips[phase >> 32].astype(np.int64)
+    if boc:
+        bit ^= (phase >> 31) & 1
+    word = params.to_signed(int(carrier_word) & 0xFFFF_FFFF, 32)
+    s = amp * (1 - 2 * bit) * np.exp(2j * np.pi * word / 2 ** 32 * n)
+    rng = np.random.default_rng(seed)
+    s = s + rng.normal(0, sigma, n_samples) + 1j * rng.normal(0, sigma, n_samples)
+    return np.clip(np.rint(s.real), -15, 15) + 1j * np.clip(np.rint(s.imag), -15, 15)
+
+
+def signal_job(cfg="wearable", *, h0=50, b0=3, rate=0, ncoh=8, ncnc=2, n0=200, code_len=511,
+               rho_chip=17, handover=1, thr=32, seed=0, extra=2000, **fields):
+    """A one-code job on a C/A code truncated to code_len, with a signal at (0, h0, b0) by the
+    hypothesis formula. Returns (samples, descriptor, phase) with phase(n) the signal's code
+    phase at band sample n."""
+    from acg_model import codes
+    cfg = acq.acq_cfg(cfg)
+    A = 4 >> rate
+    gen = dict(codes.gps_ca_gen_cfg(7), code_len=code_len)
+    chips = codes.gold_chips(gen)
+    code_rate = 1 << 30
+    step = (1 << 32) // (2 * ncoh * cfg.T * A)
+    centre = 0x0123_4567
+    rho = rho_chip << 32
+    desc = acq.Descriptor(tag=0x31, rate=rate, ncoh=ncoh, ncnc=ncnc, phase_count=cfg.H(0),
+                          thr=thr, qthr=4, start_idx=n0, dopp_centre=centre, dopp_step=step,
+                          code_rate=code_rate, rho_chip=rho_chip, handover=handover,
+                          codes=[acq.CodeDesc.lfsr(gen, templ=2)] + [acq.CodeDesc()] * 3)
+    for k, v in fields.items():
+        setattr(desc, k, v)
+    phase0 = rho + (-n0 + A * (h0 - cfg.T + 1)) * code_rate
+    n_samples = n0 + 2 * A * (ncoh * ncnc * cfg.T + cfg.T) + extra
+    x = signal(n_samples, chips, boc=False, code_phase0=phase0, code_rate=code_rate,
+               carrier_word=centre + (b0 - cfg.B // 2) * step, amp=3.0, sigma=3.0, seed=seed)
+
+    def phase(n):
+        return (phase0 + n * code_rate) % (code_len << 32)
+    return x, desc, phase
+
+
+TEMPLATES = [acq.HoTemplate(epoch_periods=1 + t, profile=t, tap_spacing=t % 4, sec_len=t,
+                            sec_code=0x55 * t) for t in range(4)]

@@ -5,24 +5,9 @@ floating point (code, BOC, carrier, Gaussian noise), rounded to band-sample inte
 
 import numpy as np
 import pytest
+from acq_cases import signal
 
-from acg_model import acq, codes, params
-
-
-def signal(n_samples, chips, *, boc, code_phase0, code_rate, carrier_word, amp, sigma, seed):
-    """Samples whose code phase at band sample n is code_phase0 + n code_rate (chips x 2^32)
-    and whose carrier advances carrier_word / 2^32 cycles per sample."""
-    n = np.arange(n_samples, dtype=np.int64)
-    span = len(chips) << 32
-    phase = (code_phase0 + n * code_rate) % span
-    bit = chips[phase >> 32].astype(np.int64)
-    if boc:
-        bit ^= (phase >> 31) & 1
-    carrier_word = params.to_signed(carrier_word & 0xFFFF_FFFF, 32)
-    s = amp * (1 - 2 * bit) * np.exp(2j * np.pi * carrier_word / 2 ** 32 * n)
-    rng = np.random.default_rng(seed)
-    s = s + rng.normal(0, sigma, n_samples) + 1j * rng.normal(0, sigma, n_samples)
-    return np.clip(np.rint(s.real), -15, 15) + 1j * np.clip(np.rint(s.imag), -15, 15)
+from acg_model import acq, codes
 
 
 def search(cfg, *, groups, rate, g0, h0, b0, boc=False, mem_code=False, phase_count=None,

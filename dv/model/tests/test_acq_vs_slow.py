@@ -15,7 +15,7 @@ from acg_model import acq, acq_dwell
 def _compare(cfg, dwell, seed, coh_bits=24, ncoh_bits=32):
     cfg = acq.acq_cfg(cfg)
     rng = np.random.default_rng(seed + 1000)
-    first, last = acq.dwell_samples(dwell, cfg)
+    last = acq.dwell_samples(dwell, cfg)[1]
     x = random_samples(rng, last + 1 + int(rng.integers(0, 20)))
     res = acq.run_dwell(x, dwell, cfg, keep=True)
     ref = slow_dwell(x.real.astype(int).tolist(), x.imag.astype(int).tolist(),
