@@ -325,7 +325,7 @@ Correlation-map records
    dwell dumps no map. The layouts are in :doc:`../formats`.
 
 Statuses
-   ``Done`` 0 (no detection or detection without handover), ``Detected`` 1, ``HandedOver`` 2,
+   ``Done`` 0 (no detection), ``Detected`` 1 (a detection in a job without ``handover``), ``HandedOver`` 2,
    ``NotConfirmed`` 3, ``NoChannel`` 4, ``NoBoundary`` 5, ``Overrun`` 6, ``BandStopped`` 7,
    ``StartInvalid`` 8, ``ReadError`` 9, ``HoCfgError`` 10 (the scheduler took the handover START
    but found the configuration illegal, for example a memory-code slot not loaded: the channel
