@@ -483,7 +483,8 @@ Decoded by the acquisition unit (:doc:`units/acq`); offsets in ``acg_acq_pkg``.
    * - 0x0C018
      - ACQ_TAIL = 0
      - RO
-     - descriptors dispatched or refused; the host may rewrite a slot once TAIL has passed it
+     - descriptors fetched (copied into the unit's queue); the host may rewrite a slot once
+       TAIL has passed it
    * - 0x0C01C, 0x0C020
      - ACQ_ERR_ADDR_LO, _HI
      - RO
