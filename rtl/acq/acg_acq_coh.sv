@@ -3,8 +3,9 @@
 // (one-port RAM wrappers; address d in bank d mod 2, entry e = s B + b at bits [48e +: 48], I in
 // the low 24 bits). Pipeline, advanced in lockstep (one stage per item taken): S0 input register
 // and bin sectors; S0 -> S1 issues the read of address d (not in an interval's first block);
-// S1 -> S2 mixes (register in acg_acq_mixer); S2 -> S3 adds sat_24(C + M) from the held read data
-// (sat_24(M) in a first block); S3 -> out writes address d. Read and write of one advance are
+// S1 -> S2 carries the item; S2 -> S3 forms sat_24(C + M) from the held read data and the mixer
+// terms in one carry-save sum (M in a first block); S3 -> out writes address d. The narrow item
+// waits in S1, S2 instead of a wide M register. Read and write of one advance are
 // L = 3 items apart, hence in different parity banks. A stall freezes every stage: the front end
 // may pause between items; after a dwell's last item the pipeline drains with bubbles and takes
 // no item until it is empty, so the item sequence in the pipeline is always contiguous.
@@ -101,54 +102,57 @@ module acg_acq_coh #(
   endfunction
 
   // Input and interlock
-  logic                                                                  int_start;
-  logic                                                                  int_end;
-  logic                                                                  next_copy;
-  logic                                                                  interlock;
-  logic                                                                  no_credit;
-  logic                                                                  take;
-  logic                                                                  adv;
-  item_ctl_t                                                             ctl_in;
+  logic                                                                       int_start;
+  logic                                                                       int_end;
+  logic                                                                       next_copy;
+  logic                                                                       interlock;
+  logic                                                                       no_credit;
+  logic                                                                       take;
+  logic                                                                       adv;
+  item_ctl_t                                                                  ctl_in;
   // Copy and dwell state
-  logic                                                                  acc_copy_d;
-  logic                                                                  acc_copy_q;
-  logic       [            1:0]                                          busy_d;
-  logic       [            1:0]                                          busy_q;
-  logic                                                                  int_open_d;
-  logic                                                                  int_open_q;
-  logic                                                                  dwell_open_d;
-  logic                                                                  dwell_open_q;
-  logic                                                                  drain_d;
-  logic                                                                  drain_q;
-  credit_t                                                               credit_d;
-  credit_t                                                               credit_q;
-  logic       [           15:0]                                          int_cnt_d;
-  logic       [           15:0]                                          int_cnt_q;
-  dump_cmd_t                                                             job_q;
-  dump_cmd_t                                                             job_d;
-  logic                                                                  unused_job;
+  logic                                                                       acc_copy_d;
+  logic                                                                       acc_copy_q;
+  logic       [            1:0]                                               busy_d;
+  logic       [            1:0]                                               busy_q;
+  logic                                                                       int_open_d;
+  logic                                                                       int_open_q;
+  logic                                                                       dwell_open_d;
+  logic                                                                       dwell_open_q;
+  logic                                                                       drain_d;
+  logic                                                                       drain_q;
+  credit_t                                                                    credit_d;
+  credit_t                                                                    credit_q;
+  logic       [           15:0]                                               int_cnt_d;
+  logic       [           15:0]                                               int_cnt_q;
+  dump_cmd_t                                                                  job_q;
+  dump_cmd_t                                                                  job_d;
+  logic                                                                       unused_job;
   // Pipeline
-  logic       [     Stages-1:0]                                          valid_d;
-  logic       [     Stages-1:0]                                          valid_q;
-  item_ctl_t  [     Stages-1:0]                                          ctl_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]             z0_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]             z1_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                         sector_in;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                         sector0_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                         sector1_q;
-  logic       [NumSections-1:0][    NumBins-1:0][       1:0][MWidth-1:0] m2;
-  word_t                                                                 acc_rdata;
-  word_t                                                                 sum_d;
-  word_t                                                                 sum_q;
-  logic                                                                  exit_item;
+  logic       [     Stages-1:0]                                               valid_d;
+  logic       [     Stages-1:0]                                               valid_q;
+  item_ctl_t  [     Stages-1:0]                                               ctl_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  z0_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  z1_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector_in;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector0_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector1_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  z2_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector2_q;
+  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0][MWidth-1:0] term2;
+  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0]             term_neg2;
+  word_t                                                                      acc_rdata;
+  word_t                                                                      sum_d;
+  word_t                                                                      sum_q;
+  logic                                                                       exit_item;
   // RAMs [copy][bank]
-  logic       [            1:0][            1:0]                         acc_rd_sel;
-  logic       [            1:0][            1:0]                         acc_wr_sel;
-  logic       [            1:0][            1:0]                         dump_sel;
-  logic       [            1:0][            1:0]                         ram_req;
-  logic       [            1:0][            1:0]                         ram_we;
-  bank_addr_t [            1:0][            1:0]                         ram_addr;
-  word_t      [            1:0][            1:0]                         ram_rdata;
+  logic       [            1:0][            1:0]                              acc_rd_sel;
+  logic       [            1:0][            1:0]                              acc_wr_sel;
+  logic       [            1:0][            1:0]                              dump_sel;
+  logic       [            1:0][            1:0]                              ram_req;
+  logic       [            1:0][            1:0]                              ram_we;
+  bank_addr_t [            1:0][            1:0]                              ram_addr;
+  word_t      [            1:0][            1:0]                              ram_rdata;
 
   // -------------------------------------------------------------------------------------------
   // Input: interval start and end, interlock, drain, command credits
@@ -290,6 +294,8 @@ module acg_acq_coh #(
   `ACG_FFLNR(sector0_q, sector_in, take, clk_i)
   `ACG_FFLNR(z1_q, z0_q, adv && valid_q[0], clk_i)
   `ACG_FFLNR(sector1_q, sector0_q, adv && valid_q[0], clk_i)
+  `ACG_FFLNR(z2_q, z1_q, adv && valid_q[1], clk_i)
+  `ACG_FFLNR(sector2_q, sector1_q, adv && valid_q[1], clk_i)
 
   acg_acq_mixer #(
     .Cfg(Cfg)
@@ -301,10 +307,10 @@ module acg_acq_coh #(
     .dopp_step_i (z_job_i.dopp_step),
     .rate_i      (z_job_i.rate),
     .sector_o    (sector_in),
-    .rot_load_i  (adv && valid_q[1]),
-    .rot_z_i     (z1_q),
-    .rot_sector_i(sector1_q),
-    .m_o         (m2)
+    .rot_z_i     (z2_q),
+    .rot_sector_i(sector2_q),
+    .term_o      (term2),
+    .term_neg_o  (term_neg2)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -320,10 +326,14 @@ module acg_acq_coh #(
     for (int unsigned s = 0; s < NumSections; s++) begin
       for (int unsigned b = 0; b < NumBins; b++) begin
         for (int unsigned c = 0; c < 2; c++) begin
-          coh_sum_t mixed;
-          mixed = coh_sum_t'($signed(m2[s][b][c]));
-          new_word[s][b][c] = ctl_q[2].reads ?
-            sat_coh(coh_sum_t'($signed(old_word[s][b][c])) + mixed) : coh_t'(mixed);
+          coh_sum_t old_val;
+          coh_sum_t sum;
+          // In a first block the old value is 0: sat_24(M) = M, since |M| <= 9 T.
+          old_val = ctl_q[2].reads ? coh_sum_t'($signed(old_word[s][b][c])) : '0;
+          sum = old_val + coh_sum_t'($signed(term2[s][b][c][0])) +
+            coh_sum_t'($signed(term2[s][b][c][1])) + coh_sum_t'(term_neg2[s][b][c][0]) +
+            coh_sum_t'(term_neg2[s][b][c][1]);
+          new_word[s][b][c] = sat_coh(sum);
         end
       end
     end

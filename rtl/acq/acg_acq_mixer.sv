@@ -6,9 +6,11 @@
 // rate in that cycle, as at most one add of two shifted terms (|b - B/2| <= 8), and phi then
 // holds the phase of the next item. sector_o is q = phi[31:29] of the item taken in this cycle.
 // Rotation: M_I = Z_I CB[q] + Z_Q SB[q], M_Q = Z_Q CB[q] - Z_I SB[q] with CB, SB in {+-1, +-2}:
-// a shift and a sign per term and one add per component, no multiplier. m_o is registered,
-// loaded when rot_load_i is high (the accumulation pipeline's advance).
-// Latency: sector_o in the cycle of take_i; m_o one cycle after rot_load_i.
+// each product is a shift and a sign, no multiplier. The rotation is given as its two terms per
+// component, term k = (x << t) XOR {n} with its negation bit n, so that M = term_0 + term_1 +
+// n_0 + n_1 and the accumulation adds M and the old value in one carry-save sum (no adder
+// here). The terms are combinational from rot_z_i and rot_sector_i.
+// Latency: sector_o in the cycle of take_i; the terms in the cycle of their inputs.
 // Handshakes: none; the accumulation pipeline (acg_acq_coh) calls take_i once per item taken.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
@@ -29,11 +31,11 @@ module acg_acq_mixer #(
   input logic [31:0] dopp_step_i,  // with first_i
   input acg_acq_pkg::acq_rate_e rate_i,  // with first_i
   output logic [NumBins-1:0][SectorWidth-1:0] sector_o,  // q of the item
-  // Rotations
-  input logic rot_load_i,  // load m_o
+  // Rotation terms
   input logic [NumSections-1:0][1:0][ZWidth-1:0] rot_z_i,  // [s][0] I, Q
   input logic [NumBins-1:0][SectorWidth-1:0] rot_sector_i,  // q per bin
-  output logic [NumSections-1:0][NumBins-1:0][1:0][MWidth-1:0] m_o  // [s][b][0] I, Q
+  output logic [NumSections-1:0][NumBins-1:0][1:0][1:0][MWidth-1:0] term_o,  // [s][b][c][k]
+  output logic [NumSections-1:0][NumBins-1:0][1:0][1:0] term_neg_o  // negation bit of term k
 );
 
   localparam int unsigned PhaseWidth = 32;
@@ -84,23 +86,27 @@ module acg_acq_mixer #(
     if (!term.used) begin
       return '0;
     end
-    return term.neg ? (~shifted + 1'b1) : shifted;
+    return term.neg ? ~shifted : shifted;
   endfunction
 
-  // x CB[q] or x SB[q]: the table value is +-1 or +-2.
+  // The negation bit completing term_value (two's complement: ~x + 1).
+  function automatic phase_t term_carry(logic used, logic neg);
+    return phase_t'(used && neg);
+  endfunction
+
+  // x CB[q] or x SB[q] (+-1 or +-2) less its negation bit: (x << t) XOR {neg}.
   function automatic mval_t scale(mval_t value, logic neg, logic twice);
     mval_t shifted;
     shifted = twice ? (value <<< 1) : value;
-    return neg ? -shifted : shifted;
+    return neg ? ~shifted : shifted;
   endfunction
 
-  phase_t                                                 step_a;
-  phase_t [    NumBins-1:0]                               bin_word;
-  phase_t [    NumBins-1:0]                               word_q;
-  phase_t [    NumBins-1:0]                               phase_d;
-  phase_t [    NumBins-1:0]                               phase_q;
-  logic                                                   phase_valid_q;
-  logic   [NumSections-1:0][NumBins-1:0][1:0][MWidth-1:0] m_d;
+  phase_t               step_a;
+  phase_t [NumBins-1:0] bin_word;
+  phase_t [NumBins-1:0] word_q;
+  phase_t [NumBins-1:0] phase_d;
+  phase_t [NumBins-1:0] phase_q;
+  logic                 phase_valid_q;
 
   // -------------------------------------------------------------------------------------------
   // Bin words of a new dwell: A dopp_step with A = 4 >> rate, then (b - B/2) times that
@@ -119,7 +125,16 @@ module acg_acq_mixer #(
     localparam term_t TermHi = bin_term_hi(BinOffset);
     localparam term_t TermLo = bin_term_lo(BinOffset);
 
-    assign bin_word[b] = term_value(step_a, TermHi) + term_value(step_a, TermLo);
+    localparam phase_t CarryHi = term_carry(TermHi.used, TermHi.neg);
+    localparam phase_t CarryLo = term_carry(TermLo.used, TermLo.neg);
+
+    phase_t value_hi;
+    phase_t value_lo;
+
+    assign value_hi    = term_value(step_a, TermHi);
+    assign value_lo    = term_value(step_a, TermLo);
+    // One carry-save sum: both terms and their (constant) negation bits.
+    assign bin_word[b] = value_hi + value_lo + CarryHi + CarryLo;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -137,8 +152,8 @@ module acg_acq_mixer #(
   `ACG_FFL(phase_valid_q, 1'b1, take_i && first_i, 1'b0, clk_i, rst_ni)
 
   // -------------------------------------------------------------------------------------------
-  // Rotations. q: CB negative for q in 2..5, SB negative for q in 4..7, |CB| = 2 for q in
-  // {0, 3, 4, 7} and |SB| = 2 otherwise.
+  // Rotation terms. q: CB negative for q in 2..5, SB negative for q in 4..7, |CB| = 2 for q in
+  // {0, 3, 4, 7} and |SB| = 2 otherwise. I: Z_I CB[q] and Z_Q SB[q]; Q: Z_Q CB[q] and -Z_I SB[q].
   // -------------------------------------------------------------------------------------------
   always_comb begin : rotations
     for (int unsigned b = 0; b < NumBins; b++) begin
@@ -153,15 +168,19 @@ module acg_acq_mixer #(
       for (int unsigned s = 0; s < NumSections; s++) begin
         mval_t z_i;
         mval_t z_q;
-        z_i = mval_t'($signed(rot_z_i[s][0]));
-        z_q = mval_t'($signed(rot_z_i[s][1]));
-        m_d[s][b][0] = scale(z_i, cb_neg, cb_two) + scale(z_q, sb_neg, !cb_two);
-        m_d[s][b][1] = scale(z_q, cb_neg, cb_two) + scale(z_i, !sb_neg, !cb_two);
+        z_i                    = mval_t'($signed(rot_z_i[s][0]));
+        z_q                    = mval_t'($signed(rot_z_i[s][1]));
+        term_o[s][b][0][0]     = scale(z_i, cb_neg, cb_two);
+        term_o[s][b][0][1]     = scale(z_q, sb_neg, !cb_two);
+        term_o[s][b][1][0]     = scale(z_q, cb_neg, cb_two);
+        term_o[s][b][1][1]     = scale(z_i, !sb_neg, !cb_two);
+        term_neg_o[s][b][0][0] = cb_neg;
+        term_neg_o[s][b][0][1] = sb_neg;
+        term_neg_o[s][b][1][0] = cb_neg;
+        term_neg_o[s][b][1][1] = !sb_neg;
       end
     end
   end
-
-  `ACG_FFLNR(m_o, m_d, rot_load_i, clk_i)
 
   // -------------------------------------------------------------------------------------------
   // Parameter checks
@@ -174,7 +193,7 @@ module acg_acq_mixer #(
   // Assertions
   // -------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(take_known, !$isunknown({take_i, rot_load_i}), clk_i, rst_ni)
+  `ACG_ASSERT(take_known, !$isunknown(take_i), clk_i, rst_ni)
   `ACG_ASSERT(first_known, take_i |-> !$isunknown(first_i), clk_i, rst_ni)
   `ACG_ASSERT(rate_known, take_i && first_i |-> !$isunknown({rate_i, dopp_step_i}), clk_i, rst_ni)
   // The phases are defined only from a dwell's first item on.
