@@ -253,7 +253,10 @@ Channel allocation
    refused (the channel was started or taken out of the pool since the choice), the channel is
    marked tried and the next candidate is taken; with no candidate left the job ends with
    status ``NoChannel``. A handover START that is accepted is the channel's START in every
-   respect (generation, state, records).
+   respect (generation, state, records). The unit sees the channel states and pool bits
+   through registers and a registered priority encoder, at most four cycles old; a channel freed
+   within that time may be passed over for a higher-numbered one, and the scheduler's check
+   decides every race.
 
 Race with a host release
    The host releases a channel by clearing its pool bit, and stops a channel it owns with STOP.
@@ -269,7 +272,9 @@ Handover latency
    ``ACQ_HO_LATENCY`` counts core cycles from the cycle the job is confirmed to the cycle the
    scheduler grants the handed-over channel its first slot (``slot_grant_t.first``); the lane's
    first prompt accumulation follows the grant by the lane's fixed pipeline latency
-   (:doc:`lane`). Target: within one epoch plus 200 core cycles (moonshot: plus 50).
+   (:doc:`lane`). Target: within one epoch plus 200 core cycles (moonshot: plus 50). The
+   register is written at that grant; a handover that ends without one (``NoChannel``,
+   ``HoCfgError``) leaves it unchanged, and a later confirmation restarts the count.
 
 Job queue
 ---------
@@ -308,13 +313,23 @@ address of the read request is logged (``ACQ_ERR_ADDR``, ``ACQ_ERR_RESP``), ``AC
 shows the stop, the error event (IRQ_STATUS bit 5) pulses once, no further descriptor is
 fetched or dispatched, the job whose read failed is not run (its record carries status
 ``ReadError``), and the job running on the correlator completes. The host clears the stop and
-enables the queue again.
+enables the queue again. A failed descriptor read gives its ``ReadError`` record (tag 0, every
+other field 0, channel ``0xFFFF``) as soon as the record port is free; a descriptor read in
+flight when the queue stops completes and is dropped (its error is still logged and raised, with
+no record). A job already dispatched when the queue stops, by a disable or an error, runs to
+its record.
+
+The unit holds two jobs, each with its own code-RAM buffer: a descriptor is dispatched when the
+job context after the last accepted job is free, that is job k + 2 once job k has sent its
+record and job k + 1 has its codes loaded.
 
 Job completion
    A job's results leave as one job-done record on the correlation-map ring after its map
    records, then ``evt_job_done`` pulses (IRQ_STATUS bit 16); ``ACQ_JOBS_DONE`` counts it. The
    record is written when the DMA ring accepts it; the host reads it once the ring's write index
-   has passed it.
+   has passed it. An aborted dwell, detection or confirmation, leaves the record without peaks
+   (count 0; the detection's floor stays when only the confirmation was cut). With
+   ``HoCfgError`` the record carries the channel and the start index sent, with handed-over 0.
 
 Correlation-map records
    With ``map_dump`` set, the final map (amplitudes ``usat_16(floor(N / 2^map_shift))``) goes
@@ -346,7 +361,9 @@ the model reproduces; every other field of every record is. The correlator waits
 for the code chains), while samples are not yet written, while the dump of interval q is
 still running when interval q + 2 needs its copy (only when ``ncoh`` is below about P blocks or
 the map ring back-pressures), and for the next job's code load when it is longer than the
-current job. A confirmation dwell counts as part of its job.
+current job. A confirmation dwell counts as part of its job. A handover job holds the
+correlator until its detection is decided, so without a confirmation its job cycles end at that
+decision; a job that never runs (refused, ``StartInvalid``, ``ReadError``) reports 0 cycles.
 
 Memories
 --------

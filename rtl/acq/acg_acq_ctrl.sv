@@ -1,0 +1,670 @@
+// Job sequencer of the acquisition unit: takes dispatched descriptors, checks them, has their
+// codes loaded, runs the detection and confirmation dwells, decides detection and
+// confirmation, asks for the handover and offers the job-done record (doc/units/acq.rst).
+//
+// Jobs: two job contexts; context c owns code-RAM buffer c. A descriptor is taken into the
+// context nxt_q when it is free; checks and the code load of one context overlap the other's
+// run, and the accepted jobs alternate contexts, so dwells issue in dispatch order. A handover
+// job holds the next job's detection dwell until its detection is decided; a confirmation
+// dwell issues before any detection dwell. Dwell completions (run_done), results (res_valid)
+// and Z items come in issue order and go to their context through three 2-entry FIFOs.
+// Decisions: 16 N >= thr F with a 16-cycle shift-add product (also used for N = ncoh ncnc and
+// n1 = n0 + A N T); confirmation when it detects with the same code, |h1 - h0| <= 2 and
+// |b1 - b0| <= 1, and the replica found a period start.
+// Cycles: a job owns the correlator from its dispatch (idle correlator) or from the cycle after
+// the previous owner's corr_end; it releases at the last Z item of its last dwell, or for a
+// handover job without confirmation at that decision; job cycles count while it owns it, MAC
+// cycles count its Z items.
+// Latency: dispatch to load request 3 cycles (20 with handover); result to decision 18 cycles.
+// Handshakes: dispatch a same-cycle take; load, run, handover request and record valid held
+// with a stable payload until ready (record: until rec_done_i); all answers are pulses.
+`include "acg/registers.svh"
+`include "acg/assertions.svh"
+
+module acg_acq_ctrl #(
+  parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
+  parameter type band_status_t = logic,  // write index and run state of a band
+  localparam int unsigned NB = Cfg.num_bands,
+  localparam int unsigned NG = acg_acq_pkg::CodeDescMax,
+  localparam int unsigned NP = acg_acq_pkg::PeakCount,
+  localparam int unsigned RecBeats = acg_acq_pkg::JobRecBeats
+) (
+  input logic clk_i,  // core clock
+  input logic rst_ni,  // asynchronous reset, active low
+  input band_status_t [NB-1:0] band_status_i,  // write index per band
+  // Dispatch from the job queue
+  input logic disp_valid_i,  // a descriptor (or a failed read) is offered
+  output logic disp_ready_o,  // taken in this cycle
+  input acg_acq_pkg::acq_desc_t disp_desc_i,
+  input logic disp_rd_err_i,  // the offered item is a failed descriptor read
+  // Code load (front end)
+  output logic load_valid_o,  // load the job's codes
+  input logic load_ready_i,
+  output acg_acq_pkg::code_desc_t [NG-1:0] load_codes_o,
+  output logic [1:0] load_groups_o,  // log2 G
+  output logic load_buf_o,  // code-RAM buffer
+  input logic load_done_i,  // the load ended (pulse)
+  input logic load_error_i,  // with load_done_i: a memory-code read failed
+  input logic [acg_pkg::AxiAddrWidth-1:0] load_err_addr_i,
+  input logic [1:0] load_err_resp_i,
+  // Dwells (front end)
+  output logic run_valid_o,  // one dwell
+  input logic run_ready_i,
+  output acg_acq_pkg::acq_job_t run_job_o,
+  input logic run_done_i,  // the dwell's last item left the front end (pulse)
+  input acg_acq_pkg::dwell_status_e run_status_i,
+  input logic [NG-1:0][acg_pkg::CodeChipWidth-1:0] run_rho_chip_i,  // P_g(N T)
+  input logic [NG-1:0][acg_pkg::CodeFracWidth-1:0] run_rho_frac_i,
+  input logic [NG-1:0] run_wrap_found_i,  // a period start at H <= m < N T
+  input logic [NG-1:0][31:0] run_wrap_m_i,  // its m_w
+  input logic [NG-1:0][acg_pkg::CodeChipWidth-1:0] run_wrap_chip_i,  // its p_w
+  input logic [NG-1:0][acg_pkg::CodeFracWidth-1:0] run_wrap_frac_i,
+  // Z stream between front end and integrator (observed)
+  input logic z_valid_i,  // item valid
+  input logic z_ready_i,  // item taken
+  input logic z_last_i,  // last item of the dwell
+  input logic z_abort_i,  // the item carries no data
+  // Results (integrator)
+  input logic res_valid_i,  // a dwell's final map is complete (pulse)
+  input logic res_aborted_i,
+  input logic [3:0] res_count_i,  // valid peaks, 0 .. 8
+  input acg_acq_pkg::peak_rec_t [NP-1:0] res_peaks_i,  // largest first
+  input logic [31:0] res_floor_i,  // noise floor F
+  // Handover
+  output logic ho_req_valid_o,  // a confirmed job
+  input logic ho_req_ready_i,
+  output acg_pkg::sample_idx_t ho_n1_o,  // start index of the confirmation dwell
+  output acg_acq_pkg::acq_rate_e ho_rate_o,
+  output logic [15:0] ho_hyp_o,  // confirmation peak 0
+  output logic [7:0] ho_bin_o,
+  output logic [31:0] ho_wrap_m_o,  // first period start of its code
+  output logic [acg_pkg::CodeChipWidth-1:0] ho_wrap_chip_o,
+  output logic [acg_pkg::CodeFracWidth-1:0] ho_wrap_frac_o,
+  output logic [acg_pkg::CodeRateWidth-1:0] ho_code_rate_o,
+  output logic [31:0] ho_dopp_centre_o,
+  output logic [31:0] ho_dopp_step_o,
+  output logic ho_band_o,
+  output acg_acq_pkg::code_desc_t ho_code_o,  // the peak's code description
+  input logic ho_done_i,  // the handover ended (pulse)
+  input acg_acq_pkg::acq_status_e ho_status_i,
+  input logic [15:0] ho_chan_i,
+  input acg_pkg::sample_idx_t ho_start_idx_i,
+  // Job-done record
+  output logic rec_valid_o,  // a record, held until rec_done_i
+  output logic [RecBeats-1:0][acg_acq_pkg::BeatBits-1:0] rec_beats_o,
+  input logic rec_done_i,  // its last beat was taken by the ring (pulse)
+  // Events and values for the register window
+  output logic lerr_valid_o,  // a memory-code read failed (pulse)
+  output logic [acg_pkg::AxiAddrWidth-1:0] lerr_addr_o,
+  output logic [1:0] lerr_resp_o,
+  output logic job_done_o,  // a job-done record was sent (pulse), with its fields
+  output logic [7:0] job_tag_o,
+  output acg_acq_pkg::acq_status_e job_status_o,
+  output logic [15:0] job_chan_o,
+  output logic [31:0] job_cycles_o,
+  output logic [31:0] job_mac_o,
+  output logic job_refused_o,  // refused by the descriptor checks
+  output logic idle_o  // no job in any context
+);
+
+  import acg_pkg::*;
+  import acg_acq_pkg::*;
+
+  localparam int unsigned NumCtx = 2;
+  localparam int unsigned ProdWidth = 48;
+  localparam int unsigned MulSteps = 16;
+  localparam int unsigned MulCntWidth = $clog2(MulSteps);
+
+  // Dwell owner in the completion FIFOs.
+  typedef struct packed {
+    logic conf;  // confirmation dwell
+    logic ctx;
+  } owner_t;
+
+  typedef logic [NumCtx-1:0] ctx_vec_t;
+
+  // Per-context outputs.
+  acq_desc_t   [NumCtx-1:0]                                  desc;
+  ctx_vec_t                                                  free;
+  ctx_vec_t                                                  check;
+  ctx_vec_t                                                  corr;
+  ctx_vec_t                                                  corr_end;
+  ctx_vec_t                                                  mul_req;
+  logic        [NumCtx-1:0][             15:0]               mul_a;
+  logic        [NumCtx-1:0][             31:0]               mul_b;
+  ctx_vec_t                                                  load_req;
+  ctx_vec_t                                                  load_wait;
+  ctx_vec_t                                                  ready;
+  ctx_vec_t                                                  conf_ready;
+  ctx_vec_t                                                  ho_block;
+  ctx_vec_t                                                  handover;
+  acq_job_t    [NumCtx-1:0]                                  job;
+  ctx_vec_t                                                  ho_req;
+  ctx_vec_t                                                  ho_wait;
+  sample_idx_t [NumCtx-1:0]                                  ho_n1;
+  logic        [NumCtx-1:0][             15:0]               ho_hyp;
+  logic        [NumCtx-1:0][              7:0]               ho_bin;
+  logic        [NumCtx-1:0][             31:0]               ho_wrap_m;
+  logic        [NumCtx-1:0][CodeChipWidth-1:0]               ho_wrap_chip;
+  logic        [NumCtx-1:0][CodeFracWidth-1:0]               ho_wrap_frac;
+  code_desc_t  [NumCtx-1:0]                                  ho_code;
+  ctx_vec_t                                                  rec_req;
+  logic        [NumCtx-1:0][     RecBeats-1:0][BeatBits-1:0] rec_beats;
+  logic        [NumCtx-1:0][              7:0]               job_tag;
+  acq_status_e [NumCtx-1:0]                                  job_status;
+  logic        [NumCtx-1:0][             15:0]               job_chan;
+  logic        [NumCtx-1:0][             31:0]               job_cycles;
+  logic        [NumCtx-1:0][             31:0]               job_mac;
+  ctx_vec_t                                                  job_refused;
+
+  // Events routed to a context.
+  ctx_vec_t                                                  take;
+  ctx_vec_t                                                  ev_run;
+  ctx_vec_t                                                  ev_done;
+  ctx_vec_t                                                  ev_res;
+  ctx_vec_t                                                  ev_mul;
+  ctx_vec_t                                                  ev_zitem;
+  ctx_vec_t                                                  ev_zend;
+  ctx_vec_t                                                  ev_rec;
+  ctx_vec_t                                                  ev_load_ready;
+  ctx_vec_t                                                  ev_load_done;
+  ctx_vec_t                                                  ev_ho_ready;
+  ctx_vec_t                                                  ev_ho_done;
+  ctx_vec_t                                                  owner;
+
+  // ---------------------------------------------------------------------------------------------
+  // Band write indices, registered once
+  // ---------------------------------------------------------------------------------------------
+  sample_idx_t [    NB-1:0]                                  wr_idx_q;
+
+  for (genvar b = 0; b < NB; b++) begin : gen_band
+    `ACG_FF(wr_idx_q[b], band_status_i[b].wr_idx, '0, clk_i, rst_ni)
+    logic unused_running;
+    assign unused_running = band_status_i[b].running;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Dispatch into context nxt_q; the checks read that context's descriptor. Only nxt_q is ever
+  // checked or loading: it moves to the other context once its codes are loaded.
+  // ---------------------------------------------------------------------------------------------
+  logic        nxt_d;
+  logic        nxt_q;
+  logic        chk_accept;
+  acq_status_e chk_status;
+  sample_idx_t chk_n0;
+
+  // A failed descriptor read needs no context: it is taken at once and gives its ReadError
+  // record (tag 0) through the record port, before the records of the jobs running then.
+  logic        fail_d;
+  logic        fail_q;
+  logic        rec_busy_q;
+  logic        rec_fail_q;
+
+  assign disp_ready_o = disp_rd_err_i ? !fail_q : free[nxt_q];
+
+  always_comb begin : dispatch
+    take        = '0;
+    take[nxt_q] = disp_valid_i && disp_ready_o && !disp_rd_err_i;
+    fail_d      = fail_q;
+    if (disp_valid_i && disp_ready_o && disp_rd_err_i) begin
+      fail_d = 1'b1;
+    end
+    if (rec_busy_q && rec_fail_q && rec_done_i) begin
+      fail_d = 1'b0;
+    end
+    ev_load_ready        = '0;
+    ev_load_ready[nxt_q] = load_ready_i;
+    ev_load_done         = '0;
+    ev_load_done[nxt_q]  = load_done_i;
+    nxt_d                = nxt_q;
+    if (load_wait[nxt_q] && load_done_i && !load_error_i) begin
+      nxt_d = !nxt_q;
+    end
+  end
+
+  `ACG_FF(nxt_q, nxt_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(fail_q, fail_d, 1'b0, clk_i, rst_ni)
+
+  acg_acq_check #(
+    .Cfg(Cfg)
+  ) i_check (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .desc_i  (desc[nxt_q]),
+    .wr_idx_i(wr_idx_q),
+    .accept_o(chk_accept),
+    .status_o(chk_status),
+    .n0_o    (chk_n0)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Product unit: 16 x 32 shift-add, most significant multiplier bit first, one 48-bit add per
+  // cycle. A waiting context holds its request; the product is consumed in the cycle after the
+  // last step (mul_done_q), in which no new product starts.
+  // ---------------------------------------------------------------------------------------------
+  logic                   mul_busy_d;
+  logic                   mul_busy_q;
+  logic                   mul_done_q;
+  logic                   mul_ctx_d;
+  logic                   mul_ctx_q;
+  logic [MulCntWidth-1:0] mul_cnt_d;
+  logic [MulCntWidth-1:0] mul_cnt_q;
+  logic [           15:0] mul_a_d;
+  logic [           15:0] mul_a_q;
+  logic [           31:0] mul_b_d;
+  logic [           31:0] mul_b_q;
+  logic [  ProdWidth-1:0] mul_p_d;
+  logic [  ProdWidth-1:0] mul_p_q;
+
+  always_comb begin : product
+    mul_busy_d = mul_busy_q;
+    mul_ctx_d  = mul_ctx_q;
+    mul_cnt_d  = mul_cnt_q;
+    mul_a_d    = mul_a_q << 1;
+    mul_b_d    = mul_b_q;
+    mul_p_d    = (mul_p_q << 1) + (mul_a_q[15] ? ProdWidth'(mul_b_q) : '0);
+    if (mul_busy_q) begin
+      mul_cnt_d = mul_cnt_q + 1'b1;
+      if (mul_cnt_q == MulCntWidth'(MulSteps - 1)) begin
+        mul_busy_d = 1'b0;
+      end
+    end else if ((mul_req != '0) && !mul_done_q) begin
+      mul_ctx_d  = !mul_req[0];
+      mul_busy_d = 1'b1;
+      mul_cnt_d  = '0;
+      mul_a_d    = mul_a[mul_ctx_d];
+      mul_b_d    = mul_b[mul_ctx_d];
+      mul_p_d    = '0;
+    end
+    ev_mul            = '0;
+    ev_mul[mul_ctx_q] = mul_done_q;
+  end
+
+  `ACG_FF(mul_busy_q, mul_busy_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(mul_done_q, mul_busy_q && !mul_busy_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(mul_ctx_q, mul_ctx_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(mul_cnt_q, mul_cnt_d, '0, clk_i, rst_ni)
+  `ACG_FFLNR(mul_a_q, mul_a_d, mul_busy_d, clk_i)
+  `ACG_FFLNR(mul_b_q, mul_b_d, mul_busy_d, clk_i)
+  `ACG_FFLNR(mul_p_q, mul_p_d, mul_busy_d, clk_i)
+
+  // ---------------------------------------------------------------------------------------------
+  // Dwell issue: a confirmation first, else the detection dwell whose turn it is. Accepted
+  // jobs alternate contexts, so issue_ptr_q, flipped by every detection dwell, keeps dispatch
+  // order; a handover job waiting for its detection decision holds the other's detection.
+  // ---------------------------------------------------------------------------------------------
+  logic     run_busy_d;
+  logic     run_busy_q;
+  logic     run_ctx_d;
+  logic     run_ctx_q;
+  logic     run_conf_d;
+  logic     run_conf_q;
+  logic     issue_ptr_d;
+  logic     issue_ptr_q;
+  logic     run_hs;
+  ctx_vec_t det_req;
+
+  assign run_hs = run_busy_q && run_ready_i;
+
+  always_comb begin : dwell_issue
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      det_req[c] = ready[c] && (32'(issue_ptr_q) == c) && !ho_block[1-c];
+    end
+    run_busy_d  = run_busy_q;
+    run_ctx_d   = run_ctx_q;
+    run_conf_d  = run_conf_q;
+    issue_ptr_d = issue_ptr_q;
+    if (run_hs) begin
+      run_busy_d = 1'b0;
+      if (!run_conf_q) begin
+        issue_ptr_d = !issue_ptr_q;
+      end
+    end else if (!run_busy_q && (conf_ready != '0)) begin
+      run_busy_d = 1'b1;
+      run_ctx_d  = !conf_ready[0];
+      run_conf_d = 1'b1;
+    end else if (!run_busy_q && (det_req != '0)) begin
+      run_busy_d = 1'b1;
+      run_ctx_d  = !det_req[0];
+      run_conf_d = 1'b0;
+    end
+    ev_run            = '0;
+    ev_run[run_ctx_q] = run_hs;
+  end
+
+  `ACG_FF(run_busy_q, run_busy_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(run_ctx_q, run_ctx_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(run_conf_q, run_conf_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(issue_ptr_q, issue_ptr_d, 1'b0, clk_i, rst_ni)
+
+  assign run_valid_o = run_busy_q;
+  assign run_job_o   = job[run_ctx_q];
+
+  // ---------------------------------------------------------------------------------------------
+  // Dwell owners in issue order: completions, results and Z items each pop their own copy
+  // ---------------------------------------------------------------------------------------------
+  owner_t            run_owner;
+  owner_t            done_head;
+  owner_t            res_head;
+  owner_t            z_head;
+  logic   [2:0]      fifo_valid;
+  logic   [2:0]      fifo_ready;
+  logic   [2:0][1:0] fifo_level;
+  logic              z_hs;
+  logic              z_end;
+
+  assign run_owner = '{conf: run_conf_q, ctx: run_ctx_q};
+  assign z_hs      = z_valid_i && z_ready_i;
+  assign z_end     = z_hs && z_last_i;
+
+  acg_fifo_sync #(
+    .data_t(owner_t),
+    .Depth (NumCtx)
+  ) i_done_owner (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .valid_i(run_hs),
+    .ready_o(fifo_ready[0]),
+    .data_i (run_owner),
+    .valid_o(fifo_valid[0]),
+    .ready_i(run_done_i),
+    .data_o (done_head),
+    .level_o(fifo_level[0])
+  );
+
+  acg_fifo_sync #(
+    .data_t(owner_t),
+    .Depth (NumCtx)
+  ) i_res_owner (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .valid_i(run_hs),
+    .ready_o(fifo_ready[1]),
+    .data_i (run_owner),
+    .valid_o(fifo_valid[1]),
+    .ready_i(res_valid_i),
+    .data_o (res_head),
+    .level_o(fifo_level[1])
+  );
+
+  acg_fifo_sync #(
+    .data_t(owner_t),
+    .Depth (NumCtx)
+  ) i_z_owner (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .valid_i(run_hs),
+    .ready_o(fifo_ready[2]),
+    .data_i (run_owner),
+    .valid_o(fifo_valid[2]),
+    .ready_i(z_end),
+    .data_o (z_head),
+    .level_o(fifo_level[2])
+  );
+
+  always_comb begin : dwell_events
+    ev_done                = '0;
+    ev_res                 = '0;
+    ev_zitem               = '0;
+    ev_zend                = '0;
+    ev_done[done_head.ctx] = run_done_i;
+    ev_res[res_head.ctx]   = res_valid_i;
+    ev_zitem[z_head.ctx]   = z_hs && !z_abort_i;
+    ev_zend[z_head.ctx]    = z_end;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Correlator ownership: the oldest job that still needs it; a job dispatched while another
+  // owns it takes over in the cycle after that job's end of use.
+  // ---------------------------------------------------------------------------------------------
+  logic owner_valid_d;
+  logic owner_valid_q;
+  logic owner_d;
+  logic owner_q;
+
+  always_comb begin : ownership
+    owner_valid_d = owner_valid_q;
+    owner_d       = owner_q;
+    if (owner_valid_q && corr_end[owner_q]) begin
+      owner_valid_d = corr[!owner_q] && !corr_end[!owner_q];
+      owner_d       = !owner_q;
+    end
+    if (!owner_valid_d && (take != '0)) begin
+      owner_valid_d = 1'b1;
+      owner_d       = nxt_q;
+    end
+    owner          = '0;
+    owner[owner_q] = owner_valid_q;
+  end
+
+  `ACG_FF(owner_valid_q, owner_valid_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(owner_q, owner_d, 1'b0, clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------------------------
+  // Handover and record ports: one handover job at a time; records by a registered grant
+  // ---------------------------------------------------------------------------------------------
+  logic ho_ctx;
+  logic rec_busy_d;
+  logic rec_ctx_d;
+  logic rec_ctx_q;
+  logic rec_fail_d;
+
+  assign ho_ctx = ho_req[1] || ho_wait[1];
+
+  always_comb begin : ports
+    ev_ho_ready         = '0;
+    ev_ho_ready[ho_ctx] = ho_req_ready_i;
+    ev_ho_done          = '0;
+    ev_ho_done[ho_ctx]  = ho_done_i;
+    rec_busy_d          = rec_busy_q;
+    rec_ctx_d           = rec_ctx_q;
+    rec_fail_d          = rec_fail_q;
+    if (rec_busy_q && rec_done_i) begin
+      rec_busy_d = 1'b0;
+    end else if (!rec_busy_q && fail_q) begin
+      rec_busy_d = 1'b1;
+      rec_fail_d = 1'b1;
+    end else if (!rec_busy_q && (rec_req != '0)) begin
+      rec_busy_d = 1'b1;
+      rec_fail_d = 1'b0;
+      rec_ctx_d  = !rec_req[0];
+    end
+    ev_rec            = '0;
+    ev_rec[rec_ctx_q] = rec_busy_q && !rec_fail_q && rec_done_i;
+  end
+
+  `ACG_FF(rec_busy_q, rec_busy_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(rec_ctx_q, rec_ctx_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(rec_fail_q, rec_fail_d, 1'b0, clk_i, rst_ni)
+
+  // The record of a failed descriptor read: no descriptor, no job, only its status.
+  job_beat0_t fail_beat0;
+
+  always_comb begin : fail_record
+    fail_beat0          = '0;
+    fail_beat0.rec_type = RecJobDone;
+    fail_beat0.status   = AcqReadError;
+    fail_beat0.ho_chan  = NoChannel;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Job contexts
+  // ---------------------------------------------------------------------------------------------
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_job
+    acg_acq_job #(
+      .Cfg   (Cfg),
+      .CtxIdx(1'(c))
+    ) i_job (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .take_i          (take[c]),
+      .desc_i          (disp_desc_i),
+      .chk_accept_i    (chk_accept),
+      .chk_status_i    (chk_status),
+      .chk_n0_i        (chk_n0),
+      .desc_o          (desc[c]),
+      .free_o          (free[c]),
+      .check_o         (check[c]),
+      .owner_i         (owner[c]),
+      .owner_idle_i    (!owner_valid_q),
+      .corr_o          (corr[c]),
+      .corr_end_o      (corr_end[c]),
+      .mul_req_o       (mul_req[c]),
+      .mul_a_o         (mul_a[c]),
+      .mul_b_o         (mul_b[c]),
+      .mul_done_i      (ev_mul[c]),
+      .mul_p_i         (mul_p_q),
+      .load_req_o      (load_req[c]),
+      .load_ready_i    (ev_load_ready[c]),
+      .load_wait_o     (load_wait[c]),
+      .load_done_i     (ev_load_done[c]),
+      .load_error_i    (load_error_i),
+      .ready_o         (ready[c]),
+      .conf_ready_o    (conf_ready[c]),
+      .ho_block_o      (ho_block[c]),
+      .handover_o      (handover[c]),
+      .job_o           (job[c]),
+      .run_hs_i        (ev_run[c]),
+      .done_i          (ev_done[c]),
+      .run_status_i    (run_status_i),
+      .run_rho_chip_i  (run_rho_chip_i),
+      .run_rho_frac_i  (run_rho_frac_i),
+      .run_wrap_found_i(run_wrap_found_i),
+      .run_wrap_m_i    (run_wrap_m_i),
+      .run_wrap_chip_i (run_wrap_chip_i),
+      .run_wrap_frac_i (run_wrap_frac_i),
+      .res_i           (ev_res[c]),
+      .res_aborted_i   (res_aborted_i),
+      .res_count_i     (res_count_i),
+      .res_peaks_i     (res_peaks_i),
+      .res_floor_i     (res_floor_i),
+      .zitem_i         (ev_zitem[c]),
+      .zend_i          (ev_zend[c]),
+      .ho_req_o        (ho_req[c]),
+      .ho_req_ready_i  (ev_ho_ready[c]),
+      .ho_wait_o       (ho_wait[c]),
+      .ho_done_i       (ev_ho_done[c]),
+      .ho_status_i     (ho_status_i),
+      .ho_chan_i       (ho_chan_i),
+      .ho_start_idx_i  (ho_start_idx_i),
+      .ho_n1_o         (ho_n1[c]),
+      .ho_hyp_o        (ho_hyp[c]),
+      .ho_bin_o        (ho_bin[c]),
+      .ho_wrap_m_o     (ho_wrap_m[c]),
+      .ho_wrap_chip_o  (ho_wrap_chip[c]),
+      .ho_wrap_frac_o  (ho_wrap_frac[c]),
+      .ho_code_o       (ho_code[c]),
+      .rec_req_o       (rec_req[c]),
+      .rec_done_i      (ev_rec[c]),
+      .rec_beats_o     (rec_beats[c]),
+      .job_tag_o       (job_tag[c]),
+      .job_status_o    (job_status[c]),
+      .job_chan_o      (job_chan[c]),
+      .job_cycles_o    (job_cycles[c]),
+      .job_mac_o       (job_mac[c]),
+      .job_refused_o   (job_refused[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Port payloads of the context that holds each port
+  // ---------------------------------------------------------------------------------------------
+  assign load_valid_o = load_req[nxt_q];
+  assign load_codes_o = desc[nxt_q].code;
+  assign load_groups_o = desc[nxt_q].b0.groups;
+  assign load_buf_o = nxt_q;
+  assign lerr_valid_o = load_wait[nxt_q] && load_done_i && load_error_i;
+  assign lerr_addr_o = load_err_addr_i;
+  assign lerr_resp_o = load_err_resp_i;
+
+  assign ho_req_valid_o = ho_req[ho_ctx];
+  assign ho_n1_o = ho_n1[ho_ctx];
+  assign ho_rate_o = desc[ho_ctx].b0.rate;
+  assign ho_hyp_o = ho_hyp[ho_ctx];
+  assign ho_bin_o = ho_bin[ho_ctx];
+  assign ho_wrap_m_o = ho_wrap_m[ho_ctx];
+  assign ho_wrap_chip_o = ho_wrap_chip[ho_ctx];
+  assign ho_wrap_frac_o = ho_wrap_frac[ho_ctx];
+  assign ho_code_rate_o = desc[ho_ctx].b2.code_rate;
+  assign ho_dopp_centre_o = desc[ho_ctx].b1.dopp_centre;
+  assign ho_dopp_step_o = desc[ho_ctx].b1.dopp_step;
+  assign ho_band_o = desc[ho_ctx].b0.band;
+  assign ho_code_o = ho_code[ho_ctx];
+
+  always_comb begin : record_port
+    rec_valid_o   = rec_busy_q;
+    job_done_o    = rec_busy_q && rec_done_i;
+    rec_beats_o   = rec_beats[rec_ctx_q];
+    job_tag_o     = job_tag[rec_ctx_q];
+    job_status_o  = job_status[rec_ctx_q];
+    job_chan_o    = job_chan[rec_ctx_q];
+    job_cycles_o  = job_cycles[rec_ctx_q];
+    job_mac_o     = job_mac[rec_ctx_q];
+    job_refused_o = job_refused[rec_ctx_q];
+    if (rec_fail_q) begin
+      rec_beats_o    = '0;
+      rec_beats_o[0] = fail_beat0;
+      job_tag_o      = '0;
+      job_status_o   = AcqReadError;
+      job_chan_o     = NoChannel;
+      job_cycles_o   = '0;
+      job_mac_o      = '0;
+      job_refused_o  = 1'b0;
+    end
+  end
+
+  assign idle_o = (free == '1) && !fail_q && !run_busy_q && !rec_busy_q && !mul_busy_q && !mul_done_q;
+
+  // Status of the owner FIFOs: checked below, not otherwise used.
+  logic unused_fifo;
+  assign unused_fifo = ^{fifo_valid, fifo_ready, fifo_level, done_head.conf, res_head.conf,
+                         z_head.conf, check, handover};
+
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------------------------
+  `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
+  `ACG_ASSERT_INIT(check_owner_width, $bits(owner_t) == 2)
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifdef ACG_ASSERTIONS_ENABLED
+  `ACG_ASSERT(ctrl_known, !$isunknown({disp_valid_i, load_ready_i, load_done_i, run_ready_i,
+                                       run_done_i, res_valid_i, ho_req_ready_i, ho_done_i,
+                                       rec_done_i, z_valid_i, z_ready_i}), clk_i, rst_ni)
+  // Handshakes: valid held until ready with a stable payload.
+  `ACG_ASSERT(run_held, run_valid_o && !run_ready_i |=> run_valid_o && $stable(run_job_o), clk_i,
+              rst_ni)
+  `ACG_ASSERT(load_held, load_valid_o && !load_ready_i |=> load_valid_o && $stable
+                         ({load_codes_o, load_groups_o, load_buf_o}), clk_i, rst_ni)
+  `ACG_ASSERT(ho_held, ho_req_valid_o && !ho_req_ready_i |=> ho_req_valid_o && $stable(ho_n1_o)
+                       && $stable(ho_code_o) && $stable(ho_wrap_m_o), clk_i, rst_ni)
+  `ACG_ASSERT(rec_held, rec_valid_o && !rec_done_i |=> rec_valid_o && $stable(rec_beats_o), clk_i,
+              rst_ni)
+  // One context prepares at a time (the checks and the load port are shared), one handover.
+  `ACG_ASSERT(
+    prepare_in_nxt,
+    (load_req | load_wait | check) == ((load_req | load_wait | check) & (NumCtx'(1) << nxt_q)),
+    clk_i, rst_ni)
+  `ACG_ASSERT(one_handover, !((ho_req[0] || ho_wait[0]) && (ho_req[1] || ho_wait[1])), clk_i,
+              rst_ni)
+  `ACG_ASSERT(one_conf, $onehot0(conf_ready), clk_i, rst_ni)
+  `ACG_ASSERT(run_onehot, $onehot0(ev_run) && $onehot0(ev_rec), clk_i, rst_ni)
+  // The owner FIFOs never overflow and are never popped empty.
+  `ACG_ASSERT(owner_push_fits, run_hs |-> (fifo_ready == '1), clk_i, rst_ni)
+  `ACG_ASSUME(done_has_owner, run_done_i |-> fifo_valid[0], clk_i, rst_ni)
+  `ACG_ASSUME(res_has_owner, res_valid_i |-> fifo_valid[1], clk_i, rst_ni)
+  `ACG_ASSUME(z_has_owner, z_valid_i |-> fifo_valid[2], clk_i, rst_ni)
+  // Ownership: the owner needs the correlator, and a job that needs it has an owner.
+  `ACG_ASSERT(owner_holds, owner_valid_q |-> corr[owner_q], clk_i, rst_ni)
+  `ACG_ASSERT(corr_owned, (corr != '0) |-> owner_valid_q, clk_i, rst_ni)
+  `ACG_ASSERT(mul_no_overlap, mul_done_q |-> !mul_busy_q, clk_i, rst_ni)
+  `ACG_COVER(cover_two_dwells, (fifo_level[1] == 2'd2), clk_i, rst_ni)
+  `ACG_COVER(cover_conf_issue, run_hs && run_conf_q, clk_i, rst_ni)
+`endif
+
+endmodule

@@ -1,0 +1,467 @@
+// Acquisition handover: start values of a confirmed signal, channel allocation and the
+// ChanCmdHandover command to the channel's scheduler (doc/units/acq.rst, "Confirmation and
+// handover", "Channel allocation", "Race with a host release", "Handover latency").
+//
+// Function: a request carries the confirmation peak (g, h1, b1), n1, m_w, p_w and the job's
+// fields. The start values (start_idx = n1 + A (m_w - h1 + T - 1), carr_rate = dopp_centre +
+// (b1 - B/2) dopp_step) take CalcSteps cycles, one add each. Meanwhile the candidate vector
+// pool AND free state AND NOT tried goes through a registered priority encoder (SearchLatency
+// cycles: the vector, groups of 16, the lowest group). The lowest candidate gets the command on
+// lane c mod NL, valid held until ready; a refusal marks the channel tried and the search runs
+// again on the updated vector; done answers HandedOver, or HoCfgError when the channel is in
+// ChanCfgError one cycle after the answer; no candidate left answers NoChannel.
+// Latency: the command is offered CalcSteps + 1 cycles after the request at the earliest; a
+// refusal costs SearchLatency + 1 cycles. lat_valid_o pulses at the first grant of the
+// handed-over channel with the cycles since the request (the confirmation), saturating.
+// Handshakes: req valid/ready; cmd valid/ready per lane, one command outstanding; the answers
+// and grants are one-cycle pulses.
+`include "acg/registers.svh"
+`include "acg/assertions.svh"
+
+module acg_acq_handover #(
+  parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
+  parameter type host_cmd_t = logic,  // channel command: op, chan, cfg, start, shadow
+  parameter type chan_idx_t = logic,  // global channel index
+  localparam int unsigned NL = Cfg.num_lanes,
+  localparam int unsigned NC = Cfg.num_channels,
+  localparam int unsigned NLoc = NC / NL
+) (
+  input logic clk_i,  // core clock
+  input logic rst_ni,  // asynchronous reset, active low
+  // Request from the job sequencer (the cycle the job is confirmed)
+  input logic req_valid_i,  // a confirmed job
+  output logic req_ready_o,  // no handover in progress
+  input acg_pkg::sample_idx_t req_n1_i,  // start index of the confirmation dwell
+  input acg_acq_pkg::acq_rate_e req_rate_i,  // correlator rate (A = 4 >> rate)
+  input logic [15:0] req_hyp_i,  // confirmation peak 0: hypothesis h1
+  input logic [7:0] req_bin_i,  // and bin b1
+  input logic [31:0] req_wrap_m_i,  // first period start m_w of code g
+  input logic [acg_pkg::CodeChipWidth-1:0] req_wrap_chip_i,  // p_w: chip
+  input logic [acg_pkg::CodeFracWidth-1:0] req_wrap_frac_i,  // p_w: fraction
+  input logic [acg_pkg::CodeRateWidth-1:0] req_code_rate_i,  // descriptor code_rate
+  input logic [31:0] req_dopp_centre_i,  // descriptor dopp_centre
+  input logic [31:0] req_dopp_step_i,  // descriptor dopp_step
+  input logic req_band_i,  // the job's band
+  input acg_acq_pkg::code_desc_t req_code_i,  // code description g
+  input acg_acq_pkg::ho_template_t [acg_acq_pkg::NumTemplates-1:0] templates_i,
+  // Answer to the job sequencer
+  output logic done_o,  // the handover ended (pulse)
+  output acg_acq_pkg::acq_status_e status_o,  // HandedOver, HoCfgError or NoChannel
+  output logic [15:0] chan_o,  // the channel, NoChannel for none
+  output acg_pkg::sample_idx_t start_idx_o,  // the start index sent, 0 for none
+  // Channel states and pool
+  input logic [NC-1:0] pool_i,  // ACQ_HO_POOL bit per global channel
+  input acg_pkg::chan_state_e [NL-1:0][NLoc-1:0] chan_state_i,  // local k of lane l: k NL + l
+  // Handover commands to the schedulers
+  output logic [NL-1:0] cmd_valid_o,  // a command for lane l
+  input logic [NL-1:0] cmd_ready_i,
+  output host_cmd_t cmd_o,  // op = ChanCmdHandover
+  input logic [NL-1:0] cmd_done_i,  // the command was executed (pulse)
+  input logic [NL-1:0] cmd_refused_i,  // the command was refused (pulse)
+  // First slot grants
+  input logic [NL-1:0] grant_first_i,  // a grant with first = 1 was taken on lane l
+  input chan_idx_t [NL-1:0] grant_chan_i,  // its channel
+  // Handover latency
+  output logic lat_valid_o,  // ACQ_HO_LATENCY update (pulse)
+  output logic [31:0] lat_o  // cycles from the confirmation to the first grant
+);
+
+  import acg_pkg::*;
+  import acg_acq_pkg::*;
+
+  localparam int unsigned T = Cfg.gc_taps;
+  localparam int unsigned B = Cfg.doppler_bins;
+  localparam int unsigned ChanWidth = $clog2(NC);
+  localparam int unsigned LaneWidth = (NL > 1) ? $clog2(NL) : 1;
+  localparam int unsigned GroupSize = (NC < 16) ? NC : 16;
+  localparam int unsigned NumGroups = NC / GroupSize;
+  localparam int unsigned GroupIdxWidth = $clog2(GroupSize);
+  localparam int unsigned GroupSelWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  // |b1 - B/2| <= B/2: bits of that magnitude, one add per bit.
+  localparam int unsigned MagBits = $clog2(B / 2 + 1);
+  localparam int unsigned CalcSteps = MagBits + 1;
+  localparam int unsigned StepWidth = $clog2(CalcSteps + 1);
+  // Registers between the tried vector and the selection: candidates, groups, selection.
+  localparam int unsigned SearchLatency = 3;
+  localparam int unsigned DiffWidth = 34;  // m_w + T - 1 - h1, non-negative
+
+  typedef logic [NC-1:0] chan_vec_t;
+  typedef logic [ChanWidth-1:0] chan_t;
+
+  // Handover sequence.
+  typedef enum logic [2:0] {
+    HoIdle   = 3'd0,  // wait for a confirmed job
+    HoCalc   = 3'd1,  // start values, one add per cycle; the first search runs meanwhile
+    HoSearch = 3'd2,  // wait for the encoder to reflect the tried vector, then choose
+    HoCmd    = 3'd3,  // command offered to the channel's lane
+    HoWait   = 3'd4,  // wait for the scheduler's answer
+    HoCheck  = 3'd5   // executed: the channel state tells HandedOver from HoCfgError
+  } ho_state_e;
+
+  ho_state_e                        state_d;
+  ho_state_e                        state_q;
+  logic         [    StepWidth-1:0] step_d;
+  logic         [    StepWidth-1:0] step_q;
+  logic         [              1:0] settle_d;
+  logic         [              1:0] settle_q;
+  chan_vec_t                        tried_d;
+  chan_vec_t                        tried_q;
+  chan_t                            chan_d;
+  chan_t                            chan_q;
+  logic                             done_d;
+  acq_status_e                      status_d;
+  logic                             accept;
+
+  // Request fields, held for the whole handover.
+  sample_idx_t                      n1_q;
+  acq_rate_e                        rate_q;
+  logic         [             15:0] hyp_q;
+  logic         [              7:0] bin_q;
+  logic         [             31:0] wrap_m_q;
+  logic         [CodeChipWidth-1:0] wrap_chip_q;
+  logic         [CodeFracWidth-1:0] wrap_frac_q;
+  logic         [CodeRateWidth-1:0] code_rate_q;
+  logic         [             31:0] centre_q;
+  logic         [             31:0] dstep_q;
+  logic                             band_q;
+  code_desc_t                       code_q;
+  ho_template_t                     templ_q;
+
+  assign req_ready_o = (state_q == HoIdle);
+  assign accept      = req_valid_i && req_ready_o;
+
+  `ACG_FFLNR(n1_q, req_n1_i, accept, clk_i)
+  `ACG_FFLNR(rate_q, req_rate_i, accept, clk_i)
+  `ACG_FFLNR(hyp_q, req_hyp_i, accept, clk_i)
+  `ACG_FFLNR(bin_q, req_bin_i, accept, clk_i)
+  `ACG_FFLNR(wrap_m_q, req_wrap_m_i, accept, clk_i)
+  `ACG_FFLNR(wrap_chip_q, req_wrap_chip_i, accept, clk_i)
+  `ACG_FFLNR(wrap_frac_q, req_wrap_frac_i, accept, clk_i)
+  `ACG_FFLNR(code_rate_q, req_code_rate_i, accept, clk_i)
+  `ACG_FFLNR(centre_q, req_dopp_centre_i, accept, clk_i)
+  `ACG_FFLNR(dstep_q, req_dopp_step_i, accept, clk_i)
+  `ACG_FFLNR(band_q, req_band_i, accept, clk_i)
+  `ACG_FFLNR(code_q, req_code_i, accept, clk_i)
+  // The template is taken with the request, so that a template write cannot change a command
+  // on offer.
+  `ACG_FFLNR(templ_q, templates_i[req_code_i.templ], accept, clk_i)
+
+  logic unused_code_rsvd;
+  assign unused_code_rsvd = ^{code_q.rsvd_110, code_q.rsvd_30, code_q.rsvd_9, code_q.templ};
+
+  // ---------------------------------------------------------------------------------------------
+  // Start values: one add per step
+  // ---------------------------------------------------------------------------------------------
+  logic        [   DiffWidth-1:0] diff_d;
+  logic        [   DiffWidth-1:0] diff_q;
+  sample_idx_t                    start_d;
+  sample_idx_t                    start_q;
+  logic        [            31:0] acc_d;
+  logic        [            31:0] acc_q;
+  logic        [            31:0] carr_d;
+  logic        [            31:0] carr_q;
+  logic        [     MagBits-1:0] bin_mag;
+  logic                           bin_neg;
+  logic        [2**StepWidth-1:0] bin_bits;
+
+  always_comb begin : start_values
+    logic signed [8:0] bin_off;
+    bin_off = $signed({1'b0, bin_q}) - $signed(9'(B / 2));
+    bin_neg = bin_off[8];
+    bin_mag = MagBits'(bin_neg ? -bin_off : bin_off);
+    bin_bits = (2 ** StepWidth)'(bin_mag);
+    diff_d = diff_q;
+    start_d = start_q;
+    acc_d = acc_q;
+    carr_d = carr_q;
+    if (state_q == HoCalc) begin
+      if (step_q == '0) begin
+        diff_d = DiffWidth'(wrap_m_q) + DiffWidth'(T - 1) - DiffWidth'(hyp_q);
+        acc_d  = '0;
+      end
+      if (step_q == StepWidth'(1)) begin
+        // A diff: A = 4 >> rate band samples per correlator sample.
+        start_d = n1_q + (SampleIdxWidth'(diff_q) << (2 - 32'(rate_q)));
+      end
+      // |b1 - B/2| dopp_step, one shifted partial product per step.
+      if (32'(step_q) < MagBits) begin
+        acc_d = ((step_q == '0) ? 32'd0 : acc_q) + (bin_bits[step_q] ? (dstep_q << step_q) : 32'd0);
+      end
+      if (32'(step_q) == MagBits) begin
+        carr_d = bin_neg ? (centre_q - acc_q) : (centre_q + acc_q);
+      end
+    end
+  end
+
+  `ACG_FFLNR(diff_q, diff_d, state_q == HoCalc, clk_i)
+  `ACG_FFLNR(start_q, start_d, state_q == HoCalc, clk_i)
+  `ACG_FFLNR(acc_q, acc_d, state_q == HoCalc, clk_i)
+  `ACG_FFLNR(carr_q, carr_d, state_q == HoCalc, clk_i)
+
+  // ---------------------------------------------------------------------------------------------
+  // Candidate search: registered vector, groups of GroupSize, lowest group
+  // ---------------------------------------------------------------------------------------------
+  chan_vec_t                                        free_q;
+  chan_vec_t                                        cfg_err_q;
+  chan_vec_t                                        cand_q;
+  logic      [    NumGroups-1:0]                    grp_any_d;
+  logic      [    NumGroups-1:0]                    grp_any_q;
+  logic      [    NumGroups-1:0][GroupIdxWidth-1:0] grp_idx_d;
+  logic      [    NumGroups-1:0][GroupIdxWidth-1:0] grp_idx_q;
+  logic                                             sel_any;
+  logic      [GroupSelWidth-1:0]                    sel_grp;
+  logic                                             sel_valid_q;
+  chan_t                                            sel_chan_q;
+
+  for (genvar c = 0; c < NC; c++) begin : gen_chan_state
+    chan_state_e state;
+    assign state = chan_state_i[c%NL][c/NL];
+    `ACG_FF(free_q[c], state inside {ChanIdle, ChanOverrun, ChanCfgError}, 1'b0, clk_i, rst_ni)
+    `ACG_FF(cfg_err_q[c], state == ChanCfgError, 1'b0, clk_i, rst_ni)
+  end
+
+  `ACG_FF(cand_q, pool_i & free_q & ~tried_q, '0, clk_i, rst_ni)
+
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_group
+    logic [GroupSize-1:0] gnt;
+    acg_arb_fixed #(
+      .N(GroupSize)
+    ) i_group (
+      .req_i    (cand_q[g*GroupSize+:GroupSize]),
+      .gnt_o    (gnt),
+      .gnt_idx_o(grp_idx_d[g]),
+      .valid_o  (grp_any_d[g])
+    );
+    logic unused_gnt;
+    assign unused_gnt = ^gnt;
+  end
+
+  `ACG_FF(grp_any_q, grp_any_d, '0, clk_i, rst_ni)
+  `ACG_FF(grp_idx_q, grp_idx_d, '0, clk_i, rst_ni)
+
+  logic [NumGroups-1:0] sel_gnt;
+
+  acg_arb_fixed #(
+    .N(NumGroups)
+  ) i_group_sel (
+    .req_i    (grp_any_q),
+    .gnt_o    (sel_gnt),
+    .gnt_idx_o(sel_grp),
+    .valid_o  (sel_any)
+  );
+
+  logic unused_sel_gnt;
+  assign unused_sel_gnt = ^sel_gnt;
+
+  `ACG_FF(sel_valid_q, sel_any, 1'b0, clk_i, rst_ni)
+  `ACG_FF(sel_chan_q, ChanWidth'(32'(sel_grp) * GroupSize + 32'(grp_idx_q[sel_grp])), '0, clk_i,
+          rst_ni)
+
+  // ---------------------------------------------------------------------------------------------
+  // Handover sequence
+  // ---------------------------------------------------------------------------------------------
+  logic [LaneWidth-1:0] lane;
+  logic                 lane_ready;
+  logic                 lane_done;
+  logic                 lane_refused;
+
+  // NL is 1 or 2: the lane is the channel's low bit, or 0.
+  assign lane         = LaneWidth'(chan_q) & LaneWidth'(NL - 1);
+  assign lane_ready   = cmd_ready_i[lane];
+  assign lane_done    = cmd_done_i[lane];
+  assign lane_refused = cmd_refused_i[lane];
+
+  always_comb begin : sequence_next
+    state_d  = state_q;
+    step_d   = step_q;
+    settle_d = (settle_q != '0) ? settle_q - 1'b1 : '0;
+    tried_d  = tried_q;
+    chan_d   = chan_q;
+    done_d   = 1'b0;
+    status_d = AcqHandedOver;
+    case (state_q)
+      HoIdle: begin
+        if (accept) begin
+          state_d  = HoCalc;
+          step_d   = '0;
+          tried_d  = '0;
+          settle_d = 2'(SearchLatency);
+        end
+      end
+      HoCalc: begin
+        step_d = step_q + 1'b1;
+        if (32'(step_q) == CalcSteps - 1) begin
+          state_d = HoSearch;
+        end
+      end
+      HoSearch: begin
+        if (settle_q == '0) begin
+          if (sel_valid_q) begin
+            state_d = HoCmd;
+            chan_d  = sel_chan_q;
+          end else begin
+            state_d  = HoIdle;
+            done_d   = 1'b1;
+            status_d = AcqNoChannel;
+          end
+        end
+      end
+      HoCmd: begin
+        if (lane_ready) begin
+          state_d = HoWait;
+        end
+      end
+      HoWait: begin
+        if (lane_refused) begin
+          // Taken or released since the choice: the next candidate.
+          state_d         = HoSearch;
+          tried_d[chan_q] = 1'b1;
+          settle_d        = 2'(SearchLatency);
+        end else if (lane_done) begin
+          state_d = HoCheck;
+        end
+      end
+      HoCheck: begin
+        state_d  = HoIdle;
+        done_d   = 1'b1;
+        status_d = cfg_err_q[chan_q] ? AcqHoCfgError : AcqHandedOver;
+      end
+      default: state_d = HoIdle;
+    endcase
+  end
+
+  `ACG_FF(state_q, state_d, HoIdle, clk_i, rst_ni)
+  `ACG_FF(step_q, step_d, '0, clk_i, rst_ni)
+  `ACG_FF(settle_q, settle_d, '0, clk_i, rst_ni)
+  `ACG_FF(tried_q, tried_d, '0, clk_i, rst_ni)
+  `ACG_FF(chan_q, chan_d, '0, clk_i, rst_ni)
+  `ACG_FF(done_o, done_d, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(status_o, status_d, done_d, AcqNoChannel, clk_i, rst_ni)
+  `ACG_FFL(chan_o, (status_d == AcqNoChannel) ? NoChannel : 16'(chan_q), done_d, NoChannel, clk_i,
+           rst_ni)
+  `ACG_FFL(start_idx_o, (status_d == AcqNoChannel) ? '0 : start_q, done_d, '0, clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------------------------
+  // Command: ChanCmdHandover with the description's configuration and the template's fields
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : command
+    cmd_o = '0;
+    cmd_o.op = ChanCmdHandover;
+    cmd_o.chan = chan_idx_t'(chan_q);
+    cmd_o.cfg.band = band_q;
+    cmd_o.cfg.code_src = code_q.code_src;
+    cmd_o.cfg.mcode_slot = code_q.mcode_slot;
+    cmd_o.cfg.code_len = code_q.code_len;
+    // The description's bits as they are: for a memory code the LFSR fields hold its address
+    // bits, which a memory-code channel does not use.
+    cmd_o.cfg.lfsr_a_len = code_q.a_len;
+    cmd_o.cfg.lfsr_a_taps = code_q.a_taps;
+    cmd_o.cfg.lfsr_a_init = code_q.a_init;
+    cmd_o.cfg.lfsr_a_short = code_q.a_short;
+    cmd_o.cfg.lfsr_b_len = code_q.b_len;
+    cmd_o.cfg.lfsr_b_taps = code_q.b_taps;
+    cmd_o.cfg.lfsr_b_init = code_q.b_init;
+    cmd_o.cfg.boc_en = code_q.boc_en;
+    cmd_o.cfg.sec_len = templ_q.sec_len;
+    cmd_o.cfg.sec_code = templ_q.sec_code;
+    cmd_o.cfg.epoch_periods = templ_q.epoch_periods;
+    cmd_o.cfg.loop_closed = templ_q.loop_closed;
+    cmd_o.start.start_idx = start_q;
+    cmd_o.start.code_chip = wrap_chip_q;
+    cmd_o.start.code_frac = wrap_frac_q;
+    cmd_o.start.sec_idx = '0;
+    cmd_o.start.period_idx = '0;
+    cmd_o.start.carr_phase = '0;
+    cmd_o.shadow.code_rate = code_rate_q;
+    cmd_o.shadow.carr_rate = carr_q;
+    cmd_o.shadow.profile = templ_q.profile;
+    cmd_o.shadow.tap_spacing = templ_q.tap_spacing;
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : gen_cmd_valid
+    assign cmd_valid_o[l] = (state_q == HoCmd) && (32'(lane) == l);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Handover latency: from the confirmation to the first grant of the handed-over channel
+  // ---------------------------------------------------------------------------------------------
+  logic [31:0] lat_cnt_d;
+  logic [31:0] lat_cnt_q;
+  logic        armed_d;
+  logic        armed_q;
+  logic        grant_hit;
+  logic        lat_valid_d;
+
+  always_comb begin : latency
+    grant_hit = 1'b0;
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (grant_first_i[l] && (ChanWidth'(grant_chan_i[l]) == chan_q)) begin
+        grant_hit = 1'b1;
+      end
+    end
+    lat_cnt_d   = (lat_cnt_q != '1) ? lat_cnt_q + 1'b1 : lat_cnt_q;
+    armed_d     = armed_q;
+    lat_valid_d = 1'b0;
+    if (armed_q && grant_hit) begin
+      armed_d     = 1'b0;
+      lat_valid_d = 1'b1;
+    end
+    if ((state_q == HoCheck) && !cfg_err_q[chan_q]) begin
+      armed_d = 1'b1;
+    end
+    // A new confirmation restarts the measurement.
+    if (accept) begin
+      lat_cnt_d = '0;
+      armed_d   = 1'b0;
+    end
+  end
+
+  `ACG_FF(lat_cnt_q, lat_cnt_d, '0, clk_i, rst_ni)
+  `ACG_FF(armed_q, armed_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(lat_valid_o, lat_valid_d, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(lat_o, lat_cnt_q, lat_valid_d, '0, clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------------------------
+  `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
+  `ACG_ASSERT_INIT(check_groups, NumGroups * GroupSize == NC)
+  `ACG_ASSERT_INIT(check_chan_width, $bits(chan_idx_t) == ChanWidth)
+  `ACG_ASSERT_INIT(check_lanes, (NL == 1) || (NL == 2))
+  `ACG_ASSERT_INIT(check_steps, CalcSteps >= 2)
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifdef ACG_ASSERTIONS_ENABLED
+  `ACG_ASSERT(ctrl_known, !$isunknown({req_valid_i, cmd_ready_i, cmd_done_i, cmd_refused_i,
+                                       grant_first_i}), clk_i, rst_ni)
+  `ACG_ASSERT(state_legal, state_q inside {HoIdle, HoCalc, HoSearch, HoCmd, HoWait, HoCheck},
+              clk_i, rst_ni)
+  // Valid held until ready, payload stable, at most one lane offered.
+  `ACG_ASSERT(cmd_onehot, $onehot0(cmd_valid_o), clk_i, rst_ni)
+  `ACG_ASSERT(cmd_held, (cmd_valid_o & ~cmd_ready_i) != '0 |=> (cmd_valid_o == $past(cmd_valid_o)),
+              clk_i, rst_ni)
+  `ACG_ASSERT(cmd_stable, (cmd_valid_o & ~cmd_ready_i) != '0 |=> $stable(cmd_o), clk_i, rst_ni)
+  // One command outstanding: answers only for the command in flight, never both at once.
+  `ACG_ASSUME(answer_expected, (cmd_done_i | cmd_refused_i) != '0 |-> (state_q == HoWait), clk_i,
+              rst_ni)
+  logic [NL-1:0] answers;
+  assign answers = cmd_done_i | cmd_refused_i;
+  `ACG_ASSUME(answer_lane, (answers & ~(NL'(1) << lane)) == '0, clk_i, rst_ni)
+  `ACG_ASSUME(answer_onehot, !(lane_done && lane_refused), clk_i, rst_ni)
+  // The command goes to a candidate: in the pool, not tried.
+  `ACG_ASSERT(cmd_to_candidate,
+              (state_q == HoSearch) && (state_d == HoCmd) |-> !tried_q[sel_chan_q], clk_i, rst_ni)
+  `ACG_ASSERT(done_status_legal,
+              done_o |-> status_o inside {AcqHandedOver, AcqHoCfgError, AcqNoChannel}, clk_i,
+              rst_ni)
+  logic calc_ok;
+  assign calc_ok = (DiffWidth'(wrap_m_q) + DiffWidth'(T - 1) >= DiffWidth'(hyp_q));
+  `ACG_ASSERT(calc_no_overflow, (state_q == HoCalc) && (step_q == '0) |-> calc_ok, clk_i, rst_ni)
+  `ACG_COVER(cover_refused, (state_q == HoWait) && lane_refused, clk_i, rst_ni)
+  `ACG_COVER(cover_no_channel, done_o && (status_o == AcqNoChannel), clk_i, rst_ni)
+  `ACG_COVER(cover_latency, lat_valid_o, clk_i, rst_ni)
+`endif
+
+endmodule
