@@ -123,8 +123,8 @@ module acg_acq_coh #(
   logic                                                                       drain_q;
   credit_t                                                                    credit_d;
   credit_t                                                                    credit_q;
-  logic       [           15:0]                                               int_cnt_d;
-  logic       [           15:0]                                               int_cnt_q;
+  logic       [ CountWidth-1:0]                                               int_cnt_d;
+  logic       [ CountWidth-1:0]                                               int_cnt_q;
   dump_cmd_t                                                                  job_q;
   dump_cmd_t                                                                  job_d;
   logic                                                                       unused_job;
@@ -176,7 +176,7 @@ module acg_acq_coh #(
     ctl_in.addr    = z_addr_i;
     ctl_in.push    = int_end;
     ctl_in.last    = z_last_i;
-    ctl_in.aborted   = z_abort_i;
+    ctl_in.aborted = z_abort_i;
     ctl_in.discard = z_abort_i && int_open_q;
   end
 
@@ -455,6 +455,9 @@ module acg_acq_coh #(
   `ACG_ASSERT(credit_in_range, credit_q <= credit_t'(CmdDepth), clk_i, rst_ni)
   `ACG_ASSERT(credit_for_push, take && int_end |-> credit_q != '0, clk_i, rst_ni)
   `ACG_ASSERT(no_take_in_drain, drain_q |-> !take, clk_i, rst_ni)
+  `ACG_ASSERT(interval_count_no_wrap,
+              exit_item && ctl_q[Stages-1].push && !ctl_q[Stages-1].last |-> int_cnt_q != '1,
+              clk_i, rst_ni)
   // Consecutive data items in S0 and S1 have consecutive addresses.
   logic pair_data;
 

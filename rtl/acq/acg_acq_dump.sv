@@ -40,8 +40,8 @@ module acg_acq_dump #(
   output logic coh_rd_req_o,  // read address
   output logic coh_rd_copy_o,  // of this copy
   output logic [AddrWidth-1:0] coh_rd_addr_o,  // d
-  output logic coh_sel_copy_o,  // held word in use
-  output logic coh_sel_bank_o,
+  output logic coh_sel_copy_o,  // copy of the held word in use
+  output logic coh_sel_bank_o,  // its bank
   input logic [WordBits-1:0] coh_rd_data_i,  // held word
   output logic release_o,  // copy read
   output logic release_copy_o,  // which copy
@@ -70,7 +70,8 @@ module acg_acq_dump #(
   localparam int unsigned StepBits = 2 * CohWidth * NumUnits;
   localparam int unsigned MagWidth = CohWidth - 1;  // |C| of a symmetric sat_24 value
   localparam int unsigned NcWords = Cfg.gc_taps * NumSteps / 2;
-  localparam int unsigned NcIdxWidth = AddrWidth + ((NumSteps > 1) ? $clog2(NumSteps) : 0);
+  localparam int unsigned StepShift = (NumSteps > 1) ? $clog2(NumSteps) : 0;
+  localparam int unsigned NcIdxWidth = AddrWidth + StepShift;
   localparam int unsigned NcAddrWidth = NcIdxWidth - 1;
   localparam int unsigned NcBits = NcohWidth * NumUnits;
   localparam int unsigned Stages = 5;
@@ -94,8 +95,6 @@ module acg_acq_dump #(
     DumpRun    = 2'd1,  // generating the T P steps
     DumpFinish = 2'd2   // pipeline and consumers draining
   } dump_state_e;
-
-  localparam int unsigned StepShift = (NumSteps > 1) ? $clog2(NumSteps) : 0;
 
   // Non-coherent entry k = d P + p of a step.
   function automatic nc_idx_t nc_index(logic [AddrWidth-1:0] addr, logic [StepWidth-1:0] step);
@@ -169,8 +168,9 @@ module acg_acq_dump #(
   assign pop       = (state_q == DumpIdle) && fifo_valid;
   assign cmd_pop_o = pop;
 
-  // start_o follows the pop by a cycle, when dump_o shows the new command.
-  `ACG_FFLNR(dump_q, fifo_cmd, pop, clk_i)
+  // The command is reset: its flags select the output tap and the RAM accesses. start_o follows
+  // the pop by a cycle, when dump_o shows the new command.
+  `ACG_FFL(dump_q, fifo_cmd, pop, '0, clk_i, rst_ni)
   `ACG_FF(start_q, pop, 1'b0, clk_i, rst_ni)
 
   assign start_o = start_q;
@@ -397,8 +397,9 @@ module acg_acq_dump #(
   // A dump starts on an empty pipeline.
   `ACG_ASSERT(start_on_empty, pop |-> !(|valid_q), clk_i, rst_ni)
   `ACG_ASSERT(steps_only_running, valid_q[0] |-> (state_q != DumpIdle), clk_i, rst_ni)
-  `ACG_ASSERT(out_held, out_pending && !out_ready |=> out_pending && $stable(out_amp_o) && $stable
-                        (out_coh_o), clk_i, rst_ni)
+  `ACG_ASSERT(out_held, out_pending && !out_ready |=> out_pending, clk_i, rst_ni)
+  `ACG_ASSERT(out_stable, out_pending && !out_ready |=> $stable({out_amp_o, out_coh_o}), clk_i,
+              rst_ni)
   `ACG_COVER(cover_stall, out_pending && !out_ready, clk_i, rst_ni)
   `ACG_COVER(cover_two_commands, fifo_valid && (state_q != DumpIdle), clk_i, rst_ni)
 `endif
