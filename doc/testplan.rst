@@ -456,6 +456,106 @@ rules, pull-in sets, clamps and aiding, override, counters, the register window,
 hand), ``test_loop_pullin`` (closed loop: Costas lock, no slip on a data-bit change during
 pull-in, and a four-quadrant PLL that does slip, which proves the slip measure).
 
+Group-correlator acquisition (``acg_acq``)
+------------------------------------------
+
+``acq_*`` (handset) and ``acq_*_w`` (wearable) in ``acg_tb_acq`` (``dv/tb/acq/``): the unit with
+real band buffers (``acg_sbuf``, so that its read ports are the real ones) written by the
+harness's sample players (``acg_tb_acq_player``: words loaded in bulk from a file, written at a
+programmable rate up to a limit the test raises), its DMA read client answered by the test's
+memory model (``AcqMemAgent`` on ``AcqMem``: random request back-pressure, latency and beat
+gaps, SLVERR or DECERR on a chosen request or beat), its map port drained by the harness's sink
+with random back-pressure and every beat logged for the passive ``AcqMapMonitor``, one
+scheduler stand-in per lane (``acg_tb_acq_sched_stub``: handover commands answered done or
+refused by the rules of :doc:`interfaces` and the test's refusal and configuration-error
+masks, channel states loaded by the test and moved to ChanStarting, ChanCfgError and
+ChanRunning, the first slot grant after a set delay) and its register window driven by
+``AcqRegAgent``. ``acg_tb_acq_checker`` checks the unit's output protocols (valid held and
+payload stable on the map port, the DMA read client and the handover commands, legal read
+requests, one handover command outstanding, every register access answered once within two
+cycles).
+
+Expected records come from the reference model (``acg_model.acq.run_job``) on the samples the
+players wrote: ``AcqScoreboard`` (analysis FIFOs from the map monitor, the handover agent and
+the memory agent) matches the records of each tag with the model's map records and job-done
+record, bit for bit under the model's mask (every field but the job cycles, and the running
+cycles of a cut dwell), decodes a difference into its field (header field, map value with its
+address, section, bin, code and hypothesis, peak entry, floor, status, handover fields), checks
+job cycles against running cycles, and compares every handover command (channel order,
+operation, channel configuration, start values, NCO words) with the model's. At the end every
+expected job must have completed, no record may be left over, one job-done event must have come
+per job-done record and ``ACQ_JOBS_DONE``, ``ACQ_JOBS_REFUSED`` and ``ACQ_STATUS`` idle must
+agree.
+
+Codes are short (random dual-LFSR codes of 32 to 255 chips, random memory codes), dwells of 1
+to 4 blocks per interval and 1 to 3 intervals, signals composite (several satellites with
+random code phase, Doppler and attenuation, Gaussian noise, quantized to the storage width with
+``acg_model.signals``) at 4.092 Msps.
+
+* ``acq_map_lfsr``, ``acq_map_lfsr_w``: one code over all phases (groups 0) at 1x, 2x and 4x,
+  random counts, phase count, map shift, thresholds, Doppler grid and replica phase, map dump:
+  map records and job-done records bit-exact.
+* ``acq_codes``, ``acq_codes_w``: several codes (up to ``gc_codes_max`` code groups, LFSR and
+  memory codes mixed) and fewer groups than the configuration allows, at each rate.
+* ``acq_map_mcode_w``: memory codes (one and two groups, a 1,000-chip code with BOC); every
+  memory read inside a descriptor slot or a code's bytes.
+* ``acq_bypass_w``: bypass jobs (complex coherent records of every interval, with and without map
+  dump), status Done, no peaks.
+* ``acq_priority_w``: the queue filled behind a long job; job-done records in the order of the
+  priority rule (highest first, oldest among equal, four fetched descriptors, refill after each
+  dispatch), each job's map records together before its job-done record.
+* ``acq_bad_desc_w``: one descriptor per check of the unit page (rate 3; groups; bypass with
+  handover; band; ``ncoh``, ``ncnc``; phase count 0 and above H; code length, code rate 0 and
+  above CodeRateMax, ``rho_chip``, LFSR lengths, memory-code alignment and 2^40 limit), several
+  failures at once (the first check decides), an illegal unused code description accepted:
+  refused at once with the status, no sample or code read, counted.
+* ``acq_start_behind_w``: start mode 1 with the writer held (n0 = W - offset, StartInvalid
+  beyond W) and with the writer running (n0 within the write indices of publication and
+  completion, records as the model's for that n0).
+* ``acq_desc_read_error_w``, ``acq_mcode_read_error_w``: SLVERR and DECERR (all beats, one beat)
+  on a descriptor fetch and on a memory-code read while a job runs: the queue stops, the request
+  address and response logged, one error event, the ReadError record (for a descriptor: tag 0,
+  channel 0xFFFF, every other field 0; for a code: the job's record as the model gives it),
+  nothing fetched after the error or dispatched, the running job completes; clear, enable,
+  run again.
+* ``acq_backpressure_w``: map sink 70 %, read requests 60 %, read latency 20 to 80 cycles with
+  beat gaps, late handover commands, samples arriving at one word per six cycles during the
+  jobs; normal, bypass, memory-code, two-code and handover jobs.
+* ``acq_reset_w``: the unit reset while a job is on the correlator and while map records leave:
+  nothing after the reset, registers at their reset values, pool bits clear, idle; new jobs on
+  the kept samples.
+* ``acq_overrun_w``: the writer laps a running job: Overrun, no map, no peak, non-Ok groups seen
+  on the read port; a later job on fresh samples.
+* ``acq_band_stop_w``: the band stops under a reading job and before a job: BandStopped; a job
+  after the band restart.
+* ``acq_handover_w``: detection, confirmation and handover to the lowest free pool channel
+  (running channels and channels outside the pool skipped), command fields and job-done fields
+  as the model's, an LFSR and a memory-code job; HoCfgError for a memory-code slot not loaded;
+  a job on an absent code sends no command; ``ACQ_HO_LATENCY`` between the command-to-grant
+  time and one epoch plus 200 cycles.
+* ``acq_handover_refused_w``: refused candidates skipped in order; the host's pool clear
+  racing a waiting command refuses it and the next candidate is taken; every candidate refused
+  gives NoChannel.
+* ``acq_ho_status_w``: NotConfirmed (the satellite only in the detection dwell's samples) and
+  NoBoundary (a 255-chip code, no period start of the confirmation replica in H <= m < N T),
+  descriptors chosen with the model; no handover command.
+* ``acq_sb_fires_w``: a planted difference (peak 0's amplitude plus one in a copy of the
+  expected job-done record) must make the scoreboard fail with the field named.
+
+Cover points (each reached by the tests named): rates 1x, 2x, 4x (``map_lfsr``, ``codes``);
+groups 0 to log2 ``gc_codes_max`` (``codes``); LFSR and memory code in one job (``codes``); BOC
+(``map_mcode``); map dump on and off, bypass with and without map dump (``bypass``); map shift
+0 to 5 (``map_lfsr``); phase count 1 to H (``map_lfsr``, ``handover``); every status: Done,
+Detected (``map_lfsr``), HandedOver (``handover``), NotConfirmed and NoBoundary
+(``ho_status``), NoChannel and refusal in the race (``handover_refused``), Overrun
+(``overrun``), BandStopped (``band_stop``), StartInvalid (``start_behind``), ReadError from a
+descriptor and from a code (``*_read_error``), HoCfgError (``handover``), BadRate to BadCode
+(``bad_desc``); start modes 0 and 1; every priority level and equal priorities
+(``priority``); queue full with descriptors waiting (``priority``); back-pressure on the map
+port, the read request, the read data, the handover command port and the sample writer
+(``backpressure``); reset on the correlator and during map output (``reset``). The points are
+reached by construction; no coverage collection checks them yet.
+
 Acquisition sensitivity
 -----------------------
 

@@ -513,3 +513,46 @@ TESTS += [
     unit_test("loop_latency", "acg_tb_loop", LOOP_TB, LP + "test_loop_latency.py", "handset",
               timeout=900),
 ]
+
+# ==== Group-correlator acquisition (acg_acq) in its unit harness dv/tb/acq/acg_tb_acq.sv ====
+# Real band buffers (acg_sbuf) fed by the harness's sample players, the DMA read client answered
+# by the test's memory model, the map port drained with random back-pressure, per-lane
+# scheduler stand-ins answering the handover commands. Expected records from the reference
+# model's acquisition part (dv/model/acg_model/acq.py). The build lists the package, the
+# technology models, the common cells, the sample buffer, the two packages the unit uses and
+# the unit's own sources.
+# The unit's sources in the file list's order once it lists them; until then the package first
+# and every other file of rtl/acq/.
+ACQ_RTL = rtl_group("rtl/acq/") or ["rtl/acq/acg_acq_pkg.sv"] + sorted(
+    str(p.relative_to(ROOT)) for p in (ROOT / "rtl" / "acq").glob("acg_acq_*.sv")
+    if p.name != "acg_acq_pkg.sv") + ["rtl/acq/acg_acq.sv"]
+# The unit uses the code generator's and the lane's packages (LFSR and carrier tables).
+ACQ_TB = (["dv/tb/acq/acg_tb_acq.vlt"]
+          + rtl_group("rtl/pkg/", "rtl/tech/behav/", "rtl/common/", "rtl/sbuf/")
+          + ["rtl/codegen/acg_codegen_pkg.sv", "rtl/lane/acg_lane_pkg.sv"] + ACQ_RTL + [
+    CLK_GEN, "dv/tb/acq/acg_tb_acq_pkg.sv", "dv/tb/acq/acg_tb_acq_player.sv",
+    "dv/tb/acq/acg_tb_acq_sched_stub.sv", "dv/tb/acq/acg_tb_acq_checker.sv",
+    "dv/tb/acq/acg_tb_acq.sv"])
+AQ = "dv/tests/acq/"
+
+
+def acq_test(name, cfg="wearable", timeout=600, **extra):
+    suffix = "" if cfg == "handset" else "_w"
+    return dict(name=f"acq_{name}{suffix}", toplevel="acg_tb_acq", sources=ACQ_TB,
+                defines=CFG_DEFINES[cfg], test=AQ + f"test_acq_{name}.py", timeout=timeout,
+                **extra)
+
+
+TESTS += [
+    # Bit-exact maps, peaks and floors of random codes and composite signals at the three rates.
+    *[acq_test(t, cfg) for cfg in CONFIG_FILES for t in ("map_lfsr", "codes")],
+    *[acq_test(t) for t in (
+        "map_mcode", "bypass", "priority", "bad_desc", "start_behind", "desc_read_error",
+        "mcode_read_error", "backpressure", "reset", "overrun", "band_stop", "handover",
+        "handover_refused", "ho_status")],
+    # The scoreboard itself fails on a planted difference in a copy of an expected record.
+    acq_test("sb_fires", expect_log=r"tag \d+ \(planted\): job-done record: peak 0 expected"),
+    # Sensitivity: the unit's peak against the independent floating-point search at 45 and
+    # 35 dB-Hz (doc/testplan.rst, "Acquisition sensitivity"); the dwell is the handset's.
+    acq_test("sens", "handset", timeout=900),
+]

@@ -18,3 +18,10 @@ class AcqExpect:
     refused: set = dataclasses.field(default_factory=set)  # of them, refused by the stand-in
     note: str = ""
     any_tag: bool = False         # the record's tag is not known in advance (ReadError)
+    # Where the model cannot give the record (a read error): only these job-done fields are
+    # checked (JobDone attribute -> value) and no map record may come.
+    fields_only: dict | None = None
+    # A job whose records depend on a value known only from its records (the n0 of a job
+    # started behind a running writer): called with the job's records when its job-done
+    # record arrives, returns the AcqExpect to compare with (and may fail the test itself).
+    resolve: object = None

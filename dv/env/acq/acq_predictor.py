@@ -8,13 +8,14 @@ from acg_model import acq as macq
 from acg_model import acq_records as mrec
 
 from env.acq.acq_expect import AcqExpect
+from env.acq.acq_mem_view import AcqMemView
 
 
 class AcqPredictor:
     def __init__(self, acq_cfg, player, mem):
         self.acq = acq_cfg
         self.player = player
-        self.mem = mem
+        self.mem = AcqMemView(mem)
         self.templates = None   # [HoTemplate] * 4 as written to ACQ_TEMPLATE; None: reset
         self.channels = None    # HandoverChannels
 
@@ -33,33 +34,12 @@ class AcqPredictor:
     def from_result(self, result, desc, *, note: str = "", mac_known: bool | None = None,
                     channels=None) -> AcqExpect:
         records = [list(rec) for rec in result.records]
-        if mac_known is None:
-            mac_known = result.job_done.mac_cycles is not None and not _aborted(result)
-        masks = [None] * (len(records) - 1) + [mrec.job_mask(mac_known)]
-        candidates, refused = None, set()
-        if channels is not None and int(desc.handover) and result.confirmed:
-            candidates, refused = self.candidates(channels, result)
+        mask = list(result.mask)
+        if mac_known is False:
+            mask = mrec.job_mask(False)
+        masks = [None] * (len(records) - 1) + [mask]
+        tried = list(result.ho_tried) if result.ho_tried else None
+        refused = set(channels.refuse) & set(tried or []) if channels is not None else set()
         return AcqExpect(tag=int(desc.tag), records=records, masks=masks,
                          status=int(result.status), handover=result.handover,
-                         candidates=candidates, refused=refused, note=note)
-
-    def candidates(self, channels, result):
-        """The channels the unit offers the handover to, lowest first, up to the one taken
-        (acquisition unit page, "Channel allocation"), and those of them refused."""
-        pool = channels.pool
-        if not isinstance(pool, int):
-            pool = sum(1 << c for c in pool)
-        ok_states = (0, 3, 4)  # ChanIdle, ChanOverrun, ChanCfgError
-        order = [c for c in range(self.acq.num_channels)
-                 if (pool >> c) & 1 and channels.states.get(c, 0) in ok_states]
-        tried = []
-        for c in order:
-            tried.append(c)
-            if c not in channels.refuse:
-                break
-        return tried, set(channels.refuse) & set(tried)
-
-
-def _aborted(result) -> bool:
-    dwells = [d for d in (result.detection, result.confirmation) if d is not None]
-    return any(int(d.status) != 0 for d in dwells)
+                         candidates=tried, refused=refused, note=note)

@@ -6,7 +6,6 @@ from __future__ import annotations
 import pyuvm
 from cocotb.triggers import Lock, RisingEdge
 
-from env.acq import acq_regmap as rm
 
 
 class AcqRegAgent(pyuvm.uvm_component):

@@ -101,6 +101,12 @@ class AcqScoreboard(pyuvm.uvm_component):
             return
         exp = queue.popleft()
         got = self.collected.pop(tag, []) + [rec]
+        if exp.resolve is not None:
+            try:
+                exp = exp.resolve(got)
+            except AssertionError as err:
+                self.fail(f"tag {tag}: {err}")
+                return
         self.job_order.append(tag)
         self.job_records[tag].append(mrec.decode_job_done(rec.beats))
         self._compare(exp, got)
@@ -109,25 +115,39 @@ class AcqScoreboard(pyuvm.uvm_component):
         return any(q and q[0].any_tag for q in self.expected.values())
 
     def _compare(self, exp, got: list) -> None:
+        if exp.fields_only is not None:
+            self._compare_fields(exp, got)
+            return
         want = [list(r) for r in exp.records]
         if self.plant is not None:
             want = self.plant(exp.tag, want)
         name = f"tag {exp.tag}{' (' + exp.note + ')' if exp.note else ''}"
         self.jobs_compared += 1
-        if len(got) != len(want):
-            kinds = [str(r) for r in got]
-            self.fail(f"{name}: {len(got)} records ({kinds}), the model gives {len(want)} "
-                      f"({len(want) - 1} map records and the job-done record)")
-        for k, (w, g) in enumerate(zip(want, got)):
-            mask = exp.masks[k] if k < len(exp.masks) else None
+        want_maps, got_maps = want[:-1], got[:-1]
+        if len(got_maps) != len(want_maps):
+            self.fail(f"{name}: {len(got_maps)} map records before the job-done record, the "
+                      f"model gives {len(want_maps)}")
+        for k, (w, g) in enumerate(zip(want_maps, got_maps)):
             self.records_compared += 1
-            if k == len(want) - 1 or k == len(got) - 1:
-                if g.is_job and len(w) == mrec.JOB_REC_BEATS:
-                    self._compare_job(name, w, g, mask, exp)
-                    continue
             self._compare_map(name, k, w, g)
+        self.records_compared += 1
+        self._compare_job(name, want[-1], got[-1], exp.masks[-1] if exp.masks else None, exp)
         if got and got[-1].is_job:
             self._compare_handover(name, exp, got[-1])
+
+    def _compare_fields(self, exp, got: list) -> None:
+        name = f"tag {exp.tag}{' (' + exp.note + ')' if exp.note else ''}"
+        self.jobs_compared += 1
+        self.records_compared += len(got)
+        if len(got) != 1:
+            self.fail(f"{name}: {len(got) - 1} map records before the job-done record, none "
+                      f"expected")
+        job = mrec.decode_job_done(got[-1].beats)
+        diffs = [f"{f} expected {v}, got {getattr(job, f)}" for f, v in exp.fields_only.items()
+                 if getattr(job, f) != v]
+        if diffs:
+            self.fail(f"{name}: job-done record: {'; '.join(diffs)}")
+        self._compare_handover(name, exp, got[-1])
 
     def _compare_map(self, name: str, k: int, want: list, got: AcqRecord) -> None:
         if got.beats == want:

@@ -76,3 +76,34 @@ def random_band(rng, n_samples: int, comp_bits: int):
 def dwell_span(acq, desc) -> int:
     """Band samples one dwell of desc reads: A (N T + T - 1)."""
     return desc.A * (desc.N * acq.T + acq.T - 1)
+
+
+def random_desc(rng, acq, *, tag: int, codes: list, band_len: int, rate: int | None = None,
+                groups: int = 0, dopp_hz: float = 0.0, **fields):
+    """A random legal descriptor over the first band_len samples of band 0: counts, phase
+    count, map shift, thresholds, Doppler grid around dopp_hz, replica phase and start index
+    drawn at random; `fields` override any field."""
+    from acg_model.acq_desc import Descriptor
+
+    rate = rng.randrange(3) if rate is None else rate
+    G = 1 << groups
+    H = acq.H(groups)
+    ncoh = fields.pop("ncoh", rng.randint(1, 4))
+    ncnc = fields.pop("ncnc", rng.randint(1, 3))
+    desc = Descriptor(tag=tag, prio=rng.randrange(8), band=0, rate=rate, groups=groups,
+                      map_dump=1, ncoh=ncoh, ncnc=ncnc,
+                      phase_count=rng.randint(1, H), map_shift=rng.randrange(6),
+                      thr=rng.choice((48, 80, 160)), qthr=(rng.randrange(60, 260) >> rate),
+                      dopp_centre=carrier_word(dopp_hz + rng.uniform(-300, 300)),
+                      dopp_step=carrier_word(rng.choice((250.0, 500.0, 1000.0, -500.0))),
+                      code_rate=code_rate_word(dopp_hz))
+    codes = list(codes)[:G] + [CodeDesc() for _ in range(4 - min(G, len(codes)))]
+    desc.codes = codes
+    desc.rho_chip = rng.randrange(min(int(c.code_len) for c in codes[:G]))
+    desc.rho_frac = rng.randrange(1 << 32)
+    for name, value in fields.items():
+        setattr(desc, name, value)
+    span = dwell_span(acq, desc)
+    if "start_idx" not in fields:
+        desc.start_idx = rng.randrange(0, max(1, band_len - span * (2 if desc.handover else 1)))
+    return desc

@@ -18,11 +18,11 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
-import acg_model.params as mp
 from acg_model import acq as macq
 from acg_model.acq_desc import ACQ_CONFIGS, REFUSED_STATUSES, encode_descriptor
 
 from env.acq import acq_regmap as rm
+from env.acq import acq_stim as st
 from env.acq.acq_env import AcqEnv
 from env.acq.acq_mem import AcqMem
 from env.acq.acq_predictor import AcqPredictor
@@ -60,6 +60,8 @@ class AcqTestBase(pyuvm.uvm_test):
         self.head = 0
         self.ring_size = 0
         self.refused_count = 0
+        self.jobs_base = 0       # job-done records before the last reset of the unit
+        self.refused_base = 0
         self.submitted: list = []
 
     def connect_phase(self):
@@ -101,6 +103,8 @@ class AcqTestBase(pyuvm.uvm_test):
         if unit:
             self.monitor.note_reset(self.cycle())
             self.memory.flush()
+            self.jobs_base = len(self.sb.job_order)
+            self.refused_base = self.refused_count
         await assert_resets(handles)
         await ClockCycles(dut.clk_o, hold)
         await FallingEdge(dut.clk_o)
@@ -113,6 +117,7 @@ class AcqTestBase(pyuvm.uvm_test):
         """Program and enable the ring; the queue must run with HEAD and TAIL at 0."""
         self.ring_base = base
         self.ring_size = 1 << log2_size
+        await self.regs.write(rm.CTRL, 0)
         await self.regs.write(rm.BASE_LO, base & 0xFFFF_FFFF)
         await self.regs.write(rm.BASE_HI, base >> 32)
         await self.regs.write(rm.SIZE, log2_size)
@@ -168,6 +173,15 @@ class AcqTestBase(pyuvm.uvm_test):
             await self.player.wait_written(band, total - total % 8,
                                            limit_cycles=8 * period * len(i) + 1000)
 
+    async def play_signal(self, sats: list, band_len: int, release: int | None = None,
+                          period: int = 1, **kw):
+        """A composite band signal of the satellites (acq_stim.band_signal, seeded from the
+        test's generator) loaded and played on band 0; returns its (I, Q)."""
+        i, q = st.band_signal(sats, band_len, self.cfg["sbuf_comp_bits"],
+                              seed=self.rng.randrange(1 << 30), **kw)
+        await self.load_band(0, i, q, release=release, period=period)
+        return i, q
+
     # ---- Waiting ------------------------------------------------------------------------------
     async def wait_for(self, what: str, predicate, limit_cycles: int, step: int = 64) -> None:
         for _ in range(0, limit_cycles, step):
@@ -208,10 +222,13 @@ class AcqTestBase(pyuvm.uvm_test):
         if events:
             evt = int(self.dut.evt_job_done_count_o.value)
             assert evt == jobs, f"{evt} job-done events for {jobs} job-done records"
+            since = jobs - self.jobs_base
             done = await self.regs.read(rm.JOBS_DONE)
-            assert done == jobs, f"ACQ_JOBS_DONE = {done}, {jobs} job-done records were sent"
+            assert done == since, f"ACQ_JOBS_DONE = {done}, {since} job-done records were sent " \
+                f"since the reset"
             refused = await self.regs.read(rm.JOBS_REFUSED)
-            assert refused == self.refused_count, \
-                f"ACQ_JOBS_REFUSED = {refused}, {self.refused_count} descriptors were refused"
+            want = self.refused_count - self.refused_base
+            assert refused == want, f"ACQ_JOBS_REFUSED = {refused}, {want} descriptors were " \
+                f"refused since the reset"
         assert self.monitor.cut_records == 0 or events is False, \
             f"{self.monitor.cut_records} records cut"

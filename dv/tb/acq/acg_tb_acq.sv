@@ -79,6 +79,7 @@ module acg_tb_acq
   input  chan_state_e  [   NC-1:0]            chan_state_set_i,
   output chan_state_e  [   NC-1:0]            chan_state_o,
   output logic         [   NC-1:0]            ho_pool_o,             // the unit's pool bits
+  output logic         [     31:0]            ho_cmd_count_o,        // commands taken
   output logic         [     31:0]            ho_answer_count_o,     // answers of all lanes
   output logic         [     31:0]            ho_grant_count_o,      // first grants sent
   // ---- Register window ---------------------------------------------------------------------
@@ -143,6 +144,7 @@ module acg_tb_acq
     map_rec_count_o      = '0;
     map_job_count_o      = '0;
     map_stall_count_o    = '0;
+    ho_cmd_count_o       = '0;
     ho_answer_count_o    = '0;
     ho_grant_count_o     = '0;
     reg_done_count_o     = '0;
@@ -328,6 +330,7 @@ module acg_tb_acq
 
   always @(posedge clk) begin : count_handover
     if (rst_n) begin
+      ho_cmd_count_o    <= ho_cmd_count_o + 32'($countones(ho_cmd_valid & ho_cmd_ready));
       ho_answer_count_o <= ho_answer_count_o + 32'($countones(ho_cmd_done | ho_cmd_refused));
       ho_grant_count_o  <= ho_grant_count_o + 32'($countones(grant_first));
     end
