@@ -555,4 +555,8 @@ TESTS += [
     # Sensitivity: the unit's peak against the independent floating-point search at 45 and
     # 35 dB-Hz (doc/testplan.rst, "Acquisition sensitivity"); the dwell is the handset's.
     acq_test("sens", "handset", timeout=900),
+    # The four signals with their real codes on both bands: peaks at the hypotheses the signal
+    # parameters give, several-code jobs; priorities of queued jobs on the same signals.
+    acq_test("four_signals", "handset"),
+    acq_test("priorities_composite", "handset"),
 ]
