@@ -3,7 +3,8 @@ Channel state RAM (``acg_chanram``)
 
 One channel state RAM per correlator lane holds everything the lane keeps for its channels
 between slots: the configuration written by START, the host shadow, the loop shadow, the
-channel context and the finger accumulators, plus three flags per channel in flops. It is
+channel context and the finger accumulators, plus three flags and the 4-bit run generation per
+channel in flops. It is
 instantiated inside ``acg_lane`` (:doc:`lane`) and serves three clients: the lane (slot load,
 context store, accumulator read and write), the scheduler (command port) and the tracking-loop
 engine (loop-update port). Channel ``c`` of the lane is stored at local address
@@ -41,6 +42,8 @@ All ports are in the core clock domain.
 
    -- loop-update port (loop engine), valid/ready
    loop_upd_valid_i, loop_upd_ready_o, loop_upd_i : loop_upd_t   ready is always 1
+   loop_upd_stored_o                          the update is stored (current generation),
+                                              combinational; acg_lane's loop_upd_stored_o
 
    -- slot load (lane)
    ld_req_i, ld_chan_i                        read every entry of a local channel
@@ -74,7 +77,8 @@ address in one cycle return the old word), except the flags, which are flops.
      - START
      - slot load
    * - context
-     - ``acg_lane_pkg::lane_ctx_t``, 392 bits (layout in :doc:`lane`)
+     - ``acg_lane_pkg::lane_ctx_t``, 396 bits (layout in :doc:`lane`; the run generation of
+       the START in its top four bits)
      - START (initial context), context store
      - slot load, READ
    * - host shadow
@@ -94,6 +98,10 @@ address in one cycle return the old word), except the flags, which are flops.
      - per channel ``epoch_open``, ``host_pending``, ``loop_valid[2]``
      - see below
      - slot load
+   * - run generation (flops)
+     - per channel ``gen``, 4 bits (``chan_gen_t``), reset 0
+     - START (+1)
+     - loop update (the comparison), START (the new value into the initial context)
 
 Two loop-shadow entries are needed because the timing contract lets the update computed from
 epoch ``e + 1`` (target boundary ``e + 3``) arrive before the lane has opened epoch ``e + 2``
@@ -116,17 +124,22 @@ ChanRamStart
    cycle and ``cmd_ready_o`` rises in it, so a channel is complete when its command is done.
    The initial context holds the start values, the NCO words, profile and tap spacing of the
    START shadow, zero carrier cycles, epoch index 0, an empty delay line (replica bit 0 for
-   every sample before the start), ``epoch_start = start_idx`` and the flag ``partial`` unless
-   the start is itself a boundary (code chip, fraction and period index all zero). The channel's
-   ``epoch_open`` is set, ``host_pending`` and both ``loop_valid`` bits are cleared.
+   every sample before the start), ``epoch_start = start_idx``, the flag ``partial`` unless
+   the start is itself a boundary (code chip, fraction and period index all zero), and the
+   channel's new run generation ``gen + 1`` (modulo 16), which the channel's ``gen`` takes in
+   the same cycle. The channel's ``epoch_open`` is set, ``host_pending`` and both
+   ``loop_valid`` bits are cleared.
 ChanRamShadow
    Writes the host shadow and sets ``host_pending``; the handshake is immediate.
 ChanRamRead
    Reads the context in a cycle without a slot load (the load has priority on the context read
    port); ``rdback_valid_o`` pulses in the next cycle with the context summary.
 Loop update
-   Always accepted (``loop_upd_ready_o`` = 1): writes entry ``target_epoch mod 2`` of the
-   channel and sets its ``loop_valid`` bit.
+   Always accepted (``loop_upd_ready_o`` = 1). Stored only when its ``gen`` equals the
+   channel's current ``gen`` and no START of the channel completes in the same cycle: then it
+   writes entry ``target_epoch mod 2`` of the channel, sets its ``loop_valid`` bit and raises
+   ``loop_upd_stored_o`` in that cycle. Otherwise it is dropped: nothing is written, no flag
+   moves, ``loop_upd_stored_o`` stays low (see "Run generation").
 Slot load
    ``ld_req_i`` reads the configuration, context, host shadow and both loop entries of the
    channel; the data is on ``ld_*`` in the next cycle. In the ``ld_req_i`` cycle the flags are
@@ -140,6 +153,30 @@ Accumulators
    Read by the lane in stage P of a slot's first group that continues an epoch (the data are
    registered at the end of stage M, so the RAM access is off the accumulation loop), written
    at the slot's write-back.
+
+Run generation
+--------------
+
+The generation of :doc:`../architecture` ("Run generation") is kept here, where the loop
+updates are stored, because the check has to be made in the cycle an update arrives: 4 flops
+per channel beside the existing flags, reset to 0, incremented (modulo 16) by every
+``ChanRamStart`` that completes, that is by every START or handover START the scheduler
+accepts with a legal configuration. A START refused by the scheduler, or ending in
+``ChanCfgError``, sends no ``ChanRamStart`` and leaves the generation unchanged. The new value
+goes into the initial context; the lane keeps it in the context through every store, copies it
+into every ``epoch_out_t`` of the run, and the loop engine copies it into the update computed
+from that epoch.
+
+An update whose generation is not the channel's current one was computed from an epoch of an
+earlier run (it was still in the loop engine when the channel was stopped and started again,
+possibly by another owner after a handover); it is dropped, so it can neither overwrite an
+entry of the current run nor be applied at a boundary of it. An update arriving in the cycle of
+its channel's START is dropped too (the START clears the loop shadow in that cycle). Dropped
+updates are not counted: they leave no trace but the missing ``shadow_loop`` flag of a record
+(cover point ``cover_stale_update``). The scheduler's loop gate sees only the stored updates
+(``loop_upd_stored_o``), so a dropped update never opens the gate. The generation is 4 bits: an
+update would have to wait in the loop engine across 16 STARTs of its channel to be mistaken for
+a current one.
 
 Host commit on the boundary cycle
 ---------------------------------
@@ -180,8 +217,10 @@ Assertions
 
 Command valid known and stable until ready; legal operation codes; the LFSR search starts only
 when idle; lane request signals known; load and store of one cycle on different channels;
-accumulator read and write of one cycle on different channels; configuration check at
-elaboration (``NCL >= 2``, a power of two).
+accumulator read and write of one cycle on different channels; a loop update's channel and
+generation known; a stored update of the current generation; a START writing the new
+generation into the context; configuration check at elaboration (``NCL >= 2``, a power of
+two). Cover point: an update dropped for its generation.
 
 Verification
 ------------
@@ -193,3 +232,10 @@ the reference model. ``lane_loop_update`` drives the loop-update
 port (updates for ``e + 2``, stale updates, a host commit on the same boundary). ``make
 lint-handset lint-wearable`` and ``make elab`` are clean with ``acg_top`` as top; Verible
 format and lint are clean on the file. Not run: synthesis, timing, coverage.
+
+After the run generation was added: the same lint, elaboration and format checks, the 19
+``lane_*`` tests (the harness's updates carry the generation the test expects from its own
+START count, 0 after reset and +1 per START) and the top-level tracking tests (records carry
+the generation, checked against the model). No test yet sends an update of an earlier run
+(the stale-generation drop, cover point ``cover_stale_update``); it comes with the top-level
+handover tests, written separately.

@@ -148,8 +148,9 @@ Layout reference (beat, bits: field; a beat is a little-endian 128-bit word at s
      - [31:0], [63:32], [95:64], [127:96]
      - ``epoch.carr_cycles``, ``epoch.code_rate``, ``epoch.carr_rate``, ``cn0``
    * - 3
-     - [31:0], [63:32], [95:64], [127:96]
-     - ``pll_disc``, ``fll_disc``, ``dll_disc``, 0
+     - [31:0], [63:32], [95:64], [99:96], [127:100]
+     - ``pll_disc``, ``fll_disc``, ``dll_disc``, ``epoch.gen`` (the channel's run generation),
+       0
    * - 4 + f/2
      - [64(f mod 2) +: 32], [64(f mod 2) + 32 +: 32]
      - ``epoch.acc_i[f]``, ``epoch.acc_q[f]``
@@ -418,5 +419,9 @@ What was run
   configurations), and the top-level register tests ``top_regs*`` (``top_regs_reset_*``, bus
   reset under register traffic, passes in both configurations).
 * Rough timing estimate (see "Timing design"): Yosys, ABC and OpenSTA on the unit alone.
+* After the run generation entered beat 3 (bits [99:96]): the same lint and ``make elab``, the 31
+  ``dma_*`` tests (their random records carry generation 0; utilization 96.3 % handset, 86.7 %
+  wearable, as before) and the top-level record tests of :doc:`regs` pass; the reference
+  model's record packing puts ``gen`` there too.
 * Not run: ``make synth`` and ``make pnr``, formal proofs, coverage and mutation runs;
   the enable refusal of a ring that would pass 2^40 is not yet covered by a test.

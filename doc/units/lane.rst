@@ -189,7 +189,7 @@ is refused by the scheduler).
 Channel context layout
 ----------------------
 
-``acg_lane_pkg::lane_ctx_t``, 392 bits, one word of the context RAM of :doc:`chanram`
+``acg_lane_pkg::lane_ctx_t``, 396 bits, one word of the context RAM of :doc:`chanram`
 (bit 0 the least significant); the accumulators are a separate word
 ``{overflow, Q[NF-1:0], I[NF-1:0]}`` of the accumulator RAM.
 
@@ -198,6 +198,8 @@ Channel context layout
 
    * - bits
      - field
+   * - [395:392]
+     - run generation of the channel (``chan_gen_t``), written by the START, kept by every store
    * - [391:378]
      - code chip of the next sample
    * - [377:346]
@@ -297,9 +299,12 @@ Epoch boundary and timing contract
 * The code generator raises the cut at the first sample of the period that completes
   ``epoch_periods`` periods; the group's samples from there on are masked and the code and
   carrier state are taken at the boundary sample.
-* ``epoch_out_t`` carries the channel and its band, epoch index, first sample (time tag) and
-  end index, flags, the code and carrier NCO state at the end index, the NCO words used and the
-  accumulators.
+* ``epoch_out_t`` carries the channel and its band, the channel's run generation (``gen``,
+  from the context of the slot), epoch index, first sample (time tag) and end index, flags, the
+  code and carrier NCO state at the end index, the NCO words used and the accumulators.
+* ``loop_upd_stored_o`` is the channel state RAM's pulse for a loop update it stored (one of
+  the channel's current run, :doc:`chanram`, "Run generation"); ``acg_top`` gives it to the
+  scheduler's loop gate.
 * Shadows are applied only when a slot opens an epoch, in this order: a pending host commit (all
   four fields, flag ``shadow_host``), else a loop-shadow entry whose target epoch is the epoch
   being opened (code and carrier rate, flag ``shadow_loop``), else, for a ``loop_closed``
@@ -343,3 +348,8 @@ independently of the design, expected values from the reference model), both con
 
 Not run: synthesis and static timing (the stage estimates above are not yet measured);
 coverage.
+
+After the run generation (context bits [395:392], ``epoch_out_t.gen``) and
+``loop_upd_stored_o`` were added: ``make lint-handset lint-wearable``, ``make elab``, Verible
+format and lint, and the 19 ``lane_*`` tests, all passing in both configurations (their loop
+updates carry the generation of the channel's START count).

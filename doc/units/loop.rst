@@ -81,9 +81,11 @@ domain.
 
 ``epoch_ready_o[l]`` is combinational from ``epoch_valid_i[l]``, ``epoch_i[l].chan`` and the
 engine's state (never the other way round). ``upd_stored_o[l]`` is
-``upd_valid_o[l] && upd_ready_i[l]`` and ``upd_stored_chan_o[l]`` is ``upd_o[l].chan``; the
-scheduler's loop gate takes the update itself (``upd_o[l]``, for its target epoch) qualified by
-``upd_stored_o[l]``.
+``upd_valid_o[l] && upd_ready_i[l]`` and ``upd_stored_chan_o[l]`` is ``upd_o[l].chan``. The
+scheduler's loop gate does not use them: it takes the update (``upd_o[l]``, for its target
+epoch) qualified by the lane's ``loop_upd_stored_o``, because the channel state RAM drops an
+update of an earlier run of the channel (:doc:`chanram`, "Run generation"); ``acg_top`` leaves
+the two outputs unconnected.
 
 ``idle_o`` (from flops) is high when no epoch is in flight (issued and not retired), no record
 entry is open, complete or being read, the record FIFO and every update queue are empty, and no
@@ -329,7 +331,8 @@ hold the acquisition Doppler.
 
 Update written
    Epoch e produces a loop update when ``enable = 1`` and ``flags.overrun = 0``:
-   ``upd.chan = chan``, ``upd.target_epoch = epoch_idx + 2`` (modulo 2^32, the timing contract
+   ``upd.chan = chan``, ``upd.gen = gen`` (the epoch's run generation, :doc:`../architecture`,
+   "Run generation"), ``upd.target_epoch = epoch_idx + 2`` (modulo 2^32, the timing contract
    of :doc:`../architecture`), and
 
    * ``override = 0``: ``upd.code_rate = code_new``, ``upd.carr_rate = carr_new``;
@@ -602,7 +605,11 @@ Pipeline
    may follow it), for the core clock of the specification: the DLL forms both components'
    ``M - floor(M/8)`` beside the comparison, and the divider takes one quotient bit per
    stage. The result goes into the record buffer entry (the
-   discriminator fields) and, when an update is written, into the lane's update queue.
+   discriminator fields) and, when an update is written, into the lane's update queue. The
+   epoch's run generation travels with the channel through the discriminator side fields and,
+   beside the filter, through a delay line of the filter's latency (``u_gen_delay``) into
+   ``upd.gen``; the record takes it from the stored ``epoch_out_t`` (record beat 3, bits
+   [99:96], :doc:`../formats`).
 
 Record buffer
    ``RecDepth`` entries, a 1R1W RAM of ``epoch_out_t`` (written at t+1) plus a small RAM of
@@ -658,4 +665,6 @@ Verilator ``-Wall`` and slang ``-Wextra -Werror`` lint with ``acg_loop`` as top 
 configurations, Verible format and lint on the unit's files, and the Yosys elaboration of ``make
 elab`` and of ``acg_loop`` as top (no latch, loop or multiple driver). Synthesis and timing of
 the unit have not been run; the one-adder-per-stage rule above is a design rule, not a measured
-result.
+result. After ``gen`` was added to the epoch and the update: the same lint and elaboration and
+the 20 ``loop_*`` tests pass (the reference model's update carries the epoch's generation);
+``loop_latency`` still measures worst 971 and median 467 core cycles.

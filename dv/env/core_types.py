@@ -39,10 +39,12 @@ class CoreTypes:
             ("state", 3), ("next_idx", 48), ("late_count", 32), ("ctx", CHAN_RDBACK),
         ])
         self.loop_upd = PackedStruct("loop_upd_t", [
-            ("chan", chan_w), ("target_epoch", 32), ("code_rate", 32), ("carr_rate", 32, True),
+            ("chan", chan_w), ("gen", 4), ("target_epoch", 32), ("code_rate", 32),
+            ("carr_rate", 32, True),
         ])
         self.epoch_out = PackedStruct("epoch_out_t", [
-            ("chan", chan_w), ("band", 1), ("epoch_idx", 32), ("start_idx", 48), ("end_idx", 48),
+            ("chan", chan_w), ("band", 1), ("gen", 4), ("epoch_idx", 32), ("start_idx", 48),
+            ("end_idx", 48),
             ("flags", EPOCH_FLAGS), ("code_chip", 14), ("code_frac", 32), ("carr_phase", 32),
             ("carr_cycles", 32), ("code_rate", 32), ("carr_rate", 32),
             ("acc_i", 32, nf, True), ("acc_q", 32, nf, True),

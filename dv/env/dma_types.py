@@ -22,8 +22,8 @@ def chan_width(cfg: dict) -> int:
 
 def _epoch_out_fields(cfg: dict) -> list[tuple[str, int]]:
     nf = cfg["num_fingers"]
-    return [("chan", chan_width(cfg)), ("band", 1), ("epoch_idx", 32), ("start_idx", 48),
-            ("end_idx", 48),
+    return [("chan", chan_width(cfg)), ("band", 1), ("gen", 4), ("epoch_idx", 32),
+            ("start_idx", 48), ("end_idx", 48),
             ("flags", 16), ("code_chip", 14), ("code_frac", 32), ("carr_phase", 32),
             ("carr_cycles", 32), ("code_rate", 32), ("carr_rate", 32),
             ("acc_i", 32 * nf), ("acc_q", 32 * nf)]
@@ -62,6 +62,7 @@ def pack_epoch_rec_in(rec: dict, cfg: dict) -> int:
     """Flat value of one epoch_rec_in_t: rec holds the epoch_out_t fields (acc_i and acc_q as
     lists, signed) and band, pll_disc, fll_disc, dll_disc, cn0, lock."""
     values = dict(rec)
+    values.setdefault("gen", 0)
     values["rec_band"] = rec["band"]
     values["acc_i"] = _pack_array(rec["acc_i"], 32)
     values["acc_q"] = _pack_array(rec["acc_q"], 32)

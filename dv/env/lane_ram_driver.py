@@ -2,6 +2,8 @@
 
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from env.lane_cfg import RAM_START
+
 
 class LaneRamDriver:
     """Offers one chan_ram_cmd_t at a time on ram_cmd_valid_i/ram_cmd_i and waits for the
@@ -13,6 +15,9 @@ class LaneRamDriver:
     def __init__(self, dut, types):
         self.dut = dut
         self.types = types
+        # Run generation of each channel as the specification gives it: 0 after reset, +1
+        # (mod 16) at every start the channel RAM takes.
+        self.gen = {}
 
     async def send(self, op, chan, cfg=None, start=None, shadow=None) -> int:
         dut = self.dut
@@ -32,6 +37,8 @@ class LaneRamDriver:
                                  f"{self.TAKE_CYCLES} cycles")
         dut.ram_cmd_valid_i.value = 0
         assert int(dut.ram_cmd_count_o.value) == count + 1, "RAM command count did not advance"
+        if op == RAM_START:
+            self.gen[chan] = (self.gen.get(chan, 0) + 1) % 16
         return int(dut.ram_cmd_cycle_o.value)
 
     async def send_at(self, cycle, op, chan, cfg=None, start=None, shadow=None) -> int:

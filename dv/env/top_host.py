@@ -44,6 +44,9 @@ class TopHost:
 
     def __init__(self, regs):
         self.regs = regs
+        # Run generation of each channel as the specification gives it: 0 after reset, +1
+        # (mod 16) at every START taken (start_channel's STARTs are legal and never refused).
+        self.gen = {}
 
     # ---- Finger profiles -----------------------------------------------------------------
     async def write_profile(self, profile: int, fingers) -> None:
@@ -71,6 +74,7 @@ class TopHost:
         for k, w in enumerate(stg_shadow_words(shadow)):
             await self.regs.write(rm.stg_shadow(k), w)
         await self.command(chan, rm.CHAN_OP_START)
+        self.gen[chan] = (self.gen.get(chan, 0) + 1) % 16
 
     async def stop_channel(self, chan: int) -> None:
         await self.command(chan, rm.CHAN_OP_STOP)

@@ -59,6 +59,10 @@ class TopTestBase(pyuvm.uvm_test):
         dut.rst_core_ni.value = 1
         dut.rf_rst_ni.value = (1 << self.cfg["num_ports"]) - 1
         await ClockCycles(dut.clk_bus_o, 8)
+        # Every run generation is 0 again.
+        host = getattr(self, "host", None)
+        if host is not None:
+            host.gen.clear()
 
     async def run_phase(self):
         self.raise_objection()

@@ -168,7 +168,8 @@ class TopTrackTestBase(TopTestBase):
             res = engine.process(epoch)
             rec = res["record"]
             records.append(acg_model.pack_epoch_record(
-                epoch, self.cfg["num_fingers"], band=rec["band"], lock_status=rec["lock"],
+                dict(epoch, gen=self.host.gen.get(track.chan, 0)), self.cfg["num_fingers"],
+                band=rec["band"], lock_status=rec["lock"],
                 cn0=rec["cn0"], pll_disc=rec["pll_disc"], fll_disc=rec["fll_disc"],
                 dll_disc=rec["dll_disc"]))
             if res["update"] is not None:

@@ -1,15 +1,18 @@
 // Channel state RAM of one lane: configuration, host shadow, loop shadow, context and
 // accumulator RAMs of the lane's channels (local index c / num_lanes), and per channel the
-// epoch-open, host-pending and loop-valid flags in flops (doc/units/chanram.rst).
+// epoch-open, host-pending and loop-valid flags and the run generation in flops
+// (doc/units/chanram.rst).
 //
 // Command port (valid/ready): ChanRamStart searches the LFSR state of the start chip, then
 // writes the configuration, the host shadow and the channel's initial context in the cycle of
 // the handshake (ready rises then, so the channel is complete when the command is done);
 // ChanRamShadow writes the host shadow and marks it pending (handshake at once); ChanRamRead
 // reads the context (handshake in a cycle without a slot load) and answers with a one-cycle
-// rdback_valid_o pulse in the next cycle. Loop updates are always accepted; each channel keeps
-// two loop-shadow entries, one per parity of the target epoch, because the update computed
-// from epoch e+1 (target e+3) may arrive before epoch e+2 has been opened with its own.
+// rdback_valid_o pulse in the next cycle. A start increments the channel's run generation and
+// writes it into the initial context. Loop updates are always accepted and stored only when
+// their generation is the channel's current one (loop_upd_stored_o, combinational); each
+// channel keeps two loop-shadow entries, one per parity of the target epoch, because the update
+// computed from epoch e+1 (target e+3) may arrive before epoch e+2 has been opened with its own.
 // Slot load (lane): ld_req_i reads every entry of the channel; the data is on ld_* in the next
 // cycle. In the ld_req_i cycle an open epoch's host-pending mark is sampled and cleared (a
 // commit in that same cycle stays pending for the next boundary).
@@ -39,6 +42,7 @@ module acg_chanram #(
   input logic loop_upd_valid_i,  // loop update
   output logic loop_upd_ready_o,  // always high
   input loop_upd_t loop_upd_i,  // channel, target epoch, words
+  output logic loop_upd_stored_o,  // the update is stored (current generation)
   // Slot load (lane)
   input logic ld_req_i,  // read the channel's entries
   input logic [LocalWidth-1:0] ld_chan_i,  // local channel
@@ -98,6 +102,8 @@ module acg_chanram #(
   logic                                                         read_take;
   acg_lane_pkg::lane_ctx_t                                      init_ctx;
   acg_lane_pkg::loop_shadow_t                                   loop_entry;
+  logic                                                         loop_store;
+  logic                                                         loop_stale;
 
   // RAM ports.
   logic                                                         ctx_rd_req;
@@ -121,6 +127,8 @@ module acg_chanram #(
   logic                                                         ld_epoch_open_d;
   logic                                                         ld_host_pending_d;
   logic                       [                       1:0]      ld_loop_valid_d;
+  acg_pkg::chan_gen_t         [                   NCL-1:0]      gen_d;
+  acg_pkg::chan_gen_t         [                   NCL-1:0]      gen_q;
 
   // ---------------------------------------------------------------------------------------------
   // Command port
@@ -202,6 +210,7 @@ module acg_chanram #(
     init_ctx.profile = cmd_i.shadow.profile;
     init_ctx.tap_spacing = cmd_i.shadow.tap_spacing;
     init_ctx.epoch_start = cmd_i.start.start_idx;
+    init_ctx.gen = gen_q[cmd_chan] + 1'b1;
     init_ctx.flags.partial     = (cmd_i.start.code_chip != '0) || (cmd_i.start.code_frac != '0)
                                || (cmd_i.start.period_idx != '0);
   end
@@ -222,6 +231,14 @@ module acg_chanram #(
     loop_entry.code_rate    = loop_upd_i.code_rate;
     loop_entry.carr_rate    = loop_upd_i.carr_rate;
     loop_wr_mask            = loop_upd_i.target_epoch[0] ? 2'b10 : 2'b01;
+  end
+
+  // An update computed from an earlier run of the channel (an older generation) is dropped, and
+  // so is one meeting its channel's start: the start clears the loop shadow in that cycle.
+  always_comb begin : loop_generation_check
+    loop_stale = (loop_upd_i.gen != gen_q[loop_chan]) || (start_write && (cmd_chan == loop_chan));
+    loop_store = loop_upd_valid_i && !loop_stale;
+    loop_upd_stored_o = loop_store;
   end
 
   acg_ram_2p #(
@@ -279,7 +296,7 @@ module acg_chanram #(
     .rd_req_i (ld_req_i),
     .rd_addr_i(ld_chan_i),
     .rd_data_o(loop_rd_pair),
-    .wr_req_i (loop_upd_valid_i),
+    .wr_req_i (loop_store),
     .wr_addr_i(loop_chan),
     .wr_data_i({loop_entry, loop_entry}),
     .wr_mask_i(loop_wr_mask)
@@ -338,7 +355,7 @@ module acg_chanram #(
     if (st_req_i && st_epoch_open_i) begin
       epoch_open_d[st_chan_i] = 1'b1;
     end
-    if (loop_upd_valid_i) begin
+    if (loop_store) begin
       loop_valid_d[loop_chan][loop_upd_i.target_epoch[0]] = 1'b1;
     end
     if (shadow_write) begin
@@ -351,7 +368,16 @@ module acg_chanram #(
     end
   end
 
+  // Run generation: every start (host or handover START, one ChanRamStart each) increments it.
+  always_comb begin : run_generation
+    gen_d = gen_q;
+    if (start_write) begin
+      gen_d[cmd_chan] = gen_q[cmd_chan] + 1'b1;
+    end
+  end
+
   `ACG_FF(epoch_open_q, epoch_open_d, '0, clk_i, rst_ni)
+  `ACG_FF(gen_q, gen_d, '0, clk_i, rst_ni)
   `ACG_FF(host_pending_q, host_pending_d, '0, clk_i, rst_ni)
   `ACG_FF(loop_valid_q, loop_valid_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(ld_epoch_open_o, ld_epoch_open_d, ld_req_i, clk_i)
@@ -381,6 +407,12 @@ module acg_chanram #(
   `ACG_ASSERT(load_store_apart, ld_req_i && st_req_i |-> ld_chan_i != st_chan_i, clk_i, rst_ni)
   `ACG_ASSERT(acc_apart, acc_rd_req_i && acc_wr_req_i |-> acc_rd_chan_i != acc_wr_chan_i, clk_i,
               rst_ni)
+  `ACG_ASSERT(loop_upd_known, loop_upd_valid_i |-> !$isunknown({loop_upd_i.chan, loop_upd_i.gen}),
+              clk_i, rst_ni)
+  // A stored update belongs to the channel's current run; the start writes its new generation.
+  `ACG_ASSERT(stored_current, loop_store |-> loop_upd_i.gen == gen_q[loop_chan], clk_i, rst_ni)
+  `ACG_ASSERT(start_gen_written, start_write |-> init_ctx.gen == gen_d[cmd_chan], clk_i, rst_ni)
+  `ACG_COVER(cover_stale_update, loop_upd_valid_i && !loop_store, clk_i, rst_ni)
 `endif
 
 endmodule

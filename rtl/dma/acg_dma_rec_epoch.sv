@@ -70,6 +70,7 @@ module acg_dma_rec_epoch #(
     beats[3][31:0]    = rec.pll_disc;
     beats[3][63:32]   = rec.fll_disc;
     beats[3][95:64]   = rec.dll_disc;
+    beats[3][99:96]   = rec.epoch.gen;
     for (int unsigned f = 0; f < NF; f++) begin
       beats[4+f/2][64*(f%2)+:32]    = rec.epoch.acc_i[f];
       beats[4+f/2][64*(f%2)+32+:32] = rec.epoch.acc_q[f];

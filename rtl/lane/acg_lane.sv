@@ -9,8 +9,8 @@
 // first samples are buffered. Latency from a group entering stage F to the write-back of its
 // slot: 7 cycles; slot_done and the epoch output follow one cycle later.
 // Handshakes: slot grants, read requests and responses, channel-RAM commands, loop updates,
-// memory-code writes and epoch outputs are valid/ready; slot_done_valid_o and
-// ram_rdback_valid_o are one-cycle pulses without back-pressure.
+// memory-code writes and epoch outputs are valid/ready; slot_done_valid_o, ram_rdback_valid_o
+// and loop_upd_stored_o (a loop update of the channel's current run stored) are pulses.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -55,6 +55,7 @@ module acg_lane #(
   input  logic                                   loop_upd_valid_i,    // update
   output logic                                   loop_upd_ready_o,    // always high
   input  loop_upd_t                              loop_upd_i,          // words, target
+  output logic                                   loop_upd_stored_o,   // stored, current run
   // Register file: profiles and memory codes
   input  acg_pkg::finger_func_t [NR-1:0][NF-1:0] profiles_i,          // profile table
   input  logic                                   mcode_wr_valid_i,    // memory-code write
@@ -323,6 +324,7 @@ module acg_lane #(
     .loop_upd_valid_i (loop_upd_valid_i),
     .loop_upd_ready_o (loop_upd_ready_o),
     .loop_upd_i       (loop_upd_i),
+    .loop_upd_stored_o(loop_upd_stored_o),
     .ld_req_i         (ld_req),
     .ld_chan_i        (ld_chan),
     .ld_cfg_o         (ld_cfg),

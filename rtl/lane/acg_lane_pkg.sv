@@ -10,6 +10,7 @@ package acg_lane_pkg;
 
   // Context of a channel at its next sample (everything but the accumulators).
   typedef struct packed {
+    acg_pkg::chan_gen_t                 gen;          // run generation, set by the START
     acg_codegen_pkg::code_nco_t         code;         // code NCO and generator state
     acg_codegen_pkg::history_t          history;      // replica bits of the 60 samples before
     logic [acg_pkg::CarrPhaseWidth-1:0] carr_phase;   // carrier phase

@@ -153,6 +153,7 @@ module acg_lane_wb #(
     epoch              = '0;
     epoch.chan         = ChanWidth'(rec_start.chan);
     epoch.band         = rec_start.band;
+    epoch.gen          = rec_start.ctx.gen;
     epoch.epoch_idx    = rec_start.ctx.epoch_idx;
     epoch.start_idx    = rec_start.ctx.epoch_start;
     epoch.end_idx      = rec_end.end_idx;

@@ -187,6 +187,7 @@ module acg_loop #(
   typedef struct packed {
     chan_t                 chan;
     lane_t                 lane;
+    acg_pkg::chan_gen_t    gen;
     logic [EpochWidth-1:0] epoch_idx;
     logic                  init;
     logic                  partial;
@@ -208,6 +209,7 @@ module acg_loop #(
   typedef struct packed {
     chan_t                       chan;
     lane_t                       lane;
+    acg_pkg::chan_gen_t          gen;
     logic                        state_valid;
     logic                        ctrl_valid;
     logic [EpochWidth-1:0]       epoch_idx;
@@ -230,6 +232,7 @@ module acg_loop #(
   always_comb begin : epoch_fields
     ep_d.chan        = iss1_q.chan;
     ep_d.lane        = iss1_q.lane;
+    ep_d.gen         = epoch1_q.gen;
     ep_d.state_valid = iss1_q.state_valid;
     ep_d.ctrl_valid  = iss1_q.ctrl_valid;
     ep_d.epoch_idx   = epoch1_q.epoch_idx;
@@ -257,6 +260,7 @@ module acg_loop #(
     host_override = ep2_q.ctrl_valid && ctrl_rd_data.host_override;
     sel_d.chan = ep2_q.chan;
     sel_d.lane = ep2_q.lane;
+    sel_d.gen = ep2_q.gen;
     sel_d.epoch_idx = ep2_q.epoch_idx;
     sel_d.partial = ep2_q.partial;
     sel_d.overrun = ep2_q.overrun;
@@ -331,6 +335,7 @@ module acg_loop #(
   typedef struct packed {
     chan_t                 chan;
     lane_t                 lane;
+    acg_pkg::chan_gen_t    gen;
     logic [EpochWidth-1:0] epoch_idx;
     logic                  init;
     logic                  enable;
@@ -347,6 +352,7 @@ module acg_loop #(
   always_comb begin : filter_side
     side_in.chan          = sel3_q.chan;
     side_in.lane          = sel3_q.lane;
+    side_in.gen           = sel3_q.gen;
     side_in.epoch_idx     = sel3_q.epoch_idx;
     side_in.init          = sel3_q.init;
     side_in.enable        = sel3_q.enable;
@@ -547,11 +553,13 @@ module acg_loop #(
     err_t code;
   } errs_t;
 
-  errs_t     errs_in;
-  errs_t     errs_out;
-  logic      errs_valid;
-  loop_upd_t upd_new;
-  logic      upd_push;
+  errs_t              errs_in;
+  errs_t              errs_out;
+  logic               errs_valid;
+  acg_pkg::chan_gen_t filt_gen;  // run generation of the epoch leaving the filter
+  logic               gen_valid;
+  loop_upd_t          upd_new;
+  logic               upd_push;
 
   assign errs_in.phase = err_phase;
   assign errs_in.freq  = err_freq;
@@ -569,11 +577,25 @@ module acg_loop #(
     .data_o (errs_out)
   );
 
+  // The filter carries the channel and the target; the generation goes alongside it.
+  acg_loop_delay #(
+    .data_t(acg_pkg::chan_gen_t),
+    .Stages(FiltLatency)
+  ) u_gen_delay (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(disc_valid),
+    .data_i (side.gen),
+    .valid_o(gen_valid),
+    .data_o (filt_gen)
+  );
+
   always_comb begin : retire
     retire_valid         = filt_valid;
     retire_chan          = filt_chan;
     upd_push             = filt_valid && filt_upd;
     upd_new.chan         = filt_chan;
+    upd_new.gen          = filt_gen;
     upd_new.target_epoch = filt_target;
     upd_new.code_rate    = filt_code_rate;
     upd_new.carr_rate    = filt_carr_rate;
@@ -687,6 +709,7 @@ module acg_loop #(
   // The pipeline paths stay aligned.
   `ACG_ASSERT(side_aligned, side_valid == disc_valid, clk_i, rst_ni)
   `ACG_ASSERT(errs_aligned, errs_valid == filt_valid, clk_i, rst_ni)
+  `ACG_ASSERT(gen_aligned, gen_valid == filt_valid, clk_i, rst_ni)
   // Commands use the RAM ports only while the pipeline is idle.
   logic pipe_rd_any;
   assign pipe_rd_any = iss1_valid_q || ref_rd_req || prof_rd_req || aid_rd_req || ovr_rd_req

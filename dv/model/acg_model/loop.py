@@ -466,6 +466,10 @@ class LoopEngine:
                 carr_w = carr_new & MASK32
             update = {"chan": chan, "target_epoch": (epoch_idx + 2) & MASK32,
                       "code_rate": code_w, "carr_rate": carr_w}
+            # The update carries the run generation of its epoch, when the epoch has one
+            # (architecture page, "Run generation").
+            if "gen" in epoch:
+                update["gen"] = epoch["gen"]
             self.updates = min(self.updates + 1, MASK32)
 
         # State written after the epoch.

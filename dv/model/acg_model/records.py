@@ -26,7 +26,8 @@ def _field(value: int, lsb: int, width: int) -> int:
 def pack_epoch_record(epoch_out: dict, num_fingers: int, *, band: int = 0,
                       lock_status: int = 0, cn0: int = 0, pll_disc: int = 0,
                       fll_disc: int = 0, dll_disc: int = 0) -> bytes:
-    """Bytes of the epoch record of one epoch output (an epoch_out_t dict)."""
+    """Bytes of the epoch record of one epoch output (an epoch_out_t dict; its run generation
+    "gen" is 0 when absent)."""
     beats = [0] * epoch_record_beats(num_fingers)
     beats[0] = (_field(params.REC_EPOCH, 0, 8)
                 | _field(epoch_out["chan"], 8, 8)
@@ -45,7 +46,8 @@ def pack_epoch_record(epoch_out: dict, num_fingers: int, *, band: int = 0,
                 | _field(cn0, 96, 32))
     beats[3] = (_field(pll_disc, 0, 32)
                 | _field(fll_disc, 32, 32)
-                | _field(dll_disc, 64, 32))
+                | _field(dll_disc, 64, 32)
+                | _field(epoch_out.get("gen", 0), 96, 4))
     acc_i = list(epoch_out["acc_i"])
     acc_q = list(epoch_out["acc_q"])
     if len(acc_i) != num_fingers or len(acc_q) != num_fingers:
@@ -87,7 +89,8 @@ def unpack_epoch_record(data: bytes, num_fingers: int) -> dict:
         "pll_disc": params.to_signed(get(3, 0, 32), 32),
         "fll_disc": params.to_signed(get(3, 32, 32), 32),
         "dll_disc": params.to_signed(get(3, 64, 32), 32),
-        "reserved": get(3, 96, 32),
+        "gen": get(3, 96, 4),
+        "reserved": get(3, 100, 28),
         "acc_i": [params.to_signed(get(4 + f // 2, 64 * (f % 2), 32), 32)
                   for f in range(num_fingers)],
         "acc_q": [params.to_signed(get(4 + f // 2, 64 * (f % 2) + 32, 32), 32)

@@ -97,6 +97,7 @@ module acg_tb_lane
   logic                             epoch_out_ready;
   epoch_out_t                       epoch_out;
   logic                             busy;
+  logic                             loop_upd_stored;
 
   acg_lane #(
     .Cfg           (Cfg),
@@ -132,6 +133,7 @@ module acg_tb_lane
     .loop_upd_valid_i  (loop_upd_valid_i),
     .loop_upd_ready_o  (loop_upd_ready_o),
     .loop_upd_i        (loop_upd_i),
+    .loop_upd_stored_o (loop_upd_stored),
     .profiles_i        (profiles_i),
     .mcode_wr_valid_i  (mcode_wr_valid_i),
     .mcode_wr_ready_o  (mcode_wr_ready_o),
@@ -322,6 +324,11 @@ module acg_tb_lane
   `ACG_ASSERT(known_outputs, !$isunknown({slot_grant_ready, slot_done_valid, epoch_out_valid,
                                           rd_req_valid, rd_abort, ram_cmd_ready_o, busy}), clk,
               rst_ni)
+  // An update is stored only when the lane takes it.
+  `ACG_ASSERT(stored_taken, loop_upd_stored |-> loop_upd_valid_i && loop_upd_ready_o, clk, rst_ni)
 `endif
+
+  logic unused_stored;
+  assign unused_stored = loop_upd_stored;
 
 endmodule

@@ -44,7 +44,8 @@ class LaneLoopUpdateTest(LaneTestBase):
         dut = self.dut
         async with self.upd_lock:
             dut.loop_upd_i.value = self.types.loop_upd.pack(
-                {"chan": chan, "target_epoch": target, **words})
+                {"chan": chan, "gen": self.ram.gen.get(chan, 0), "target_epoch": target,
+                 **words})
             dut.loop_upd_valid_i.value = 1
             for _ in range(2000):
                 await ReadOnly()

@@ -99,6 +99,7 @@
   } readback_t;                                                                              \
   typedef struct packed {                                                                    \
     chan_idx_t                          chan;                                                \
+    acg_pkg::chan_gen_t                 gen;   /* generation of the epoch it comes from */   \
     logic [acg_pkg::EpochIdxWidth-1:0]  target_epoch;                                        \
     logic [acg_pkg::CodeRateWidth-1:0]  code_rate;                                           \
     logic [acg_pkg::CarrRateWidth-1:0]  carr_rate;                                           \
@@ -125,6 +126,7 @@
   typedef struct packed {                                                                    \
     logic [$clog2(__cfg.num_channels)-1:0]  chan;                                            \
     logic [0:0]                             band;                                            \
+    acg_pkg::chan_gen_t                     gen;   /* run generation of the channel */       \
     logic [acg_pkg::EpochIdxWidth-1:0]      epoch_idx;                                       \
     acg_pkg::sample_idx_t                   start_idx;                                       \
     acg_pkg::sample_idx_t                   end_idx;                                         \
