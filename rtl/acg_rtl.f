@@ -67,6 +67,7 @@ rtl/sched/acg_sched_min_tree.sv
 rtl/sched/acg_sched_edf.sv
 rtl/sched/acg_sched_cmd.sv
 rtl/sched/acg_sched.sv
+rtl/sched/acg_sched_cmd_arb.sv
 
 // Tracking-loop engine
 rtl/loop/acg_loop_pkg.sv

@@ -8,9 +8,10 @@ lane ``c mod num_lanes`` at local index ``k = c / num_lanes``; ``NCL = num_chann
 num_lanes`` local channels per lane (handset 64, wearable 8).
 
 Files: ``rtl/sched/acg_sched.sv`` (per-channel state, grant register, loop gate, events),
-``rtl/sched/acg_sched_cmd.sv`` (host command engine), ``rtl/sched/acg_sched_edf.sv``
+``rtl/sched/acg_sched_cmd.sv`` (channel command engine), ``rtl/sched/acg_sched_edf.sv``
 (weighted-slack pipeline per channel), ``rtl/sched/acg_sched_min_tree.sv`` (registered
-minimum tree).
+minimum tree), ``rtl/sched/acg_sched_cmd_arb.sv`` (the command arbiter in front of each
+scheduler, instantiated by ``acg_top``).
 
 Parameters and ports
 --------------------
@@ -25,9 +26,14 @@ The ports are those of :doc:`../interfaces` plus these additions:
      - use
    * - ``loop_upd_valid_i``, ``loop_upd_i : loop_upd_t``
      - in
-     - a loop update stored in the lane's loop shadow: ``acg_top`` drives them from the loop
-       engine's update handshake of this lane (``upd_valid_o[l] and upd_ready_i[l]``, and
-       ``upd_o[l]``), so the loop gate knows which boundaries have their update
+     - a loop update stored in the lane's loop shadow: ``acg_top`` drives them from the lane's
+       ``loop_upd_stored_o`` (the update handshake of this lane, less the updates of an earlier
+       run that the channel state RAM drops, :doc:`chanram`) and the loop engine's ``upd_o[l]``,
+       so the loop gate knows which boundaries have their update
+   * - ``ho_pool_i[NCL]``
+     - in
+     - handover pool bit of each local channel (``ho_pool_o[l]`` of ``acg_acq``): a
+       ``ChanCmdHandover`` is refused for a channel whose bit is clear at the check
    * - ``mcode_loaded_i[mcode_slots]``
      - in
      - bit s set once memory-code slot s has had an ``MCODE_DATA`` write since reset
@@ -71,8 +77,9 @@ All in flops, reset to the values given.
      - band read by the channel, from START (0)
    * - ``gen``
      - 2
-     - generation, incremented by every grant and every START: tells a stale EDF decision
-       from a current one (0)
+     - decision generation, incremented by every grant and every START (host or handover):
+       tells a stale EDF decision from a current one (0). It is not the 4-bit run generation of
+       the architecture page, which the channel state RAM keeps (:doc:`chanram`)
    * - loop gate
      - 7 + 32
      - ``loop_closed``, ``at_bnd``, ``have_cur``,
@@ -133,11 +140,13 @@ Band stop and restart
    started while its band is stopped stays ``ChanStarting`` and starts on the next run; the
    host restarts the stopped channels with START after the band runs again.
 
-Host commands (``acg_sched_cmd``)
----------------------------------
+Channel commands (``acg_sched_cmd``)
+------------------------------------
 
 One command at a time; ``host_cmd_ready_o`` is high only in ``CmdIdle``. The command is
 registered at its transfer (the register file may change its staging registers afterwards).
+The command port serves the host and the acquisition handover through the arbiter below; the
+engine does not know which one sent a command.
 
 .. list-table::
    :header-rows: 1
@@ -176,6 +185,14 @@ Rules checked in ``CmdCheck``:
   epoch_periods``, ``sec_len <= 128``, ``sec_idx < sec_len`` when ``sec_len >= 2``. A failed
   check puts the channel in ``ChanCfgError``, raises ``evt_cfg_error_o`` and answers done; the
   channel RAM is not written.
+* HANDOVER (``ChanCmdHandover``, from the acquisition unit): the START above in every respect
+  (rules, channel RAM command ``ChanRamStart``, ``ChanStarting``, the channel's new run
+  generation), and also refused (``host_cmd_refused_o``) when the channel's ``ho_pool_i`` bit
+  is clear in the ``CmdCheck`` cycle. The check cycle decides a race with the host: a pool clear
+  before it refuses the handover, and so does a legal host START checked before it (one command
+  runs at a time, and the START has made the channel ``ChanStarting``); a handover checked first
+  owns the channel, and a host STOP, START or pool clear after it acts on the new run. An
+  illegal configuration gives ``ChanCfgError`` and done, as for START.
 * STOP: always accepted. Answered in the next cycle, or at the slot end.
 * SHADOW: refused unless the channel is ``ChanStarting`` or ``ChanRunning``, and refused when
   the staged ``code_rate`` exceeds ``CodeRateMax`` or the profile is beyond ``num_profiles``.
@@ -184,9 +201,48 @@ Rules checked in ``CmdCheck``:
 
 Answers are one-cycle pulses, registered, one cycle after the command took effect (the RAM
 handshake, the readback, the slot end), so ``chan_state_o`` already shows the new state in the
-cycle of the pulse. A START takes 3 cycles plus the channel RAM's handshake latency (the RAM
-searches the LFSR start state first), a SHADOW 3 cycles plus its handshake, a READ 4 plus the
-RAM's; a STOP 2 cycles, or until the slot ends.
+cycle of the pulse. A START or HANDOVER takes 3 cycles plus the channel RAM's handshake latency
+(the RAM searches the LFSR start state first), a SHADOW 3 cycles plus its handshake, a READ 4
+plus the RAM's; a STOP 2 cycles, or until the slot ends.
+
+Command arbiter (``acg_sched_cmd_arb``)
+---------------------------------------
+
+``acg_top`` puts one arbiter between the register file and each scheduler. It has two
+requesters of ``host_cmd_t`` (valid/ready): the host (``acg_regs`` ``host_cmd_*[l]``, the
+payload shared by the lanes) and the handover (``acg_acq`` ``ho_cmd_*[l]``), and drives the
+scheduler's command port.
+
+* While no command is in flight, the port is offered the host command when one is valid, else
+  the handover command; so a host command waiting in the same cycle as a handover command goes
+  first. An offer the scheduler has not yet taken is held (requester and payload) until the
+  transfer, so the port's valid and payload are stable.
+* From the transfer until the scheduler's ``host_cmd_done_o`` or ``host_cmd_refused_o`` pulse
+  the command is in flight: nothing else is offered and neither requester sees ready, so one
+  command per lane is in flight and its answer is unambiguous.
+* The answer goes to the requester recorded at the transfer: done and refused to the host's
+  ``host_cmd_done_i`` / ``host_cmd_refused_i`` (with the READ readback) or to the handover's
+  ``ho_cmd_done_i`` / ``ho_cmd_refused_i``; the other requester sees no pulse.
+* The offer is combinational from the requesters (the transfer is in the requester's cycle);
+  answers are routed in their own cycle; the next command can be offered in the cycle after an
+  answer. A handover command waits at most for the host command in flight and the host
+  commands that are already waiting when it ends (the register file issues one at a time, so
+  at most one).
+
+Assertions in the arbiter: requesters' valid held and payload stable (assumed), the host never
+sends ``ChanCmdHandover`` and the handover sends nothing else (assumed), the handover only for
+the lane's channels (assumed), the scheduler answers only a command in flight, once, with a
+readback only for a host READ (assumed); the port's valid held and payload stable, nothing
+offered and no ready while in flight, no transfer in an answer's cycle, a waiting host command
+offered first, one ready at a time and the transfer equal to the requester's, answers one-hot
+and to the owner only, a readback only with the host's done. Cover points: both requesters
+waiting, a handover waiting when a host command ends, a refused handover.
+
+First-slot grant for the handover latency
+   ``acg_top`` taps the lane's grant handshake: ``grant_first[l] = slot_grant_valid_o and
+   slot_grant_ready_i and slot_grant_o.first``, ``grant_chan[l] = slot_grant_o.chan``, into
+   ``grant_first_i`` / ``grant_chan_i`` of ``acg_acq``, in the cycle the lane takes the grant
+   (the ``ACQ_HO_LATENCY`` end point of :doc:`acq`). The scheduler itself has no port for it.
 
 Earliest-deadline-first selection (``acg_sched_edf``, ``acg_sched_min_tree``)
 -------------------------------------------------------------------------------
@@ -346,10 +402,10 @@ Ordering the gate relies on
    lane's path from the epoch output to ``slot_done``), and before epoch e + 2 would open
    without it; three epoch bits therefore tell the two awaited boundaries from each other. An
    update of a run before the channel's latest START that is still in the loop engine carries
-   that run's epoch index and can match the low bits of the new run's epoch: the gate then opens
-   for that boundary without its update, and the lane decides ``late_update`` from the update it
-   actually holds (the full ``target_epoch``). This needs a START within the loop engine's
-   latency of the channel's previous epoch output.
+   that run's generation: the channel state RAM drops it and does not report it as stored
+   (:doc:`chanram`, "Run generation"), so it never reaches the gate either, whatever its epoch
+   index. (A run generation repeats after 16 STARTs of the channel; an update would have to
+   stay in the loop engine across 16 STARTs of its channel to be taken for a current one.)
 
 Events and status
 -----------------
@@ -418,3 +474,12 @@ have caused (at most about 1,200 of 1,227,600 cycles); no overrun, worst lag 0.3
 Every grant there allowed at least 16 groups; a load made of many slots cut short at epoch
 boundaries was not measured, and narrowing the drop to the channels added since the snapshot is not
 built. Not run: formal proofs, coverage, synthesis timing.
+
+After ``ChanCmdHandover``, ``ho_pool_i``, the command arbiter and the loop gate's input from the
+lane's stored pulse were added: ``make lint-handset lint-wearable``, ``make elab``, Verible
+format and lint on the changed files, the 13 ``sched_*`` tests (the harness ties ``ho_pool_i``
+to 0 and sends no handover), and the top-level tests of both configurations listed in
+:doc:`regs`, which send every host command through the arbiter. No test yet sends a handover
+command, races one against a host command or a pool clear, or checks the first-grant tap; those
+tests come with the acquisition's top-level tests, written separately. Not run: a formal proof
+of the arbiter.

@@ -1,11 +1,12 @@
 // Channel scheduler of one correlator lane: run state, read pointers and EDF slot grants.
 //
 // Function: keeps in flops, for each local channel k (global channel k*num_lanes + LaneIdx),
-// its run state, next read index, band and whether a slot is in flight; executes host channel
-// commands (acg_sched_cmd); grants lane slots earliest deadline first by weighted slack
-// (acg_sched_edf), at most one slot in flight per channel and one grant queued ahead. A slot
-// end updates the read index and turns an overrun or a lane-detected configuration error into
-// the channel state and a one-cycle event; a stop or restart of a channel's band stops it in
+// its run state, next read index, band and whether a slot is in flight; executes channel
+// commands (acg_sched_cmd; host or acquisition handover, through acg_sched_cmd_arb at the top,
+// a handover refused for a channel out of ho_pool_i); grants lane slots by weighted slack
+// (acg_sched_edf, earliest deadline first), one slot in flight per channel, one grant queued.
+// A slot end updates the read index and turns an overrun or a lane-detected configuration
+// error into the channel state and an event; a stop or restart of a channel's band stops it in
 // ChanOverrun with the event (at once, or at the end of its slot in flight). A loop_closed
 // channel does not start epoch e+2 before the update from epoch e is stored, unless its slack
 // is below a slot.
@@ -15,7 +16,7 @@
 // grant may come up to EDF latency + 1 cycles later (8; 5); doc/units/sched.rst shows that
 // slots of at least SlotGroupsMin groups always find the next grant ready.
 // Handshakes: host_cmd, ram_cmd and slot_grant are valid/ready; slot_done, ram_rdback and
-// loop_upd are one-cycle pulses with no back-pressure.
+// loop_upd (an update the lane stored) are one-cycle pulses with no back-pressure.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -65,6 +66,8 @@ module acg_sched #(
   input logic [NumBands-1:0][5:0] band_decim_i,  // decimation factor D
   // Memory codes (register file)
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // slot written since reset
+  // Handover pool (acquisition)
+  input logic [NumLocal-1:0] ho_pool_i,  // local channel may be handed over
   // Status and events (register file)
   output acg_pkg::chan_state_e [NumLocal-1:0] chan_state_o,  // per local channel
   output logic evt_overrun_o,  // pulse: overrun
@@ -324,9 +327,10 @@ module acg_sched #(
   // ---------------------------------------------------------------------------------------------
   // Loop gate of the timing contract
   // ---------------------------------------------------------------------------------------------
-  // Only the channel and the low bits of the target epoch matter to the gate.
+  // Only the channel and the low bits of the target epoch matter to the gate (the lane reports
+  // only updates of the channel's current run as stored).
   assign unused_upd = (^loop_upd_i.target_epoch[EpochIdxWidth-1:EpochLsbWidth])
-                    ^ (^loop_upd_i.code_rate) ^ (^loop_upd_i.carr_rate);
+                    ^ (^loop_upd_i.code_rate) ^ (^loop_upd_i.carr_rate) ^ (^loop_upd_i.gen);
   assign upd_idx = local_idx_t'(loop_upd_i.chan >> LaneBits);
 
   always_comb begin : update_decode
@@ -438,6 +442,7 @@ module acg_sched #(
     .chan_next_idx_i   (chan_next_idx),
     .chan_late_count_i (chan_late_count),
     .mcode_loaded_i    (mcode_loaded_i),
+    .ho_pool_i         (ho_pool_i),
     .slot_done_valid_i (slot_done_valid_i),
     .slot_done_idx_i   (done_idx),
     .eff_start_o       (eff_start),

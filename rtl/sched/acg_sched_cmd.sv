@@ -1,12 +1,13 @@
-// Host channel command engine of one lane's scheduler: START, STOP, SHADOW and READ.
+// Channel command engine of one lane's scheduler: START, HANDOVER, STOP, SHADOW and READ.
 //
-// Function: takes one host command at a time, checks it against the channel's run state and,
-// for START, the configuration rules of the specification, then drives the channel RAM command
+// Function: takes one command at a time, checks it against the channel's run state and, for
+// START, the configuration rules of the specification, then drives the channel RAM command
 // port and tells acg_sched which per-channel change to make (the eff_* strobes).
 // START: legal -> ChanRamStart, then the channel becomes ChanStarting; illegal configuration ->
 // ChanCfgError with a configuration-error event, answered as done (a memory-code slot not
-// loaded since reset is illegal, like one beyond mcode_slots). STOP: a channel with no slot
-// in flight becomes idle at once, otherwise at the end of its slot. SHADOW -> ChanRamShadow.
+// loaded since reset is illegal, like one beyond mcode_slots). HANDOVER (acquisition) is a
+// START also refused when the channel's handover pool bit is clear at the check. STOP: no slot
+// in flight: idle at once, otherwise at the end of its slot. SHADOW -> ChanRamShadow.
 // READ -> ChanRamRead, then the readback. A command that breaks a run-state rule, an unknown
 // operation or a SHADOW with illegal NCO or profile values is refused.
 // Latency: the command is checked the cycle after its transfer; done or refused is a one-cycle
@@ -49,6 +50,7 @@ module acg_sched_cmd #(
   input acg_pkg::sample_idx_t [NumLocal-1:0] chan_next_idx_i,  // next read index
   input logic [NumLocal-1:0][31:0] chan_late_count_i,  // late loop updates
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // memory-code slot written since reset
+  input logic [NumLocal-1:0] ho_pool_i,  // channel may be taken by a handover
   input logic slot_done_valid_i,  // a slot ends this cycle
   input logic [LocalIdxWidth-1:0] slot_done_idx_i,  // of this local channel
   // Per-channel changes, one-cycle strobes for channel eff_idx_o
@@ -87,6 +89,8 @@ module acg_sched_cmd #(
   logic                             cur_in_flight;
   logic                             collide;
   logic                             startable;
+  logic                             is_start;  // START or HANDOVER
+  logic                             pool_refused;  // HANDOVER of a channel out of the pool
   logic                             shadowable;
   logic                             cfg_legal;
   logic                             range_legal;  // start values within their ranges
@@ -124,6 +128,10 @@ module acg_sched_cmd #(
   always_comb begin : rules
     startable  = (cur_state == ChanIdle) || (cur_state == ChanOverrun)
               || (cur_state == ChanCfgError);
+    is_start = (cmd_q.op == ChanCmdStart) || (cmd_q.op == ChanCmdHandover);
+    // The pool bit is sampled in the check cycle: a host clear before it refuses the handover,
+    // a clear after it applies to the channel's new run.
+    pool_refused = (cmd_q.op == ChanCmdHandover) && !ho_pool_i[cmd_idx];
     shadowable = (cur_state == ChanStarting) || (cur_state == ChanRunning);
     // The specification's list, then the ranges of the start values (doc/formats.rst). Fields
     // that the channel does not use (LFSR lengths of a memory-code channel, the slot of an LFSR
@@ -170,8 +178,8 @@ module acg_sched_cmd #(
       end
       CmdCheck: begin
         case (cmd_q.op)
-          ChanCmdStart: begin
-            if (!startable) begin
+          ChanCmdStart, ChanCmdHandover: begin
+            if (!startable || pool_refused) begin
               refused_d = 1'b1;
               state_d   = CmdIdle;
             end else if (!cfg_legal) begin
@@ -217,7 +225,7 @@ module acg_sched_cmd #(
           if (cmd_q.op == ChanCmdRead) begin
             state_d = CmdReadback;
           end else begin
-            eff_start_o = (cmd_q.op == ChanCmdStart);
+            eff_start_o = is_start;
             done_d      = 1'b1;
             state_d     = CmdIdle;
           end
@@ -260,9 +268,10 @@ module acg_sched_cmd #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin : ram_command
     case (cmd_q.op)
-      ChanCmdStart:  ram_op = ChanRamStart;
-      ChanCmdShadow: ram_op = ChanRamShadow;
-      default:       ram_op = ChanRamRead;
+      ChanCmdStart:    ram_op = ChanRamStart;
+      ChanCmdHandover: ram_op = ChanRamStart;
+      ChanCmdShadow:   ram_op = ChanRamShadow;
+      default:         ram_op = ChanRamRead;
     endcase
     ram_cmd_valid_o  = (state_q == CmdRam);
     ram_cmd_o.op     = ram_op;
@@ -324,6 +333,14 @@ module acg_sched_cmd #(
   `ACG_ASSERT(readback_with_done, readback_valid_o |-> done_q, clk_i, rst_ni)
   `ACG_ASSERT(state_legal, state_q inside {CmdIdle, CmdCheck, CmdRam, CmdReadback, CmdStopWait},
               clk_i, rst_ni)
+  `ACG_ASSERT(pool_known, !$isunknown(ho_pool_i), clk_i, rst_ni)
+  // A handover reaches the channel RAM only for a channel that was in the pool at the check.
+  `ACG_ASSERT(
+    handover_pooled,
+    (state_q == CmdCheck) && !refused_d && (cmd_q.op == ChanCmdHandover) |-> ho_pool_i[cmd_idx],
+    clk_i, rst_ni)
+  `ACG_COVER(cover_handover_pool_refused, (state_q == CmdCheck) && pool_refused && startable,
+             clk_i, rst_ni)
 `endif
 
 endmodule

@@ -143,6 +143,8 @@ module acg_tb_sched
     .band_status_i     (band_status),
     .band_decim_i      (band_decim_i),
     .mcode_loaded_i    (mcode_loaded_i),
+    // The harness sends no handover command: the handover pool is empty.
+    .ho_pool_i         ('0),
     .chan_state_o      (chan_state_o),
     .evt_overrun_o     (evt_overrun),
     .evt_cfg_error_o   (evt_cfg_error)
