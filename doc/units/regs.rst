@@ -8,8 +8,9 @@ Files: ``rtl/regs/acg_axil_sub.sv`` (bus side, both crossings, core side),
 ``rtl/regs/acg_regs.sv`` (request register, region decode, response), and one block per region:
 ``acg_regs_irq.sv`` (0x00000), ``acg_regs_fe.sv`` (0x01000), ``acg_regs_band.sv`` (0x02000),
 ``acg_regs_chan.sv`` (0x03000), ``acg_regs_code.sv`` (0x04000 and 0x05000),
-``acg_regs_perf.sv`` (0x06000); the windows 0x08000 (ring registers) and 0x0A000 (loop engine)
-are forwarded from ``acg_regs.sv`` to ``acg_dma`` and ``acg_loop``. ``rtl/pwr/acg_qch.sv`` is the
+``acg_regs_perf.sv`` (0x06000); the windows 0x08000 (ring registers), 0x0A000 (loop engine)
+and 0x0C000 (acquisition) are forwarded from ``acg_regs.sv`` to ``acg_dma``, ``acg_loop`` and
+``acg_acq``. ``rtl/pwr/acg_qch.sv`` is the
 Q-Channel device interface (below).
 
 AXI4-Lite subordinate (``acg_axil_sub``)
@@ -81,7 +82,7 @@ Pipeline
 
 Decode
    Address bits [19:12] select the block; bits [11:0] (bits [12:0] for the code block) go to
-   it. Regions 0x08 and 0x0A are forwarded windows (below). An access is answered with ``error`` (SLVERR), and changes nothing, when its region is not
+   it. Regions 0x08, 0x0A and 0x0C are forwarded windows (below). An access is answered with ``error`` (SLVERR), and changes nothing, when its region is not
    listed, its address is not 32-bit aligned, it is a write with ``wstrb != 0xF``, or the block
    refuses it: an unmapped offset, a port, band, lane, profile or finger beyond the
    configuration, a write to a read-only register, a finger function that breaks the weight
@@ -89,9 +90,10 @@ Decode
    its block's stall, so that no answer overtakes the effect of an earlier access.
 
 Forwarded windows
-   An aligned, full-strobe access to 0x08000..0x08FFF or 0x0A000..0x0AFFF is sent, in the cycle
-   after it executes, as a one-cycle ``dma_req_valid_o`` / ``loop_req_valid_o`` with the request
-   register as ``dma_req_o`` / ``loop_req_o`` (the full address, unchanged; the register holds
+   An aligned, full-strobe access to 0x08000..0x08FFF, 0x0A000..0x0AFFF or 0x0C000..0x0CFFF is
+   sent, in the cycle after it executes, as a one-cycle ``dma_req_valid_o`` /
+   ``loop_req_valid_o`` / ``acq_req_valid_o`` with the request register as ``dma_req_o`` /
+   ``loop_req_o`` / ``acq_req_o`` (the full address, unchanged; the register holds
    until the next access, which comes only after the answer). The register file then waits,
    with no timeout, for the window's one-cycle answer and returns it the next cycle (its
    ``error`` as SLVERR, read data 0 with an error). A misaligned or partial-strobe access to a
@@ -100,7 +102,8 @@ Forwarded windows
    ``reg_req_valid_i``. The windows guarantee the answer across their own resets: the ring
    window of ``acg_dma`` is reset by the core reset only and answers SLVERR while the rings are
    held in a bus-caused reset (:doc:`dma`, "Clocks, resets and crossings"); the loop window is
-   on the core reset, as the register file is. An assertion checks that every forwarded access
+   on the core reset, as the register file is, and so is the acquisition window, which answers
+   within 2 cycles (:doc:`acq`). An assertion checks that every forwarded access
    is answered within ``WinAnswerMax`` = 4 cycles of its request pulse, since a lost answer
    would hold the register interface until a core reset.
 
@@ -108,7 +111,9 @@ Quiesced (Q_STOPPED)
    While ``quiesced_i`` is high (``acg_qch`` has accepted a quiesce), the writes that would give
    a unit work are refused with SLVERR and change nothing (no block or window sees them, no
    status bit moves): ``BAND_CTRL`` with bit 0 (enable) set, every ``CHAN_CMD``,
-   ``MCODE_DATA``, ``RING_CTRL`` with bit 0 (enable) set, and every ``LOOP_CMD``. Reads and
+   ``MCODE_DATA``, ``RING_CTRL`` with bit 0 (enable) set, every ``LOOP_CMD`` and ``ACQ_CTRL``
+   with bit 0 (enable) set (the register file decodes the window's address and data before it
+   forwards the access; a refused one is not forwarded). Reads and
    all other writes (configuration, staging, interrupt status, disables) are executed as usual.
    ``idle_o`` (into the Q-Channel's idle term) is low while such a write is held here and not
    refused, for ``StartSettle`` = 8 cycles after one executes (until the unit's own busy or
@@ -121,7 +126,10 @@ Stalls
    * ``acg_regs_chan``: a staging write while ``host_cmd`` is offered and not yet taken, so the
      offered command never changes. The schedulers take a command in the cycle after it is
      offered unless busy, and the register rules allow one command at a time, so this lasts
-     one or two cycles.
+     one or two cycles; longer only when the lane's arbiter has a handover command of the
+     acquisition unit in flight, which the host command then waits for (a START's length at
+     most: 3 cycles plus the channel RAM's LFSR seek, about 2,050 cycles for the longest
+     code).
    * ``acg_regs_code``: every profile write for one cycle, in which its legality is computed and
      registered (a 64:1 selection of the current finger function, the merge, a 16-weight
      count); an ``MCODE_DATA`` write while the previous memory-code transfer has not been
@@ -132,7 +140,7 @@ Interrupts (``acg_regs_irq``)
    ``IRQ_RAW & IRQ_ENABLE``, and writing ones to ``IRQ_STATUS`` clears those bits of
    ``IRQ_RAW``; an event in the same cycle sets the bit anyway. The four outputs are registered:
    ``irq_error_o = |STATUS[7:0]``, ``irq_ring_o = |STATUS[15:8]``, ``irq_job_done_o =
-   STATUS[16]``, ``irq_lock_o = STATUS[24]``, one cycle after the status. Only bits 0..4, 8..10,
+   STATUS[16]``, ``irq_lock_o = STATUS[24]``, one cycle after the status. Only bits 0..5, 8..10,
    16 and 24 exist; ``IRQ_ENABLE`` keeps only those. Event sources:
 
    .. list-table::
@@ -148,12 +156,15 @@ Interrupts (``acg_regs_irq``)
         - OR of ``band_evt_i[b].cfg_refused``
       * - 3
         - ``evt_dma_error_i`` (a ring stopped on an AXI error)
+      * - 5
+        - ``evt_acq_error_i`` (``acg_acq`` ``evt_error_o``: the job queue stopped on a read
+          error)
       * - 8, 9, 10
         - ``evt_ring_i[0..2]`` (epoch, correlation-map, snapshot ring threshold events)
       * - 24
         - ``evt_lock_i`` (lock change; tied to 0 in ``acg_top`` until the lock unit exists)
       * - 16
-        - no event port yet (acquisition job queue): reads 0
+        - ``evt_job_done_i`` (``acg_acq`` ``evt_job_done_o``: a job-done record sent)
 
 Front-end ports (``acg_regs_fe``)
    ``FE_CFG`` (24 bits, reset 0x80) is ``fe_cfg_o[p]`` bit for bit. ``FE_STATUS`` reads
@@ -205,7 +216,11 @@ Channel commands (``acg_regs_chan``)
    answer overwrites both bits when it comes. An accepted command is offered as
    ``{op, channel, staging}`` on ``host_cmd_valid_o[channel mod num_lanes]`` (one-hot), from
    the cycle after the write until the scheduler takes it; the scheduler registers it, so the
-   host may stage the next command while this one runs. A READ's ``readback_i`` is stored with
+   host may stage the next command while this one runs. In ``acg_top`` the command reaches the
+   scheduler through that lane's ``acg_sched_cmd_arb`` (:doc:`sched`), which offers a waiting
+   host command before a handover command of the acquisition unit and routes the answers back,
+   so the pulses here answer only host commands; operation 5 (``ChanCmdHandover``) is not a
+   host operation and is refused here as unknown. A READ's ``readback_i`` is stored with
    its done pulse and read as ``READBACK[0..9]``. ``CHAN_STATE[w]`` packs channels ``8w`` ..
    ``8w+7`` (channel ``c`` is local channel ``c / num_lanes`` of lane ``c mod num_lanes``), four
    bits each. A read of ``CHAN_CMD`` returns 0.
@@ -318,3 +333,12 @@ configurations, among them ``top_regs_qchannel_quiesced_*``, written separately 
 writes, and ``top_regs_reset_*``, bus reset under register traffic) and
 ``top_fires_qchannel_*``. No test yet covers a start racing a quiesce request or the
 ``wake_i`` rise of QACTIVE. Not run: formal proofs, coverage, synthesis timing.
+
+After the acquisition window, IRQ_STATUS bits 5 and 16 and the ``ACQ_CTRL`` refusal were added:
+the same lint, elaboration and format checks, and the top-level tests ``top_*_wearable`` (17 of
+17) and, on the handset, ``top_regs_irq``, ``top_regs_map``, ``top_regs_windows``,
+``top_regs_qchannel_quiesced``, ``top_open_loop``, ``top_reset_records``, ``top_closed_loop_4bit``
+and ``top_main_scenario``, all passing, with the acquisition unit's window answered SLVERR at
+the top level (the unit not yet instantiated). No test yet reaches the acquisition window,
+raises bit 5 or 16, or writes ``ACQ_CTRL`` while quiesced; those come with the acquisition's
+top-level tests, written separately.

@@ -26,7 +26,7 @@ WO = "WO"        # reads return 0
 CMD = "CMD"      # a write starts an action; reads return 0
 
 IRQ_BITS = (rm.IRQ_FE_ERROR | rm.IRQ_CHAN_OVERRUN | rm.IRQ_CHAN_CFG_ERROR | rm.IRQ_DMA_ERROR
-            | rm.IRQ_BAND_REFUSED | rm.IRQ_RING_EPOCH | rm.IRQ_RING_CORR_MAP
+            | rm.IRQ_BAND_REFUSED | rm.IRQ_ACQ_ERROR | rm.IRQ_RING_EPOCH | rm.IRQ_RING_CORR_MAP
             | rm.IRQ_RING_SNAPSHOT | rm.IRQ_JOB_DONE | rm.IRQ_LOCK)
 
 

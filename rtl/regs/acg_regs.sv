@@ -4,12 +4,12 @@
 // region's block execute it: acg_regs_irq (identification, configuration, interrupts),
 // acg_regs_fe (front-end ports), acg_regs_band (bands), acg_regs_chan (channel commands),
 // acg_regs_code (finger profiles, memory codes), acg_regs_perf (performance counters); the
-// windows 0x08000 (ring registers) and 0x0A000 (loop engine) go unchanged to acg_dma / acg_loop.
-// Misaligned addresses, partial strobes on writes, unmapped offsets and accesses a block refuses
-// answer with error (SLVERR) and change nothing; so do, while quiesced_i (Q_STOPPED), the writes
-// that give a unit work: BAND_CTRL with enable, CHAN_CMD, MCODE_DATA, RING_CTRL with enable,
-// LOOP_CMD. idle_o: no such write waiting or executed in the last StartSettle cycles (until its
-// unit shows the work), no channel command busy, no memory-code transfer offered.
+// windows 0x08000 (ring registers), 0x0A000 (loop engine) and 0x0C000 (acquisition) go
+// unchanged to acg_dma / acg_loop / acg_acq. Misaligned addresses, partial strobes on writes,
+// unmapped offsets and accesses a block refuses answer with error (SLVERR) and change nothing;
+// so do, while quiesced_i (Q_STOPPED), the writes that give a unit work: BAND_CTRL, RING_CTRL
+// and ACQ_CTRL with enable, CHAN_CMD, MCODE_DATA, LOOP_CMD. idle_o: no such write waiting or
+// executed in the last StartSettle cycles, no channel command busy, no memory-code transfer.
 // Latency: the access executes the cycle after reg_req_valid_i unless its block stalls it (a
 // staging write while a channel command is being handed to a scheduler, a memory-code write
 // while the previous one waits for the lanes); reg_rsp_valid_o follows one cycle after the
@@ -85,9 +85,16 @@ module acg_regs #(
   output reg_req_t loop_req_o,  // the access, address unchanged
   input logic loop_rsp_valid_i,  // pulse: answer
   input reg_rsp_t loop_rsp_i,
+  // Acquisition window 0x0C000..0x0CFFF (acg_acq)
+  output logic acq_req_valid_o,  // pulse
+  output reg_req_t acq_req_o,  // the access, address unchanged
+  input logic acq_rsp_valid_i,  // pulse: answer
+  input reg_rsp_t acq_rsp_i,
   // Interrupt events of other units (pulses)
   input logic [NumRings-1:0] evt_ring_i,  // ring threshold, IRQ_STATUS[10:8]
   input logic evt_dma_error_i,  // a ring stopped on an AXI error, IRQ_STATUS[3]
+  input logic evt_acq_error_i,  // acquisition queue stopped on a read error, IRQ_STATUS[5]
+  input logic evt_job_done_i,  // acquisition job done, IRQ_STATUS[16]
   input logic evt_lock_i,  // lock change, IRQ_STATUS[24]
   // Interrupts (levels)
   output logic irq_job_done_o,
@@ -112,12 +119,13 @@ module acg_regs #(
   localparam int unsigned RegionLsb = 12;
 
   // Windows forwarded unchanged to the unit that decodes them.
-  typedef enum logic [0:0] {
-    WinDma  = 1'd0,  // 0x08000 ring registers (acg_dma)
-    WinLoop = 1'd1   // 0x0A000 loop parameters and state (acg_loop)
+  typedef enum logic [1:0] {
+    WinDma  = 2'd0,  // 0x08000 ring registers (acg_dma)
+    WinLoop = 2'd1,  // 0x0A000 loop parameters and state (acg_loop)
+    WinAcq  = 2'd2   // 0x0C000 acquisition job queue, pool, templates (acg_acq)
   } reg_window_e;
 
-  localparam int unsigned NumWindows = 2;
+  localparam int unsigned NumWindows = 3;
 
   // Writes that give a unit work (refused while quiesced, doc/registers.rst): region codes
   // (address bits [19:12]), offsets and the enable bits.
@@ -126,19 +134,21 @@ module acg_regs #(
   localparam logic [7:0] RegionMcode = 8'h05;
   localparam logic [7:0] RegionDma = 8'h08;
   localparam logic [7:0] RegionLoop = 8'h0A;
+  localparam logic [7:0] RegionAcq = 8'h0C;
   localparam int unsigned UnitStrideBits = 6;  // band and ring register blocks: 0x40 bytes
   localparam logic [UnitStrideBits-1:0] OffBandCtrl = 6'h00;  // BAND_CTRL in its band
   localparam logic [UnitStrideBits-1:0] OffRingCtrl = 6'h08;  // RING_CTRL in its ring
   localparam logic [RegionLsb-1:0] OffChanCmd = 12'h000;  // CHAN_CMD
   localparam logic [RegionLsb-1:0] OffMcodeData = 12'h004;  // MCODE_DATA
   localparam logic [RegionLsb-1:0] OffLoopCmd = 12'h000;  // LOOP_CMD
-  localparam int unsigned EnableBit = 0;  // BAND_CTRL and RING_CTRL enable
+  localparam logic [RegionLsb-1:0] OffAcqCtrl = 12'h000;  // ACQ_CTRL
+  localparam int unsigned EnableBit = 0;  // BAND_CTRL, RING_CTRL and ACQ_CTRL enable
   // Cycles after a work-starting write during which idle_o stays low: from the execution to
   // the unit's own busy or running indication reaching the Q-Channel's registered idle (band
   // enable: BAND_CTRL, front-end control, band status, the idle register: 4 cycles).
   localparam int unsigned StartSettle = 8;
   localparam int unsigned SettleWidth = $clog2(StartSettle + 1);
-  // Longest answer of a forwarded window (the DMA window answers in 2 cycles, the loop's in 1).
+  // Longest answer of a forwarded window (DMA and acquisition windows 2 cycles, the loop's 1).
   localparam int unsigned WinAnswerMax = 4;
 
   // IRQ_STATUS bit positions of the event inputs (doc/registers.rst).
@@ -147,6 +157,8 @@ module acg_regs #(
   localparam int unsigned IrqCfgErrorBit = 2;
   localparam int unsigned IrqDmaErrorBit = 3;
   localparam int unsigned IrqBandRefusedBit = 4;
+  localparam int unsigned IrqAcqErrorBit = 5;
+  localparam int unsigned IrqJobDoneBit = 16;
   localparam int unsigned IrqRingLsb = 8;
   localparam int unsigned IrqLockBit = 24;
 
@@ -212,6 +224,7 @@ module acg_regs #(
       8'h06:        blk_sel[BlkPerf] = req_valid_q;
       8'h08:        win_sel[WinDma] = req_valid_q;
       8'h0A:        win_sel[WinLoop] = req_valid_q;
+      8'h0C:        win_sel[WinAcq] = req_valid_q;
       default: begin
         blk_sel = '0;
         win_sel = '0;
@@ -232,6 +245,8 @@ module acg_regs #(
         RegionDma:
         starts_work = (req_q.addr[UnitStrideBits-1:0] == OffRingCtrl) && req_q.wdata[EnableBit];
         RegionLoop: starts_work = (req_q.addr[RegionLsb-1:0] == OffLoopCmd);
+        RegionAcq:
+        starts_work = (req_q.addr[RegionLsb-1:0] == OffAcqCtrl) && req_q.wdata[EnableBit];
         default: starts_work = 1'b0;
       endcase
     end
@@ -387,9 +402,15 @@ module acg_regs #(
     win_rsp_valid          = '0;
     win_rsp_valid[WinDma]  = dma_rsp_valid_i;
     win_rsp_valid[WinLoop] = loop_rsp_valid_i;
+    win_rsp_valid[WinAcq]  = acq_rsp_valid_i;
     win_answer             = |(win_wait_q & win_rsp_valid);
-    win_rsp                = win_wait_q[WinLoop] ? loop_rsp_i : dma_rsp_i;
-    win_wait_d             = win_wait_q;
+    win_rsp                = dma_rsp_i;
+    if (win_wait_q[WinLoop]) begin
+      win_rsp = loop_rsp_i;
+    end else if (win_wait_q[WinAcq]) begin
+      win_rsp = acq_rsp_i;
+    end
+    win_wait_d = win_wait_q;
     if (win_exec) begin
       win_wait_d = win_sel;
     end else if (win_answer) begin
@@ -404,11 +425,12 @@ module acg_regs #(
   assign dma_req_o        = req_q;
   assign loop_req_valid_o = win_send_q[WinLoop];
   assign loop_req_o       = req_q;
+  assign acq_req_valid_o  = win_send_q[WinAcq];
+  assign acq_req_o        = req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt events: IRQ_STATUS bit positions of doc/registers.rst
   // ---------------------------------------------------------------------------------------------
-  // The job-done source (acquisition job queue) has no event port yet: bit 16 reads 0.
   always_comb begin : interrupt_events
     irq_events                       = '0;
     irq_events[IrqFeErrorBit]        = evt_fe_error;
@@ -416,6 +438,8 @@ module acg_regs #(
     irq_events[IrqCfgErrorBit]       = |evt_cfg_error_i;
     irq_events[IrqDmaErrorBit]       = evt_dma_error_i;
     irq_events[IrqBandRefusedBit]    = evt_band_refused;
+    irq_events[IrqAcqErrorBit]       = evt_acq_error_i;
+    irq_events[IrqJobDoneBit]        = evt_job_done_i;
     irq_events[IrqRingLsb+:NumRings] = evt_ring_i;
     irq_events[IrqLockBit]           = evt_lock_i;
   end
@@ -495,9 +519,7 @@ module acg_regs #(
   `ACG_ASSERT(window_select_onehot, $onehot0(win_sel), clk_i, rst_ni)
   `ACG_ASSERT(window_wait_onehot, $onehot0(win_wait_q), clk_i, rst_ni)
   `ACG_ASSERT(window_send_onehot, $onehot0(win_send_q), clk_i, rst_ni)
-  `ACG_ASSERT(window_req_pulse,
-              (dma_req_valid_o || loop_req_valid_o) |=> !dma_req_valid_o && !loop_req_valid_o,
-              clk_i, rst_ni)
+  `ACG_ASSERT(window_req_pulse, (|win_send_q) |=> !(|win_send_q), clk_i, rst_ni)
   `ACG_ASSERT(window_req_waits, (win_send_q & ~win_wait_q) == '0, clk_i, rst_ni)
   `ACG_ASSERT(window_no_local_answer, (|win_wait_q) |-> !local_exec, clk_i, rst_ni)
   `ACG_ASSERT(window_rsp_valid_known, !$isunknown(win_rsp_valid), clk_i, rst_ni)
@@ -505,9 +527,11 @@ module acg_regs #(
               rst_ni)
   `ACG_ASSUME(loop_rsp_owed, loop_rsp_valid_i |-> win_wait_q[WinLoop] && !win_send_q[WinLoop],
               clk_i, rst_ni)
-  `ACG_ASSERT(window_rsp_known, win_answer |-> !$isunknown(win_rsp), clk_i, rst_ni)
-  `ACG_ASSERT(ring_events_known, !$isunknown({evt_ring_i, evt_dma_error_i, evt_lock_i}), clk_i,
+  `ACG_ASSUME(acq_rsp_owed, acq_rsp_valid_i |-> win_wait_q[WinAcq] && !win_send_q[WinAcq], clk_i,
               rst_ni)
+  `ACG_ASSERT(window_rsp_known, win_answer |-> !$isunknown(win_rsp), clk_i, rst_ni)
+  `ACG_ASSERT(ring_events_known, !$isunknown({evt_ring_i, evt_dma_error_i, evt_lock_i,
+                                              evt_acq_error_i, evt_job_done_i}), clk_i, rst_ni)
   // Every forwarded access is answered within WinAnswerMax cycles: a lost answer would hold
   // the register interface for ever.
   logic [SettleWidth-1:0] win_wait_cycles_q;
@@ -520,6 +544,7 @@ module acg_regs #(
   `ACG_COVER(cover_quiesce_refused, exec && quiesce_refused, clk_i, rst_ni)
   `ACG_COVER(cover_dma_window, dma_rsp_valid_i, clk_i, rst_ni)
   `ACG_COVER(cover_loop_window, loop_rsp_valid_i, clk_i, rst_ni)
+  `ACG_COVER(cover_acq_window, acq_rsp_valid_i, clk_i, rst_ni)
 `endif
 
 endmodule
