@@ -64,6 +64,8 @@ Correlator lane: ``acg_lane`` (one per lane; contains ``acg_codegen`` and ``acg_
    ram_cmd_valid_i, ram_cmd_ready_o, ram_cmd_i : chan_ram_cmd_t    from the scheduler
    ram_rdback_valid_o, ram_rdback_o : chan_rdback_t   answer to ChanRamRead, one cycle pulse
    loop_upd_valid_i, loop_upd_ready_o, loop_upd_i : loop_upd_t
+   loop_upd_stored_o                            pulse: the update was stored (its generation is
+                                                the channel's current one), to the scheduler
    profiles_i[NR][NF] : finger_func_t           finger-profile table (static per use)
    mcode_wr_valid_i, mcode_wr_ready_o, mcode_wr_i : mcode_wr_t
    epoch_out_valid_o, epoch_out_ready_i, epoch_out_o : epoch_out_t
@@ -72,7 +74,9 @@ Correlator lane: ``acg_lane`` (one per lane; contains ``acg_codegen`` and ``acg_
 The lane serves global channels ``c`` with ``c mod NL`` equal to its index; the channel RAM
 addresses them by ``c / NL``. A grant of ``first`` initializes the context from the start
 values the last ``ChanRamStart`` wrote. ``slot_done_o.next_idx`` is the first sample the
-channel's next slot must read.
+channel's next slot must read. ``epoch_out_o.gen`` is the channel's run generation (kept by the
+channel state RAM, incremented by every ``ChanRamStart``); a loop update of another generation
+is dropped.
 
 Channel scheduler: ``acg_sched`` (one per lane)
 -----------------------------------------------
@@ -80,7 +84,7 @@ Channel scheduler: ``acg_sched`` (one per lane)
 .. code-block:: text
 
    clk_i, rst_ni
-   host_cmd_valid_i, host_cmd_ready_o, host_cmd_i : host_cmd_t
+   host_cmd_valid_i, host_cmd_ready_o, host_cmd_i : host_cmd_t   from acg_sched_cmd_arb
    host_cmd_done_o, host_cmd_refused_o          exactly one one-cycle pulse per accepted command
    readback_valid_o, readback_o : readback_t    with host_cmd_done_o of a READ
    ram_cmd_valid_o, ram_cmd_ready_i, ram_cmd_o : chan_ram_cmd_t
@@ -90,12 +94,33 @@ Channel scheduler: ``acg_sched`` (one per lane)
    band_status_i[NB] : band_status_t
    band_decim_i[NB]  : logic [5:0]
    mcode_loaded_i[mcode_slots]                  memory-code slots written since reset
+   ho_pool_i[NC/NL]                             handover pool bit of each local channel
    chan_state_o[NC/NL] : chan_state_e           state of local channel k = global k*NL + lane
    evt_overrun_o, evt_cfg_error_o               one-cycle events for IRQ_STATUS
 
 START validates the configuration (see :doc:`architecture`, overrun and errors); a refused START
 answers ``host_cmd_done_o`` with the channel in ``ChanCfgError``; ``host_cmd_refused_o`` is for
-commands refused by the register rules of :doc:`registers` (wrong state, unknown operation).
+commands refused by the register rules of :doc:`registers` (wrong state, unknown operation) and
+for a ``ChanCmdHandover`` whose channel has its ``ho_pool_i`` bit clear at the check.
+
+Command arbiter: ``acg_sched_cmd_arb`` (one per lane)
+-----------------------------------------------------
+
+Between ``acg_regs``, ``acg_acq`` and ``acg_sched`` of each lane, in ``acg_top``.
+
+.. code-block:: text
+
+   clk_i, rst_ni
+   host_cmd_valid_i, host_cmd_ready_o, host_cmd_i : host_cmd_t   acg_regs host_cmd_*[l]
+   host_cmd_done_o, host_cmd_refused_o, host_readback_valid_o, host_readback_o : readback_t
+   ho_cmd_valid_i, ho_cmd_ready_o, ho_cmd_i : host_cmd_t         acg_acq ho_cmd_*[l]
+   ho_cmd_done_o, ho_cmd_refused_o
+   cmd_valid_o, cmd_ready_i, cmd_o : host_cmd_t                  the scheduler's command port
+   cmd_done_i, cmd_refused_i, readback_valid_i, readback_i : readback_t
+
+With no command in flight a valid host command is offered first, else the handover command; an
+offer is held until taken; from the transfer to the scheduler's done or refused pulse nothing
+else is offered; each answer goes only to the requester of the command (:doc:`units/sched`).
 
 Register access: ``acg_axil_sub`` and ``acg_regs``
 -------------------------------------------------
@@ -111,9 +136,9 @@ back as ``reg_rsp_t``; ``error`` becomes SLVERR.
    reg_req_valid_o, reg_req_o : reg_req_t       one-cycle pulse, one access outstanding
    reg_rsp_valid_i, reg_rsp_i : reg_rsp_t       one-cycle pulse answering it
 
-``acg_regs`` (core clock) is the register file of :doc:`registers`. It forwards the DMA and
-loop-engine windows unchanged (the full address, one access outstanding) and waits for their
-answer; each window answers every forwarded access, across its own resets.
+``acg_regs`` (core clock) is the register file of :doc:`registers`. It forwards the DMA,
+loop-engine and acquisition windows unchanged (the full address, one access outstanding) and
+waits for their answer; each window answers every forwarded access, across its own resets.
 
 .. code-block:: text
 
@@ -136,7 +161,10 @@ answer; each window answers every forwarded access, across its own resets.
    dma_rsp_valid_i, dma_rsp_i : reg_rsp_t       its answer, pulse (no timeout)
    loop_req_valid_o, loop_req_o : reg_req_t     window 0x0A000..0x0AFFF to acg_loop, pulse
    loop_rsp_valid_i, loop_rsp_i : reg_rsp_t     its answer, pulse (no timeout)
+   acq_req_valid_o, acq_req_o : reg_req_t       window 0x0C000..0x0CFFF to acg_acq, pulse
+   acq_rsp_valid_i, acq_rsp_i : reg_rsp_t       its answer, pulse (within 2 cycles)
    evt_ring_i[3], evt_dma_error_i, evt_lock_i   event pulses: IRQ_STATUS[10:8], [3], [24]
+   evt_acq_error_i, evt_job_done_i              event pulses: IRQ_STATUS[5], [16]
    irq_job_done_o, irq_ring_o, irq_lock_o, irq_error_o
 
 Results DMA: ``acg_dma``
@@ -243,8 +271,8 @@ its loop fields on to record assembly. Its register window (0x0A000 .. 0x0AFFF) 
    rec_valid_o, rec_ready_i, rec_o : epoch_rec_in_t                   to record assembly
    reg_req_valid_i, reg_req_i : reg_req_t                             register window, pulse
    reg_rsp_valid_o, reg_rsp_o : reg_rsp_t                             answer, pulse
-   upd_stored_o[NL], upd_stored_chan_o[NL] : chan_idx_t               pulse per stored update
-                                                                      (scheduler gate)
+   upd_stored_o[NL], upd_stored_chan_o[NL] : chan_idx_t               pulse per update taken
+                                                                      (no consumer in acg_top)
    idle_o                                                             nothing in flight, queued
                                                                       or commanded (Q-Channel)
 

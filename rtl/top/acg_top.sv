@@ -290,6 +290,22 @@ module acg_top #(
   acg_pkg::reg_req_t                                           loop_reg_req;
   logic                                                        loop_reg_rsp_valid;
   acg_pkg::reg_rsp_t                                           loop_reg_rsp;
+  logic                                                        acq_reg_req_valid;
+  acg_pkg::reg_req_t                                           acq_reg_req;
+  logic                                                        acq_reg_rsp_valid;
+  acg_pkg::reg_rsp_t                                           acq_reg_rsp;
+  logic                                                        evt_acq_error;
+  logic                                                        evt_job_done;
+  // Acquisition handover: commands per lane, pool bits and first-grant taps
+  logic                  [       NumLanes-1:0]                 ho_cmd_valid;
+  logic                  [       NumLanes-1:0]                 ho_cmd_ready;
+  host_cmd_t                                                   ho_cmd;
+  logic                  [       NumLanes-1:0]                 ho_cmd_done;
+  logic                  [       NumLanes-1:0]                 ho_cmd_refused;
+  logic                  [       NumLanes-1:0][  NumLocal-1:0] ho_pool;
+  logic                  [       NumLanes-1:0]                 grant_first;
+  chan_idx_t             [       NumLanes-1:0]                 grant_chan;
+  logic                                                        acq_idle;
   // Q-Channel
   logic                                                        quiesced;
   logic                                                        regs_idle;
@@ -344,8 +360,14 @@ module acg_top #(
     .loop_req_o        (loop_reg_req),
     .loop_rsp_valid_i  (loop_reg_rsp_valid),
     .loop_rsp_i        (loop_reg_rsp),
+    .acq_req_valid_o   (acq_reg_req_valid),
+    .acq_req_o         (acq_reg_req),
+    .acq_rsp_valid_i   (acq_reg_rsp_valid),
+    .acq_rsp_i         (acq_reg_rsp),
     .evt_ring_i        (evt_ring),
     .evt_dma_error_i   (evt_dma_error),
+    .evt_acq_error_i   (evt_acq_error),
+    .evt_job_done_i    (evt_job_done),
     // The lock unit is not in this release (doc/known_issues.rst).
     .evt_lock_i        (1'b0),
     .irq_job_done_o    (irq_job_done_o),
@@ -441,9 +463,17 @@ module acg_top #(
   chan_idx_t  [NumLanes-1:0] upd_stored_chan;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
+    logic                         cmd_valid;
+    logic                         cmd_ready;
+    host_cmd_t                    cmd;
+    logic                         cmd_done;
+    logic                         cmd_refused;
+    logic                         cmd_readback_valid;
+    readback_t                    cmd_readback;
     logic                         grant_valid;
     logic                         grant_ready;
     slot_grant_t                  grant;
+    logic                         upd_lane_stored;
     logic                         done_valid;
     slot_done_t                   done;
     logic                         ram_cmd_valid;
@@ -469,6 +499,37 @@ module acg_top #(
       assign sb_abort[b][l]     = rd_abort[b];
     end
 
+    // Host and handover commands into the scheduler's one command port: a host command waiting
+    // goes first, each answer returns to the port that issued the command.
+    acg_sched_cmd_arb #(
+      .Cfg       (Cfg),
+      .host_cmd_t(host_cmd_t),
+      .readback_t(readback_t),
+      .LaneIdx   (l)
+    ) u_cmd_arb (
+      .clk_i                (clk_core_i),
+      .rst_ni               (rst_core_n),
+      .host_cmd_valid_i     (host_cmd_valid[l]),
+      .host_cmd_ready_o     (host_cmd_ready[l]),
+      .host_cmd_i           (host_cmd),
+      .host_cmd_done_o      (host_cmd_done[l]),
+      .host_cmd_refused_o   (host_cmd_refused[l]),
+      .host_readback_valid_o(readback_valid[l]),
+      .host_readback_o      (readback[l]),
+      .ho_cmd_valid_i       (ho_cmd_valid[l]),
+      .ho_cmd_ready_o       (ho_cmd_ready[l]),
+      .ho_cmd_i             (ho_cmd),
+      .ho_cmd_done_o        (ho_cmd_done[l]),
+      .ho_cmd_refused_o     (ho_cmd_refused[l]),
+      .cmd_valid_o          (cmd_valid),
+      .cmd_ready_i          (cmd_ready),
+      .cmd_o                (cmd),
+      .cmd_done_i           (cmd_done),
+      .cmd_refused_i        (cmd_refused),
+      .readback_valid_i     (cmd_readback_valid),
+      .readback_i           (cmd_readback)
+    );
+
     acg_sched #(
       .Cfg           (Cfg),
       .host_cmd_t    (host_cmd_t),
@@ -483,13 +544,13 @@ module acg_top #(
     ) u_sched (
       .clk_i             (clk_core_i),
       .rst_ni            (rst_core_n),
-      .host_cmd_valid_i  (host_cmd_valid[l]),
-      .host_cmd_ready_o  (host_cmd_ready[l]),
-      .host_cmd_i        (host_cmd),
-      .host_cmd_done_o   (host_cmd_done[l]),
-      .host_cmd_refused_o(host_cmd_refused[l]),
-      .readback_valid_o  (readback_valid[l]),
-      .readback_o        (readback[l]),
+      .host_cmd_valid_i  (cmd_valid),
+      .host_cmd_ready_o  (cmd_ready),
+      .host_cmd_i        (cmd),
+      .host_cmd_done_o   (cmd_done),
+      .host_cmd_refused_o(cmd_refused),
+      .readback_valid_o  (cmd_readback_valid),
+      .readback_o        (cmd_readback),
       .ram_cmd_valid_o   (ram_cmd_valid),
       .ram_cmd_ready_i   (ram_cmd_ready),
       .ram_cmd_o         (ram_cmd),
@@ -501,12 +562,14 @@ module acg_top #(
       .slot_done_valid_i (done_valid),
       .slot_done_i       (done),
       .slot_granted_o    (lane_slot[l]),
-      // Loop gate: an update of this lane's channel was stored in the lane's loop shadow.
-      .loop_upd_valid_i  (upd_stored[l]),
+      // Loop gate: an update of this lane's channel was stored in the lane's loop shadow (an
+      // update of an earlier run is dropped there and not seen here either).
+      .loop_upd_valid_i  (upd_lane_stored),
       .loop_upd_i        (upd[l]),
       .band_status_i     (band_status),
       .band_decim_i      (band_decim),
       .mcode_loaded_i    (mcode_loaded),
+      .ho_pool_i         (ho_pool[l]),
       .chan_state_o      (chan_state[l]),
       .evt_overrun_o     (evt_overrun[l]),
       .evt_cfg_error_o   (evt_cfg_error[l])
@@ -546,6 +609,7 @@ module acg_top #(
       .loop_upd_valid_i  (upd_valid[l]),
       .loop_upd_ready_o  (upd_ready[l]),
       .loop_upd_i        (upd[l]),
+      .loop_upd_stored_o (upd_lane_stored),
       .profiles_i        (profiles),
       .mcode_wr_valid_i  (mcode_wr_valid),
       .mcode_wr_ready_o  (mcode_wr_ready[l]),
@@ -555,6 +619,10 @@ module acg_top #(
       .epoch_out_o       (epoch_out[l]),
       .busy_o            (lane_busy[l])
     );
+
+    // The acquisition's handover latency ends at the lane's first-slot grant handshake.
+    assign grant_first[l] = grant_valid && grant_ready && grant.first;
+    assign grant_chan[l]  = grant.chan;
 
   end
 
@@ -644,6 +712,22 @@ module acg_top #(
     .idle_o         (dma_idle)
   );
 
+  // ---- Group-correlator acquisition ----------------------------------------------------------
+  // Not in this build (doc/known_issues.rst): its register window answers SLVERR the cycle after
+  // the access, no handover command is offered, the handover pool is empty.
+  logic acq_reg_rsp_valid_q;
+
+  `ACG_FF(acq_reg_rsp_valid_q, acq_reg_req_valid, 1'b0, clk_core_i, rst_core_n)
+
+  assign acq_reg_rsp_valid = acq_reg_rsp_valid_q;
+  assign acq_reg_rsp       = '{rdata: '0, error: 1'b1};
+  assign ho_cmd_valid      = '0;
+  assign ho_cmd            = '0;
+  assign ho_pool           = '0;
+  assign evt_acq_error     = 1'b0;
+  assign evt_job_done      = 1'b0;
+  assign acq_idle          = 1'b1;
+
   // ---- Q-Channel ------------------------------------------------------------------------------
   // The block is idle when no band runs, no channel is starting or running (a channel's slot in
   // flight or queued grant keeps it running), no lane computes or holds an epoch, the loop
@@ -655,7 +739,7 @@ module acg_top #(
   logic block_idle_q;
 
   always_comb begin : idle_detect
-    block_idle_d = dma_idle && loop_idle;
+    block_idle_d = dma_idle && loop_idle && acq_idle;
     for (int unsigned b = 0; b < NumBands; b++) begin
       block_idle_d &= !band_evt[b].running;
     end
@@ -683,10 +767,12 @@ module acg_top #(
   );
 
   // ---- Outputs with no consumer in this release (doc/known_issues.rst) ----------------------
-  // upd_stored_chan duplicates upd[l].chan on the stored handshake; the scheduler reads upd.
+  // The loop engine's update pops (upd_stored, upd_stored_chan) have no consumer: the
+  // scheduler's loop gate takes the lane's stored pulse, which drops updates of earlier runs.
   logic unused_outputs;
   assign unused_outputs = ^{map_ready, snap_ready, dma_rd_req_ready, dma_rd_rsp_valid,
-                            dma_rd_rsp, upd_stored_chan};
+                            dma_rd_rsp, upd_stored, upd_stored_chan, acq_reg_req, ho_cmd_ready,
+                            ho_cmd_done, ho_cmd_refused, grant_first, grant_chan};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
@@ -700,8 +786,12 @@ module acg_top #(
   `ACG_ASSERT(axi_valid_known, !$isunknown({m_axi_awvalid_o, m_axi_wvalid_o, m_axi_bready_o,
                                             m_axi_arvalid_o, m_axi_rready_o, s_axil_bvalid_o,
                                             s_axil_rvalid_o}), clk_bus_i, rst_bus_n)
-  // The scheduler's loop gate sees an update exactly when the lane stores it.
-  `ACG_ASSERT(loop_gate_is_handshake, upd_stored == (upd_valid & upd_ready), clk_core_i, rst_core_n)
+  // The scheduler's loop gate sees an update only when the lane takes and stores it.
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_check_lane
+    `ACG_ASSERT(loop_gate_stored, gen_lane[l].upd_lane_stored |-> upd_valid[l] && upd_ready[l],
+                clk_core_i, rst_core_n)
+  end
+  `ACG_ASSERT(loop_pop_is_handshake, upd_stored == (upd_valid & upd_ready), clk_core_i, rst_core_n)
   // An accepted quiesce finds, and keeps, the block idle.
   `ACG_ASSERT(quiesced_idle, quiesced |-> block_idle_q && regs_idle, clk_core_i, rst_core_n)
 `endif
