@@ -207,7 +207,11 @@ Start index
    status ``Overrun`` (no peaks, no handover) if any of them was overwritten before it was read
    (the buffer's ``SbufOverrun``) or status ``BandStopped`` if the band stopped (``SbufDisabled``,
    or ``SbufNotWritten`` for a group already announced written, which happens when the band
-   restarted). A job is never fed stale samples.
+   restarted). A job is never fed stale samples. The front end reads the acquisition port's
+   whole groups of ``lane_samples`` samples, so the last group of a dwell may reach up to
+   ``lane_samples - A`` samples past its last sample and the dwell waits until that group is
+   written too; a dwell also ends with ``BandStopped`` when the band is not running in any cycle
+   from its start in the front end to the arrival of its last group, waiting included.
 
 Confirmation and handover
 -------------------------
@@ -446,11 +450,19 @@ Control to front end
      ``run_status_o : dwell_status_e``, and for every code group g: ``run_rho_end_o[g]``
      (``P_g(N T)``: chip, fraction), ``run_wrap_found_o[g]``, ``run_wrap_m_o[g]`` (32 bits) and
      ``run_wrap_p_o[g]`` (chip, fraction): the first period start at or after m = H.
+     ``run_done_o`` comes one cycle after the handshake of the dwell's last item.
+     ``run_rho_end_o[g]`` and ``run_wrap_p_o[g]`` are 46 bits ``{chip, fraction}`` (chip in
+     [45:32]); the result arrays have ``CodeDescMax`` entries, those of g >= G are not meaningful
+     and those of g >= ``gc_codes_max`` are 0. The period start is searched for in
+     ``H <= m < min(N T, 2^32)``; without one ``run_wrap_found_o[g]`` is 0.
    * ``load_valid_i`` / ``load_ready_o``, ``load_codes_i : code_desc_t [4]``,
      ``load_groups_i``, ``load_buf_i``: generate or fetch the G codes into code-RAM buffer
      ``load_buf_i`` (code g at chip ``g K / G``). ``load_done_o`` (pulse) with
      ``load_error_o``, ``load_err_addr_o``, ``load_err_resp_o``. A load never writes the
-     buffer a run is reading: the control alternates the buffers by job.
+     buffer a run is reading: the control alternates the buffers by job. A memory code is
+     written as whole beats, and chips past ``code_len`` in the buffer are not defined. After a
+     read error the load issues no further request, drops the beats of those issued and ends
+     after the last of them (its LFSR codes are still generated).
    * The front end owns a DMA read client port (memory codes), merged in ``acg_acq``.
 
 Front end to integrator (the Z stream, valid/ready, one item per correlator cycle)
@@ -459,11 +471,12 @@ Front end to integrator (the Z stream, valid/ready, one item per correlator cycl
    and stable while it is presented); ``z_int_first_o`` / ``z_int_last_o`` (the item belongs
    to the first / last block of a coherent interval); ``z_last_o`` (last item of the dwell);
    ``z_abort_o`` (with ``z_last_o``: the dwell ended early, the item carries no data, the
-   interval in progress is discarded and the dwell gives no peaks). Items come in the order
-   (j, d); the window index of an item is ``i = j T + d``, counted by the integrator from
-   ``z_first_o``. The integrator lowers ``z_ready_i`` only for its interlock (a dump still
-   reading the copy that the next interval needs) or its internal back-pressure; the front end
-   holds the item and freezes its pipeline.
+   interval in progress is discarded and the dwell gives no peaks; its ``z_addr_o`` and interval
+   flags are 0, and it has ``z_first_o`` when no item of its dwell came before it). Items come
+   in the order (j, d); the window index of an item is ``i = j T + d``, counted by the
+   integrator from ``z_first_o``. The integrator lowers ``z_ready_i`` only for its interlock (a
+   dump still reading the copy that the next interval needs) or its internal back-pressure; the
+   front end holds the item and freezes its pipeline.
 
 Integrator to control
    ``res_valid_o`` (pulse) once the final map of a dwell is complete: ``res_aborted_o``,
