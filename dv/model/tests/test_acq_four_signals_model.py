@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from acg_model import acq as macq  # noqa: E402
 from acg_model.acq_desc import encode_descriptor  # noqa: E402
+from acg_model.acq_records import Peak  # noqa: E402
 
 from env.acq import acq_four_scenario as sc  # noqa: E402
 
@@ -62,3 +63,24 @@ def test_priority_queue_order():
     for job in jobs:
         peak = by_tag[job.tag].detection.peaks[0]
         assert sc.check_peak(peak, sc.predict(job), sc.target_index(job)) is None
+
+
+def test_peak_check_fires():
+    """The position check rejects a peak two hypotheses or two bins away, or on another code,
+    and takes the hypotheses within one of the prediction (also across the period wrap)."""
+    sky, bands, _ = scenario(SEED_FOUR)
+    job = [j for j in sc.four_signal_jobs(sky) if len(j.codes) == 4][0]
+    sc.make_descriptor(job, bands[0], sc.MCODE_ADDR)
+    pred = [p for p in sc.predict(job) if p.g == sc.target_index(job)][0]
+    h0 = round(pred.h)
+    g0 = pred.g
+    assert sc.check_peak(Peak(g0, h0, pred.b, 1), [pred], g0) is None
+    assert sc.check_peak(Peak(g0, h0 + 1, pred.b - 1, 1), [pred], g0) is None
+    assert sc.check_peak(Peak(g0, h0 + 2, pred.b, 1), [pred], g0) is not None
+    assert sc.check_peak(Peak(g0, h0, pred.b + 2, 1), [pred], g0) is not None
+    assert sc.check_peak(Peak(g0 + 1, h0, pred.b, 1), [pred], g0) is not None
+    assert sc.check_peak(None, [pred], g0) is not None
+    wrapped = sc.Prediction(g=0, h=0.4, period=2046.0, b=3, sat=pred.sat)
+    assert sc.check_peak(Peak(0, 2046, 3, 1), [wrapped], 0) is None
+    assert sc.check_peak(Peak(0, 2047, 3, 1), [wrapped], 0) is None
+    assert sc.check_peak(Peak(0, 2045, 3, 1), [wrapped], 0) is not None

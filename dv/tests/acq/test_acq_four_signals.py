@@ -69,4 +69,7 @@ class AcqFourSignalsTest(AcqTestBase):
         assert not self.sb.errors, "; ".join(self.sb.errors[:4])
         assert self.sb.jobs_compared == len(jobs), \
             f"{self.sb.jobs_compared} jobs compared of {len(jobs)}"
+        # Every job dumps its final map: B map records and the job-done record each.
+        assert self.sb.records_compared == len(jobs) * (sc.B + 1), \
+            f"{self.sb.records_compared} records compared, {len(jobs) * (sc.B + 1)} expected"
         assert not failures, "; ".join(failures)
