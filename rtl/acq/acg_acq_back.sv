@@ -90,6 +90,7 @@ module acg_acq_back #(
   // Dump outputs
   dump_cmd_t                                              dump;
   logic                                                   dump_start;
+  logic                                                   out_valid;
   logic                                                   out_fire;
   logic                                                   out_peaks;
   logic                                                   out_map;
@@ -164,6 +165,7 @@ module acg_acq_back #(
     .release_copy_o(release_which),
     .dump_o        (dump),
     .start_o       (dump_start),
+    .out_valid_o   (out_valid),
     .out_fire_o    (out_fire),
     .out_peaks_o   (out_peaks),
     .out_map_o     (out_map),
@@ -217,6 +219,7 @@ module acg_acq_back #(
     .n0_i        (dump.n0),
     .groups_i    (dump.groups),
     .rate_i      (dump.rate),
+    .in_valid_i  (out_valid && out_map),
     .in_fire_i   (out_fire && out_map),
     .in_ready_o  (map_ready),
     .in_addr_i   (out_addr),

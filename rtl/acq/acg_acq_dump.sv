@@ -11,9 +11,9 @@
 // parity banks (two one-port RAMs of T P / 2 words x 32 U bits, entry k in bank k mod 2).
 // On the last interval N is not written back: the step goes to the peak list and the floor
 // sum (and to the map with map_dump). In bypass, D1 goes to the map and nothing is written.
-// Output: out_fire_o takes the step into every consumer named by out_peaks_o / out_map_o; it
-// waits for peaks_ready_i / map_ready_i (the stall). done_o pulses when a dump has ended and
-// its consumers are idle; an abort command gives done_o at once.
+// Output: a step waits at the output tap (out_valid_o, held) until out_fire_o takes it into every
+// consumer named by out_peaks_o / out_map_o, once peaks_ready_i / map_ready_i (the stall).
+// done_o pulses when a dump has ended and its consumers are idle; an abort gives it at once.
 // Latency: command to first step out 5 cycles (D1 in bypass: 2); T P steps per dump.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
@@ -49,7 +49,8 @@ module acg_acq_dump #(
   output dump_cmd_t dump_o,  // its command
   output logic start_o,  // started (pulse)
   // Steps out
-  output logic out_fire_o,  // a step leaves
+  output logic out_valid_o,  // a step waits at the output
+  output logic out_fire_o,  // it leaves
   output logic out_peaks_o,  // to peaks, floor
   output logic out_map_o,  // to the map
   input logic peaks_ready_i,  // peaks take one
@@ -245,6 +246,7 @@ module acg_acq_dump #(
     out_pending = dump_q.bypass ? valid_q[1] : (dump_q.last && valid_q[4]);
     out_ready   = (!out_peaks_o || peaks_ready_i) && (!out_map_o || map_ready_i);
     adv         = !(out_pending && !out_ready);
+    out_valid_o = out_pending;
     out_fire_o  = out_pending && out_ready;
     out_addr_o  = dump_q.bypass ? step_q[1].addr : step_q[4].addr;
     out_step_o  = dump_q.bypass ? step_q[1].step : step_q[4].step;

@@ -3,15 +3,15 @@
 // values as one little-endian bit stream in 128-bit beats, `last` on each record's final beat.
 // Values: the final map's amplitudes usat_16(N >> map_shift), 16 bits each (U / 8 beats per
 // step), or in bypass the coherent values, sat_16(C_I >> map_shift) in bits [15:0] and Q in
-// [31:16] of 32 bits each (U / 4 beats per step). A step is held raw in one buffer; each beat
-// formats its eight 16-bit lanes (eight shared shifters and saturations), so the formatting
-// runs at the beat rate, not the step rate.
-// Latency: a step taken in cycle c gives its first beat (or its record's header) to the output
-// register in cycle c + 1; mapb_valid_o / mapb_o leave a skid buffer (registered both ways).
-// Back-pressure: in_ready_o is high while the buffer is empty or gives its last beat in this
-// cycle; mapb_ready_i low therefore freezes the dump. idle_o: no step or beat held.
-// Handshakes: in_fire_i takes a step (only while in_ready_o); mapb_* valid/ready, valid and
-// payload held until ready.
+// [31:16] of 32 bits each (U / 4 beats per step). The step stays in the dump's output register
+// (the dump is frozen until in_fire_i), so no copy is kept here; each beat formats its eight
+// 16-bit lanes from it (eight shared shifters and saturations), at the beat rate.
+// Latency: a step presented in cycle c puts its first beat (or its record's header) into the
+// output skid buffer at the edge after c; mapb_valid_o / mapb_o are registered.
+// Back-pressure: in_ready_o is high once the presented step's last beat is taken (in that cycle
+// or before); mapb_ready_i low therefore freezes the dump. idle_o: no beat held or half sent.
+// Handshakes: in_valid_i presents a step until in_fire_i takes it (only while in_ready_o), its
+// values stable meanwhile; mapb_* valid/ready, valid and payload held until ready.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -37,6 +37,7 @@ module acg_acq_maprec #(
   input logic [1:0] groups_i,  // log2 G
   input acg_acq_pkg::acq_rate_e rate_i,  // rate code
   // Steps from the dump
+  input logic in_valid_i,  // step presented
   input logic in_fire_i,  // step taken
   output logic in_ready_o,  // can take
   input logic [AddrWidth-1:0] in_addr_i,  // d
@@ -54,7 +55,6 @@ module acg_acq_maprec #(
   import acg_acq_pkg::*;
 
   localparam int unsigned BeatLanes = BeatBits / MapWidth;  // 8 lanes of 16 bits
-  localparam int unsigned SlotBits = 2 * CohWidth;
   localparam int unsigned AmpBeats = NumUnits * MapWidth / BeatBits;
   localparam int unsigned CohBeats = 2 * AmpBeats;
   localparam int unsigned BeatIdxWidth = $clog2(CohBeats);
@@ -68,20 +68,18 @@ module acg_acq_maprec #(
   typedef logic [BeatIdxWidth-1:0] beat_idx_t;
   typedef logic signed [LaneWidth-1:0] lane_t;
 
-  // Step buffer
-  logic        [ NumUnits-1:0][SlotBits-1:0] slot_d;
-  logic        [ NumUnits-1:0][SlotBits-1:0] slot_q;
-  logic                                      buf_valid_d;
-  logic                                      buf_valid_q;
-  logic                                      hdr_d;
-  logic                                      hdr_q;
-  logic                                      rec_end_q;
-  logic        [          7:0]               rec_index_q;
+  // Step progress
+  logic                                      rec_start;
+  logic                                      rec_end;
+  logic                                      need_hdr;
+  logic                                      hdr_sent_d;
+  logic                                      hdr_sent_q;
+  logic                                      all_sent_d;
+  logic                                      all_sent_q;
   beat_idx_t                                 beat_d;
   beat_idx_t                                 beat_q;
   beat_idx_t                                 beat_last;
-  logic                                      rec_start;
-  logic                                      rec_end;
+  logic                                      step_last_beat;
   // Beat formatting
   lane_t       [BeatLanes-1:0]               lane_in;
   logic        [BeatLanes-1:0][MapWidth-1:0] lane_out;
@@ -92,52 +90,46 @@ module acg_acq_maprec #(
   logic                                      beat_valid;
   logic                                      beat_ready;
   logic                                      beat_fire;
-  logic                                      step_done;
 
   // -------------------------------------------------------------------------------------------
-  // Step buffer: raw values, amplitudes in the low 32 bits of a slot, or I low and Q high
+  // Step progress: the header (at a record start), then the value beats; all_sent_q once the
+  // last beat is out while the step waits for the other consumer
   // -------------------------------------------------------------------------------------------
-  always_comb begin : step_slots
-    for (int unsigned u = 0; u < NumUnits; u++) begin
-      slot_d[u] = complex_i ? SlotBits'(in_coh_i[u]) : SlotBits'(in_amp_i[u]);
-    end
+  always_comb begin : step_position
     rec_start = (in_addr_i[RecAddrWidth-1:0] == '0) && (in_step_i == '0);
     rec_end   = (in_addr_i[RecAddrWidth-1:0] == '1) && (in_step_i == StepLast);
+    need_hdr  = rec_start && !hdr_sent_q;
   end
 
-  assign beat_last  = complex_i ? beat_idx_t'(CohBeats - 1) : beat_idx_t'(AmpBeats - 1);
-  assign beat_valid = buf_valid_q;
-  assign beat_fire  = beat_valid && beat_ready;
-  assign step_done  = beat_fire && !hdr_q && (beat_q == beat_last);
-  assign in_ready_o = !buf_valid_q || step_done;
+  assign beat_last      = complex_i ? beat_idx_t'(CohBeats - 1) : beat_idx_t'(AmpBeats - 1);
+  assign beat_valid     = in_valid_i && !all_sent_q;
+  assign beat_fire      = beat_valid && beat_ready;
+  assign step_last_beat = !need_hdr && (beat_q == beat_last);
+  assign in_ready_o     = all_sent_q || (beat_fire && step_last_beat);
 
   always_comb begin : step_state
-    buf_valid_d = buf_valid_q;
-    hdr_d       = hdr_q;
-    beat_d      = beat_q;
+    hdr_sent_d = hdr_sent_q;
+    all_sent_d = all_sent_q;
+    beat_d     = beat_q;
     if (beat_fire) begin
-      if (hdr_q) begin
-        hdr_d = 1'b0;
+      if (need_hdr) begin
+        hdr_sent_d = 1'b1;
+      end else if (step_last_beat) begin
+        all_sent_d = 1'b1;
       end else begin
         beat_d = beat_q + 1'b1;
       end
     end
-    if (step_done) begin
-      buf_valid_d = 1'b0;
-    end
     if (in_fire_i) begin
-      buf_valid_d = 1'b1;
-      hdr_d       = rec_start;
-      beat_d      = '0;
+      hdr_sent_d = 1'b0;
+      all_sent_d = 1'b0;
+      beat_d     = '0;
     end
   end
 
-  `ACG_FF(buf_valid_q, buf_valid_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(hdr_q, hdr_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(hdr_sent_q, hdr_sent_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(all_sent_q, all_sent_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(beat_q, beat_d, '0, clk_i, rst_ni)
-  `ACG_FFLNR(slot_q, slot_d, in_fire_i, clk_i)
-  `ACG_FFLNR(rec_end_q, rec_end, in_fire_i, clk_i)
-  `ACG_FFLNR(rec_index_q, 8'(in_addr_i >> RecAddrWidth), in_fire_i, clk_i)
 
   // -------------------------------------------------------------------------------------------
   // Beat lanes: amplitude beat k holds values 8k .. 8k+7; complex beat k holds values
@@ -149,10 +141,9 @@ module acg_acq_maprec #(
       for (int unsigned k = 0; k < CohBeats; k++) begin
         if (32'(beat_q) == k) begin
           if (complex_i) begin
-            lane_in[j] =
-              lane_t'($signed(slot_q[k*(BeatLanes>>1)+(j>>1)][(j&1)*CohWidth+:CohWidth]));
+            lane_in[j] = lane_t'($signed(in_coh_i[k*(BeatLanes>>1)+(j>>1)][j&1]));
           end else if (k < AmpBeats) begin
-            lane_in[j] = lane_t'(slot_q[k*BeatLanes+j][NcohWidth-1:0]);
+            lane_in[j] = lane_t'(in_amp_i[k*BeatLanes+j]);
           end
         end
       end
@@ -187,14 +178,14 @@ module acg_acq_maprec #(
     header.count     = ValueCount;
     header.interval  = interval_i;
     header.fmt       = complex_i ? MapFmtComplex : MapFmtAmplitude;
-    header.index     = rec_index_q;
+    header.index     = 8'(in_addr_i >> RecAddrWidth);
     header.tag       = tag_i;
     header.rec_type  = acg_pkg::RecCorrMap;
   end
 
   always_comb begin : beat_out
-    beat_data = hdr_q ? BeatBits'(header) : BeatBits'(lane_out);
-    beat_end  = !hdr_q && rec_end_q && (beat_q == beat_last);
+    beat_data = need_hdr ? BeatBits'(header) : BeatBits'(lane_out);
+    beat_end  = rec_end && step_last_beat;
     beat      = rec_beat_t'({beat_data, beat_end});
   end
 
@@ -211,7 +202,7 @@ module acg_acq_maprec #(
     .data_o (mapb_o)
   );
 
-  assign idle_o = !buf_valid_q && !mapb_valid_o && beat_ready;
+  assign idle_o = !mapb_valid_o && beat_ready && !hdr_sent_q && !all_sent_q && (beat_q == '0);
 
   // -------------------------------------------------------------------------------------------
   // Parameter checks
@@ -225,11 +216,15 @@ module acg_acq_maprec #(
   // Assertions
   // -------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(control_known, !$isunknown({in_fire_i, mapb_ready_i}), clk_i, rst_ni)
+  `ACG_ASSERT(control_known, !$isunknown({in_valid_i, in_fire_i, mapb_ready_i}), clk_i, rst_ni)
   `ACG_ASSERT(fire_when_ready, in_fire_i |-> in_ready_o, clk_i, rst_ni)
   `ACG_ASSERT(map_valid_held, mapb_valid_o && !mapb_ready_i |=> mapb_valid_o, clk_i, rst_ni)
   `ACG_ASSERT(map_beat_stable, mapb_valid_o && !mapb_ready_i |=> $stable(mapb_o), clk_i, rst_ni)
-  `ACG_ASSERT(beat_in_range, buf_valid_q |-> beat_q <= beat_last, clk_i, rst_ni)
+  `ACG_ASSERT(beat_in_range, in_valid_i |-> beat_q <= beat_last, clk_i, rst_ni)
+  `ACG_ASSERT(fire_only_presented, in_fire_i |-> in_valid_i, clk_i, rst_ni)
+  `ACG_ASSUME(step_held, in_valid_i && !in_fire_i |=> in_valid_i, clk_i, rst_ni)
+  `ACG_ASSUME(step_stable, in_valid_i && !in_fire_i |=> $stable({in_addr_i, in_step_i, in_amp_i,
+                                                                 in_coh_i}), clk_i, rst_ni)
   `ACG_ASSERT(beat_held, beat_valid && !beat_ready |=> beat_valid && $stable(beat), clk_i, rst_ni)
   `ACG_COVER(cover_map_stall, mapb_valid_o && !mapb_ready_i, clk_i, rst_ni)
 `endif
