@@ -192,6 +192,7 @@ module acg_acq_back #(
     .clear_i      (dump_start && dump.last),
     .phase_count_i(dump.phase_count),
     .groups_i     (dump.groups),
+    .in_valid_i   (out_valid && out_peaks),
     .in_fire_i    (out_fire && out_peaks),
     .in_ready_o   (peaks_ready),
     .in_addr_i    (out_addr),

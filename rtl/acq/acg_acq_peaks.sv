@@ -2,17 +2,18 @@
 // with U candidates N per step (entry e = p U + u of address d: section s = e / B, bin
 // b = e mod B, code g = s / C, hypothesis h = (s mod C) T + T - 1 - d, C = S / G).
 // Peak list: the eight largest N with h < phase_count, largest first; among equal values the
-// one dumped first ranks higher. A step is screened in the cycle it is taken: a candidate that
-// is not strictly greater than the current eighth entry (while the list is full) is dropped,
-// the others wait in the candidate register; one per cycle, in dump order, is selected
-// (priority encoder) and then inserted (eight compares, thermometer position, shift). The list
-// only grows, so screening against an older eighth entry drops nothing that could enter.
-// in_ready_o is high when the candidate register holds at most the one selected this cycle.
+// one dumped first ranks higher. A step is screened in the first cycle it is presented: a
+// candidate that is not strictly greater than the current eighth entry (while the list is full)
+// is dropped; of the others, one per cycle in dump order is selected (priority encoder) from
+// the step, which the dump holds, and then inserted (eight compares, thermometer position,
+// shift). The list only grows, so screening against an older eighth entry drops nothing that
+// could enter. in_ready_o is high when at most the one selected this cycle is left.
 // Floor: the sum of every N of the map (all S T B hypotheses) in a pipelined adder tree, one
 // add level per stage, and a 46-bit accumulator; F = sum >> log2(S T B).
 // Latency: a surviving candidate enters the list 2 cycles after its selection starts; the
 // floor sum is complete log2(U) + 1 cycles after the last step. idle_o: nothing pending.
-// Handshakes: in_fire_i takes a step (only while in_ready_o); clear_i empties list and sum.
+// Handshakes: in_valid_i presents a step, held and stable until in_fire_i takes it (only while
+// in_ready_o); clear_i empties list and sum.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -31,6 +32,7 @@ module acg_acq_peaks #(
   input logic clear_i,  // map starts
   input logic [acg_acq_pkg::CountWidth-1:0] phase_count_i,  // of the dwell
   input logic [1:0] groups_i,  // log2 G
+  input logic in_valid_i,  // step presented
   input logic in_fire_i,  // step taken
   output logic in_ready_o,  // can take
   input logic [AddrWidth-1:0] in_addr_i,  // d
@@ -102,14 +104,13 @@ module acg_acq_peaks #(
 
   // Candidate screening
   logic  [ NumUnits-1:0] screen;
+  logic                  screened_d;
+  logic                  screened_q;
+  logic  [ NumUnits-1:0] mask;
   logic  [ NumUnits-1:0] mask_d;
   logic  [ NumUnits-1:0] mask_q;
   logic  [ NumUnits-1:0] lowest;
   logic  [UnitWidth-1:0] lowest_idx;
-  logic  [AddrWidth-1:0] cand_addr_q;
-  logic  [StepWidth-1:0] cand_step_q;
-  ncoh_t [ NumUnits-1:0] cand_amp_q;
-  logic  [          1:0] groups_q;
   // Selection and insertion
   logic                  sel_valid_q;
   peak_t                 sel_d;
@@ -141,11 +142,14 @@ module acg_acq_peaks #(
     end
   end
 
+  // Waiting candidates: the screen in the step's first cycle, then those not yet selected.
+  assign mask = !in_valid_i ? '0 : screened_q ? mask_q : screen;
+
   always_comb begin : lowest_candidate
     lowest     = '0;
     lowest_idx = '0;
     for (int u = NumUnits - 1; u >= 0; u--) begin
-      if (mask_q[u]) begin
+      if (mask[u]) begin
         lowest     = '0;
         lowest[u]  = 1'b1;
         lowest_idx = UnitWidth'(u);
@@ -153,34 +157,34 @@ module acg_acq_peaks #(
     end
   end
 
-  assign in_ready_o = ((mask_q & ~lowest) == '0);
+  assign in_ready_o = ((mask & ~lowest) == '0);
 
   always_comb begin : candidate_mask
-    mask_d = mask_q & ~lowest;
-    if (in_fire_i) begin
-      mask_d = screen;
+    screened_d = screened_q;
+    mask_d     = mask_q;
+    if (in_valid_i) begin
+      screened_d = 1'b1;
+      mask_d     = mask & ~lowest;
     end
-    if (clear_i) begin
-      mask_d = '0;
+    if (in_fire_i || clear_i) begin
+      screened_d = 1'b0;
+      mask_d     = '0;
     end
   end
 
+  `ACG_FF(screened_q, screened_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(mask_q, mask_d, '0, clk_i, rst_ni)
-  `ACG_FFLNR(cand_addr_q, in_addr_i, in_fire_i, clk_i)
-  `ACG_FFLNR(cand_step_q, in_step_i, in_fire_i, clk_i)
-  `ACG_FFLNR(cand_amp_q, in_amp_i, in_fire_i, clk_i)
-  `ACG_FFLNR(groups_q, groups_i, in_fire_i, clk_i)
 
   // -------------------------------------------------------------------------------------------
-  // Selection: the first waiting candidate in dump order
+  // Selection: the first waiting candidate in dump order, read from the held step
   // -------------------------------------------------------------------------------------------
   always_comb begin : selection
-    sel_d.amp = cand_amp_q[lowest_idx];
-    sel_d.at  = where_of(cand_addr_q, entry_of(cand_step_q, lowest_idx), groups_q);
+    sel_d.amp = in_amp_i[lowest_idx];
+    sel_d.at  = where_of(in_addr_i, entry_of(in_step_i, lowest_idx), groups_i);
   end
 
-  `ACG_FF(sel_valid_q, (|mask_q) && !clear_i, 1'b0, clk_i, rst_ni)
-  `ACG_FFLNR(sel_q, sel_d, |mask_q, clk_i)
+  `ACG_FF(sel_valid_q, (|mask) && !clear_i, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(sel_q, sel_d, |mask, clk_i)
 
   // -------------------------------------------------------------------------------------------
   // Insertion: valid entries are a prefix sorted largest first, so gt is a thermometer; an
@@ -266,7 +270,7 @@ module acg_acq_peaks #(
     res_floor_o = sum_q[FloorShift+:32];
   end
 
-  assign idle_o = (mask_q == '0) && !sel_valid_q && !(|tree_valid_q);
+  assign idle_o = !screened_q && !sel_valid_q && !(|tree_valid_q);
 
   // -------------------------------------------------------------------------------------------
   // Parameter checks
@@ -280,7 +284,12 @@ module acg_acq_peaks #(
   // Assertions
   // -------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(control_known, !$isunknown({clear_i, in_fire_i}), clk_i, rst_ni)
+  `ACG_ASSERT(control_known, !$isunknown({clear_i, in_valid_i, in_fire_i}), clk_i, rst_ni)
+  `ACG_ASSERT(fire_only_presented, in_fire_i |-> in_valid_i, clk_i, rst_ni)
+  `ACG_ASSUME(step_held, in_valid_i && !in_fire_i |=> in_valid_i, clk_i, rst_ni)
+  `ACG_ASSUME(step_stable, in_valid_i && !in_fire_i |=> $stable({in_addr_i, in_step_i, in_amp_i,
+                                                                 groups_i, phase_count_i}), clk_i,
+              rst_ni)
   `ACG_ASSERT(fire_when_ready, in_fire_i |-> in_ready_o, clk_i, rst_ni)
   `ACG_ASSERT(no_clear_while_busy, clear_i |-> idle_o, clk_i, rst_ni)
   // The list stays a sorted prefix.
