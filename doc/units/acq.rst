@@ -488,6 +488,24 @@ Integrator to control
    before its ``res_valid_o``.
    ``idle_o``: nothing in flight.
 
+Integrator pipelines
+   Accumulation (``acg_acq_coh`` with ``acg_acq_mixer``): S0 takes the item and its bin
+   sectors; S0 -> S1 reads address d of the interval's copy (not in a first block); S2 -> S3
+   adds the held old value and the mixer's shift-and-sign terms in one carry-save sum with
+   ``sat_24``; S3 writes address d (L = 3), four cycles after the item was taken. ``z_ready_i``
+   is low for the copy interlock, for the four-cycle drain after a dwell's last item, and,
+   behind aborted dwells only, while the two dump commands the dump holds are taken.
+   Dump (``acg_acq_dump``): steps (d, p) in dump order, the read of address d at p = 0; D0 -> D1
+   selects the step from the held word and takes the magnitudes (in bypass the values, which
+   go to the map from D1); D1 -> D2 max, min and the read of entry ``d P + p``; D2 -> D3 the
+   norm; D3 -> D4 the non-coherent sum; D4 writes the entry (L2 = 3) or, in the last interval,
+   goes to the peak list, the floor sum and the map. The copy is released once its last step
+   has left the held word. An interval's dump takes about ``T P + 6`` cycles when nothing stalls it.
+   The peak list and the map records read the step that the dump holds at its output: a step
+   costs the peak list one cycle plus one per surviving candidate after the first, the map
+   one cycle per beat (and one per record header). ``res_valid_o`` comes 6 cycles after the
+   final dump's last step at the earliest.
+
 Control to the rest of the block
    The ports of :doc:`../interfaces`. The control resolves the start index, checks the
    descriptor, asks for the code load of the next job while a job runs, runs the detection
