@@ -213,7 +213,7 @@ module acg_acq_ctrl #(
       fail_d = 1'b0;
     end
     ev_load_ready        = '0;
-    ev_load_ready[nxt_q] = load_ready_i;
+    ev_load_ready[nxt_q] = load_ready_i && load_valid_o;
     ev_load_done         = '0;
     ev_load_done[nxt_q]  = load_done_i;
     nxt_d                = nxt_q;
@@ -284,9 +284,9 @@ module acg_acq_ctrl #(
   `ACG_FF(mul_done_q, mul_busy_q && !mul_busy_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(mul_ctx_q, mul_ctx_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(mul_cnt_q, mul_cnt_d, '0, clk_i, rst_ni)
-  `ACG_FFLNR(mul_a_q, mul_a_d, mul_busy_d, clk_i)
-  `ACG_FFLNR(mul_b_q, mul_b_d, mul_busy_d, clk_i)
-  `ACG_FFLNR(mul_p_q, mul_p_d, mul_busy_d, clk_i)
+  `ACG_FFLNR(mul_a_q, mul_a_d, mul_busy_d || mul_busy_q, clk_i)
+  `ACG_FFLNR(mul_b_q, mul_b_d, mul_busy_d || mul_busy_q, clk_i)
+  `ACG_FFLNR(mul_p_q, mul_p_d, mul_busy_d || mul_busy_q, clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // Dwell issue: a confirmation first, else the detection dwell whose turn it is. Accepted
@@ -456,7 +456,7 @@ module acg_acq_ctrl #(
 
   always_comb begin : ports
     ev_ho_ready         = '0;
-    ev_ho_ready[ho_ctx] = ho_req_ready_i;
+    ev_ho_ready[ho_ctx] = ho_req_ready_i && ho_req_valid_o;
     ev_ho_done          = '0;
     ev_ho_done[ho_ctx]  = ho_done_i;
     rec_busy_d          = rec_busy_q;
@@ -663,6 +663,13 @@ module acg_acq_ctrl #(
   `ACG_ASSERT(owner_holds, owner_valid_q |-> corr[owner_q], clk_i, rst_ni)
   `ACG_ASSERT(corr_owned, (corr != '0) |-> owner_valid_q, clk_i, rst_ni)
   `ACG_ASSERT(mul_no_overlap, mul_done_q |-> !mul_busy_q, clk_i, rst_ni)
+  // The shift-add product is the exact product of the operands taken at its start.
+  logic [15:0] chk_a_q;
+  logic [31:0] chk_b_q;
+  `ACG_FFLNR(chk_a_q, mul_a_d, !mul_busy_q && mul_busy_d, clk_i)
+  `ACG_FFLNR(chk_b_q, mul_b_d, !mul_busy_q && mul_busy_d, clk_i)
+  `ACG_ASSERT(mul_exact, mul_done_q |-> (mul_p_q == ProdWidth'(chk_a_q) * ProdWidth'(chk_b_q)),
+              clk_i, rst_ni)
   `ACG_COVER(cover_two_dwells, (fifo_level[1] == 2'd2), clk_i, rst_ni)
   `ACG_COVER(cover_conf_issue, run_hs && run_conf_q, clk_i, rst_ni)
 `endif
