@@ -386,6 +386,11 @@ module acg_acq_dump #(
   `ACG_ASSERT(cmd_no_overflow, cmd_valid_i |-> fifo_ready, clk_i, rst_ni)
   `ACG_ASSERT(ready_known, !$isunknown({peaks_ready_i, map_ready_i}), clk_i, rst_ni)
   `ACG_ASSERT(state_known, !$isunknown(state_q), clk_i, rst_ni)
+  // The step counter has exactly P values where P is a power of two above 1; check it otherwise.
+  if ((NumSteps != (1 << StepWidth)) && (NumSteps > 1)) begin : gen_step_range_check
+    `ACG_ASSERT(step_in_range, p_cnt_q <= StepLast, clk_i, rst_ni)
+  end
+  `ACG_ASSERT(release_once, release_o |-> (state_q != DumpIdle) && !dump_q.aborted, clk_i, rst_ni)
   // One access per RAM per cycle; read and write in distinct parity banks.
   for (genvar e = 0; e < 2; e++) begin : gen_nc_checks
     `ACG_ASSERT(one_access, !(nc_rd_sel[e] && nc_wr_sel[e]), clk_i, rst_ni)
