@@ -80,10 +80,10 @@ module acg_fifo_async_dst #(
     .q_o   (wptr_gray_sync)
   );
 
-  always_comb begin : empty_flag
-    dst_valid_o = (rptr_gray_q != wptr_gray_sync);
-    pop         = dst_valid_o && dst_ready_i;
-  end
+  // Two assignments, not one block: dst_valid_o must not depend on dst_ready_i, not even in a
+  // simulator's view of a block (a reader whose ready follows valid would close a false loop).
+  assign dst_valid_o = (rptr_gray_q != wptr_gray_sync);
+  assign pop         = dst_valid_o && dst_ready_i;
 
   // ---------------------------------------------------------------------------------------------
   // Read pointer: binary for addressing, gray registered for the crossing
