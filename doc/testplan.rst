@@ -615,6 +615,13 @@ at 45 and 40 dB-Hz every job that both detect must have the model's peak 0 withi
 and one bin of the float search's best. At 30 dB-Hz this dwell is below its reach (the
 textbook probability is near 0): the figure is reported, its target is 0.
 
+``acq_sens`` (``acg_tb_acq``, handset): the same scenario on the RTL, three signals at 45 and
+three at 35 dB-Hz (at 35 dB-Hz the first seeds whose float search finds the satellite with a
+ratio of at least 2.3, so that the reference's answer is clear), one band load per C/N0 with
+the signals end to end and released one at a time. Every job must detect, its peak 0 must lie
+within half a chip and one bin of the float search's best, and every record must equal the
+model's (the harness scoreboard).
+
 What was run
 ------------
 
