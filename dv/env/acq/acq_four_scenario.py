@@ -20,7 +20,12 @@ Prediction (a satellite of chip rate r chips per band sample, code phase phi(n) 
 hypothesis h of a job says the code phase at the start sample n0 is rho + A (h - T + 1)
 code_rate, so the signal sits at h = T - 1 + ((phi(n0) - rho) mod L) / (A code_rate), modulo
 the code period in correlator samples; its bin is the one whose frequency dopp_centre +
-(b - B/2) dopp_step is nearest to the carrier's Doppler."""
+(b - B/2) dopp_step is nearest to the carrier's Doppler. The tests take peak 0 within one
+hypothesis and one bin of that: a data-symbol transition inside a coherent interval (E1-B
+changes symbol every code period) splits the Doppler response, and at 200 us coherent the
+1 kHz bins of band 1 differ by a few percent, so the adjacent bin can legitimately win; without
+data bits the band-0 jobs (1 ms coherent, 500 Hz bins) land on the nearest bin exactly (the
+model-side check)."""
 
 from __future__ import annotations
 
@@ -93,26 +98,27 @@ class Sat:
     def amplitude(self) -> float:
         return math.sqrt(10 ** (self.cn0_dbhz / 10) * 2 * SIGMA ** 2 / FS_HZ[self.band])
 
-    def satellite(self, rng) -> msig.Satellite:
+    def satellite(self, rng, data: bool = True) -> msig.Satellite:
         _, rate, carrier, _, boc = SYSTEMS[self.system]
         sec, bit_codes = {"ca": (None, 20), "e1b": (None, 1), "l5i": (mcodes.nh10(), 10),
                           "e5ai": (mcodes.e5a_i_secondary(), 20)}[self.system]
+        bits = rng.integers(0, 2, 64, dtype=np.uint8)
         return msig.Satellite(chips=signal_chips(self.system, self.prn), chip_rate_hz=rate,
                               code_phase_chips=self.code_phase, doppler_hz=self.doppler_hz,
-                              amplitude=self.amplitude(),
-                              data_bits=rng.integers(0, 2, 64, dtype=np.uint8),
+                              amplitude=self.amplitude(), data_bits=bits if data else None,
                               bit_period_codes=bit_codes, boc=boc, sec_code=sec,
                               carrier_phase_cycles=self.carrier_phase, carrier_hz=carrier)
 
 
-def band_samples(sats: list[Sat], band: int, n_samples: int, seed: int) -> np.ndarray:
+def band_samples(sats: list[Sat], band: int, n_samples: int, seed: int,
+                 data: bool = True) -> np.ndarray:
     """Complex int64 band samples: the band's satellites plus noise, rounded and clipped to the
-    band buffer's components."""
+    band buffer's components (data False: no data bits, for the model's sharper bin check)."""
     rng = np.random.default_rng(seed)
     x = np.zeros(n_samples, dtype=np.complex128)
     for sat in sats:
         if sat.band == band:
-            x += msig.satellite_signal(sat.satellite(rng), FS_HZ[band], n_samples)
+            x += msig.satellite_signal(sat.satellite(rng, data), FS_HZ[band], n_samples)
     x += SIGMA * (rng.standard_normal(n_samples) + 1j * rng.standard_normal(n_samples))
     i = np.clip(np.rint(x.real), -COMP_MAX, COMP_MAX).astype(np.int64)
     q = np.clip(np.rint(x.imag), -COMP_MAX, COMP_MAX).astype(np.int64)

@@ -50,6 +50,25 @@ def test_four_signal_peaks(seed):
     assert not errors, errors
 
 
+def test_band0_bins_exact_without_data():
+    """Without data bits, the band-0 jobs (1 ms coherent, 500 Hz bins) put peak 0 in the bin
+    nearest to the Doppler, not only within one bin of it: a sign or scale error of the
+    carrier words of half a bin would show here."""
+    sky = sc.satellites()
+    _, _, mem = scenario(SEED_FOUR)
+    errors = []
+    for seed in (SEED_FOUR, 7):
+        bands = {0: sc.band_samples(sky, 0, sc.BAND_LEN[0], seed=seed, data=False)}
+        for job in [j for j in sc.four_signal_jobs(sky) if j.target.band == 0]:
+            desc = sc.make_descriptor(job, bands[0], sc.MCODE_ADDR)
+            peak = macq.run_job(bands, desc, CFG, mem=mem).detection.peaks[0]
+            pred = [p for p in sc.predict(job) if p.g == sc.target_index(job)][0]
+            if sc.check_peak(peak, [pred], pred.g) is not None or peak.b != pred.b:
+                errors.append(f"seed {seed} tag {job.tag:#x}: peak {peak}, predicted h "
+                              f"{pred.h:.2f} b {pred.b}")
+    assert not errors, errors
+
+
 def test_priority_queue_order():
     sky, bands, mem = scenario(SEED_PRIO)
     jobs = sc.priority_jobs(sky)
