@@ -17,3 +17,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/acg_pkg.sv"
 // shared struct that the module only passes on, and outputs with no consumer in this release
 // (each of those is listed in doc/known_issues.rst).
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*unused_*"
+
+// The acquisition package is the shared vocabulary of the unit's three parts and of its
+// testbench (descriptor, record and register layouts): a constant that no module of a build
+// reads is still part of it, and its size functions take the whole configuration struct but
+// read a few fields, as the memory-code address function reads one field of a beat.
+lint_off -rule UNUSEDPARAM -file "*rtl/acq/acg_acq_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/acg_acq_pkg.sv" -match "*function variable*"

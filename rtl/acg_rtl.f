@@ -84,6 +84,28 @@ rtl/loop/acg_loop_out.sv
 rtl/loop/acg_loop_regs.sv
 rtl/loop/acg_loop.sv
 
+// Group-correlator acquisition
+rtl/acq/acg_acq_pkg.sv
+rtl/acq/acg_acq_input.sv
+rtl/acq/acg_acq_codeload.sv
+rtl/acq/acg_acq_replica.sv
+rtl/acq/acg_acq_gc.sv
+rtl/acq/acg_acq_front.sv
+rtl/acq/acg_acq_mixer.sv
+rtl/acq/acg_acq_coh.sv
+rtl/acq/acg_acq_dump.sv
+rtl/acq/acg_acq_peaks.sv
+rtl/acq/acg_acq_maprec.sv
+rtl/acq/acg_acq_back.sv
+rtl/acq/acg_acq_regs.sv
+rtl/acq/acg_acq_queue.sv
+rtl/acq/acg_acq_check.sv
+rtl/acq/acg_acq_job.sv
+rtl/acq/acg_acq_ctrl.sv
+rtl/acq/acg_acq_handover.sv
+rtl/acq/acg_acq_rec.sv
+rtl/acq/acg_acq.sv
+
 // Results DMA
 rtl/dma/acg_dma_pkg.sv
 rtl/dma/acg_dma_beat_fifo.sv

@@ -439,7 +439,8 @@ Files: ``rtl/acq/acg_acq_pkg.sv``; front end ``acg_acq_front.sv`` with ``acg_acq
 ``acg_acq_codeload.sv``, ``acg_acq_replica.sv``, ``acg_acq_gc.sv``; integrator
 ``acg_acq_back.sv`` with ``acg_acq_mixer.sv``, ``acg_acq_coh.sv``, ``acg_acq_dump.sv``,
 ``acg_acq_peaks.sv``, ``acg_acq_maprec.sv``; control ``acg_acq_regs.sv``, ``acg_acq_queue.sv``,
-``acg_acq_ctrl.sv``, ``acg_acq_handover.sv``, ``acg_acq_rec.sv``; unit top ``acg_acq.sv``
+``acg_acq_ctrl.sv`` (with ``acg_acq_check.sv``, the descriptor checks, and ``acg_acq_job.sv``,
+one job context), ``acg_acq_handover.sv``, ``acg_acq_rec.sv``; unit top ``acg_acq.sv``
 (the three parts, and the arbiter that shares the DMA read client between the queue and the
 code load, returning each in-order response to the client that asked).
 
