@@ -513,3 +513,23 @@ Control to the rest of the block
    dwell, waits for its result when the job has ``handover`` set, runs the confirmation dwell,
    allocates the channel, and sends the map beats and then the job-done record to the map
    port.
+
+Control microarchitecture
+   ``acg_acq_queue`` fetches one descriptor at a time (a request of 8 beats) into its four
+   entries and offers the one of highest priority, then age (an age matrix over the entries);
+   ``acg_acq_ctrl`` takes it into one of two job contexts (``acg_acq_job``, context c owning
+   code-RAM buffer c). The descriptor checks (``acg_acq_check``) take one cycle; the code load
+   is requested three cycles after the dispatch (about 20 for a handover job, whose n1 takes the
+   shared 16-cycle shift-add product ``ncoh ncnc`` first). Dwells issue through one registered
+   request to the front end: a confirmation first, else the next detection dwell in dispatch
+   order, held back while a handover job waits for its detection decision. Dwell completions,
+   results and Z items reach their context through three 2-entry owner FIFOs filled in issue
+   order. A detection or confirmation is decided 16 cycles after its result plus three (the
+   product ``thr F`` against ``16 N``). ``acg_acq_handover`` computes the start values in four
+   cycles (three with four bins; one add each), chooses the channel through a three-stage
+   registered encoder (candidates, groups of 16, lowest group) and offers one command at a time;
+   a refusal costs four cycles before the next candidate is offered. ``acg_acq_rec`` sends the
+   waiting job-done record (its beats formed from the job context's registers), else the
+   integrator's next map record, one whole record at a time, through a registered output stage,
+   and reports the record done when its last beat is taken. ``acg_acq_regs`` answers every
+   access one cycle after the request.

@@ -12,10 +12,11 @@
 // n1 = n0 + A N T); confirmation when it detects with the same code, |h1 - h0| <= 2 and
 // |b1 - b0| <= 1, and the replica found a period start.
 // Cycles: a job owns the correlator from its dispatch (idle correlator) or from the cycle after
-// the previous owner's corr_end; it releases at the last Z item of its last dwell, or for a
+// the previous owner's release; it releases at the last Z item of its last dwell, or for a
 // handover job without confirmation at that decision; job cycles count while it owns it, MAC
 // cycles count its Z items.
-// Latency: dispatch to load request 3 cycles (20 with handover); result to decision 18 cycles.
+// Latency: dispatch to load request 3 cycles (21 with handover); from the later of a dwell's
+// completion and result to its decision 19 cycles.
 // Handshakes: dispatch a same-cycle take; load, run, handover request and record valid held
 // with a stable payload until ready (record: until rec_done_i); all answers are pulses.
 `include "acg/registers.svh"
@@ -616,7 +617,8 @@ module acg_acq_ctrl #(
     end
   end
 
-  assign idle_o = (free == '1) && !fail_q && !run_busy_q && !rec_busy_q && !mul_busy_q && !mul_done_q;
+  assign idle_o = (free == '1) && !fail_q && !run_busy_q && !rec_busy_q && !mul_busy_q
+                && !mul_done_q;
 
   // Status of the owner FIFOs: checked below, not otherwise used.
   logic unused_fifo;
