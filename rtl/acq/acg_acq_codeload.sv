@@ -111,6 +111,9 @@ module acg_acq_codeload #(
   lfsr_t lf_a_nx;
   lfsr_t lf_b_nx;
   logic [CodeChipWidth-1:0] lf_rl_nx;
+  logic [CodeChipWidth-1:0] lf_as_nx;
+  logic [8:1] lf_rlm_nx;
+  logic [8:1] lf_rlm_q;  // reload offsets of this cycle
   logic [NG-1:0][BeatBits-1:0] unused_desc;
   // Memory engine
   logic [GW:0] mq_g_d;
@@ -184,21 +187,30 @@ module acg_acq_codeload #(
   // reload, so the reloads of this cycle are at offsets j = lf_rl_q + n a_short <= 8.
   assign lf_idx = lf_g_q[GW-1:0];
 
+  // The reloads of a cycle come from a register (lf_rlm_q, computed a cycle ahead), so that the
+  // eight unrolled steps wait for no comparison.
+  function automatic logic [8:1] reload_mask(logic [CodeChipWidth-1:0] to_reload,
+                                             logic [CodeChipWidth-1:0] a_short);
+    logic [8:1] mask;
+    mask = '0;
+    for (int unsigned j = 1; j <= 8; j++) begin
+      for (int unsigned n = 0; n < 8; n++) begin
+        if ((a_short != '0) && ((32'(to_reload) + n * 32'(a_short)) == j)) begin
+          mask[j] = 1'b1;
+        end
+      end
+    end
+    return mask;
+  endfunction
+
   always_comb begin : lfsr_chips
     lfsr_t a;
     lfsr_t b;
-    logic [8:1] rl;
     logic [MultW-1:0] last_rl;
-    logic [CodeChipWidth-1:0] a_short;
-    a_short = code_q[lf_idx].a_short;
-    rl      = '0;
     last_rl = '0;
     for (int unsigned j = 1; j <= 8; j++) begin
-      for (int unsigned n = 0; n < 8; n++) begin
-        if ((a_short != '0) && ((32'(lf_rl_q) + n * 32'(a_short)) == j)) begin
-          rl[j]   = 1'b1;
-          last_rl = MultW'(j);
-        end
+      if (lf_rlm_q[j]) begin
+        last_rl = MultW'(j);
       end
     end
     a = lf_a_q;
@@ -206,13 +218,13 @@ module acg_acq_codeload #(
     for (int unsigned j = 0; j < 8; j++) begin
       lf_chips[j] = acg_codegen_pkg::lfsr_out(a, code_q[lf_idx].cfg_a.outsel) ^
         acg_codegen_pkg::lfsr_out(b, code_q[lf_idx].cfg_b.outsel);
-      a = rl[j+1] ? code_q[lf_idx].cfg_a.init :
+      a = lf_rlm_q[j+1] ? code_q[lf_idx].cfg_a.init :
         acg_codegen_pkg::lfsr_step(a, code_q[lf_idx].cfg_a.taps, code_q[lf_idx].cfg_a.mask);
       b = acg_codegen_pkg::lfsr_step(b, code_q[lf_idx].cfg_b.taps, code_q[lf_idx].cfg_b.mask);
     end
     lf_a_d = a;
     lf_b_d = b;
-    if (rl == '0) begin
+    if (lf_rlm_q == '0) begin
       lf_rl_d = lf_rl_q - CodeChipWidth'(8);
     end else begin
       lf_rl_d = code_q[lf_idx].a_short - CodeChipWidth'(8 - 32'(last_rl));
@@ -264,15 +276,19 @@ module acg_acq_codeload #(
     lf_a_nx  = lf_a_d;
     lf_b_nx  = lf_b_d;
     lf_rl_nx = lf_rl_d;
+    lf_as_nx = code_q[lf_idx].a_short;
     if (start) begin
       lf_a_nx  = code_d[0].cfg_a.init;
       lf_b_nx  = code_d[0].cfg_b.init;
       lf_rl_nx = code_d[0].a_short;
+      lf_as_nx = code_d[0].a_short;
     end else if (lf_chip_d == '0) begin
       lf_a_nx  = code_q[lf_g_d[GW-1:0]].cfg_a.init;
       lf_b_nx  = code_q[lf_g_d[GW-1:0]].cfg_b.init;
       lf_rl_nx = code_q[lf_g_d[GW-1:0]].a_short;
+      lf_as_nx = code_q[lf_g_d[GW-1:0]].a_short;
     end
+    lf_rlm_nx = reload_mask(lf_rl_nx, lf_as_nx);
   end
 
   `ACG_FF(lf_active_q, lf_active_d, 1'b0, clk_i, rst_ni)
@@ -284,6 +300,7 @@ module acg_acq_codeload #(
   `ACG_FFLNR(lf_a_q, lf_a_nx, start || lf_active_q, clk_i)
   `ACG_FFLNR(lf_b_q, lf_b_nx, start || lf_active_q, clk_i)
   `ACG_FFLNR(lf_rl_q, lf_rl_nx, start || lf_active_q, clk_i)
+  `ACG_FFLNR(lf_rlm_q, lf_rlm_nx, start || lf_active_q, clk_i)
 
   // -------------------------------------------------------------------------------------------
   // Memory engine, requests: every memory code in order, until an error

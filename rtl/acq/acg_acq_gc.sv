@@ -152,6 +152,7 @@ module acg_acq_gc #(
   logic take;
   logic prefill_shift;
   logic chain_move;
+  logic prefill_move;
   logic issue;
   logic abort_issue;
   logic blk_start;
@@ -217,8 +218,11 @@ module acg_acq_gc #(
                  && (fill_q != LastD);
     issue         = (state_q == CoreRun) && x_valid_i && !x_abort_i && sr_free
                  && (!blk_start || codes_full);
-    chain_move    = ((state_q == CorePrefill) && codes_full && sr_free && (chained_q != chain_len))
-                 || (issue && blk_start);
+    // A prefill move waits for an empty stage 0 (not for a moving one), so that it depends on
+    // registers only and the code registers can take the next block's first chunk with it.
+    prefill_move  = (state_q == CorePrefill) && codes_full && !tok0_valid_q
+                 && (chained_q != chain_len);
+    chain_move = prefill_move || (issue && blk_start);
     x_ready_o = prefill_shift || issue || abort_issue;
   end
 
@@ -332,15 +336,19 @@ module acg_acq_gc #(
   // -------------------------------------------------------------------------------------------
   // Code shift registers: chunk q of the block in bits 8 q .. 8 q + 7
   // -------------------------------------------------------------------------------------------
-  // A chunk enters only while the register is not full, and the chains read it only when full,
-  // so a chunk write and a chain move never meet in one cycle.
+  // A chunk enters while the register is not full, or in a prefill move, which reads the full
+  // register in the same cycle and leaves the chunk as the next block's first. A move at a
+  // block boundary finds every register full, so no chunk enters with it.
   always_comb begin : code_registers
     for (int unsigned g = 0; g < GM; g++) begin
-      chunk_ready_o[g] = (state_q != CoreIdle) && active[g] && (cc_q[g] != cc_t'(CodeChunks));
-      csr_load[g]      = chunk_valid_i[g] && chunk_ready_o[g];
-      csr_d[g]         = csr_q[g];
+      cc_t wpos;
+      chunk_ready_o[g] = (state_q != CoreIdle) && active[g]
+                      && ((cc_q[g] != cc_t'(CodeChunks)) || prefill_move);
+      csr_load[g] = chunk_valid_i[g] && chunk_ready_o[g];
+      wpos = prefill_move ? '0 : cc_q[g];
+      csr_d[g] = csr_q[g];
       for (int unsigned q = 0; q < CodeChunks; q++) begin
-        if (cc_q[g] == cc_t'(q)) begin
+        if (wpos == cc_t'(q)) begin
           csr_d[g][8*q+:8] = chunk_i[g];
         end
       end
@@ -348,7 +356,10 @@ module acg_acq_gc #(
       if (csr_load[g]) begin
         cc_d[g] = cc_q[g] + cc_t'(1);
       end
-      if (chain_move || take) begin
+      if (chain_move) begin
+        cc_d[g] = cc_t'(csr_load[g]);
+      end
+      if (take) begin
         cc_d[g] = '0;
       end
     end

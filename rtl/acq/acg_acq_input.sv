@@ -10,8 +10,9 @@
 // band not running in any cycle of the dwell end it as DwellBandStopped: no later sample leaves,
 // the dwell's bursts are aborted and their remaining groups dropped by tag, and one abort item
 // (x_abort_o with x_last_o) closes the dwell's stream.
-// Latency: the first correlator sample leaves four cycles after its group (group register, sum,
-// mix, skid buffer); then one correlator sample per cycle while groups arrive.
+// Latency: a correlator sample leaves three cycles after the handshake of its group (group
+// register, sum, mix, then the skid buffer's output); one per cycle while groups arrive. A burst
+// is requested three cycles after its groups are announced written.
 // Handshakes: rd_req and rd_rsp valid/ready per band (responses of other bands or older bursts
 // are taken and dropped); x_* valid/ready with registered outputs. run_valid_i says the dwell at
 // the front end's input pointer is ready; run_job_i and run_blocks_i hold until run_end_o, the
@@ -128,8 +129,12 @@ module acg_acq_input #(
   cnt_t req_left_d;
   cnt_t req_left_q;
   logic [SampleIdxWidth:0] diff_q;
-  logic cool_q;
+  logic [1:0] cool_d;
+  logic [1:0] cool_q;
   logic start;
+  groups_t len_q;
+  logic len_ok;
+  logic len_ok_q;
   logic req_pend_d;
   logic req_pend_q;
   sbuf_rd_req_t req_d;
@@ -191,15 +196,19 @@ module acg_acq_input #(
   // -------------------------------------------------------------------------------------------
   always_comb begin : dwell_const
     start = (state_q == InIdle) && run_valid_i;
-    band = band_t'(run_job_i.band);
+    // A band beyond num_bands is refused by the control; the index stays in range regardless.
+    band = (NB > 1) ? band_t'(run_job_i.band) : '0;
     log_a = 2'd2 - 2'(run_job_i.rate);
     // A L-sample group holds L/A correlator samples.
     pos_last = PosWidth'((L >> log_a) - 1);
     // A (N+1) T band samples in groups of L; with A = L the last group holds only the unused
     // sample (N+1)T - 1 and is not read.
-    dwell_groups = (cnt_t'(run_blocks_i) + cnt_t'(1)) << (LogT + 32'(log_a) - LogL);
+    // ((N + 1) << sh) - 1 = (N << sh) with its sh low bits set: no carry chain.
     if ((32'd1 << log_a) == L) begin
-      dwell_groups = dwell_groups - cnt_t'(1);
+      dwell_groups = (cnt_t'(run_blocks_i) << (LogT + 32'(log_a) - LogL))
+                   | ((cnt_t'(1) << (LogT + 32'(log_a) - LogL)) - cnt_t'(1));
+    end else begin
+      dwell_groups = (cnt_t'(run_blocks_i) + cnt_t'(1)) << (LogT + 32'(log_a) - LogL);
     end
     wc   = run_job_i.dopp_centre << log_a;
     qthr = run_job_i.qthr;
@@ -253,8 +262,10 @@ module acg_acq_input #(
   // -------------------------------------------------------------------------------------------
   // Burst requests: a burst once its groups are written, at most one request held
   // -------------------------------------------------------------------------------------------
-  // diff_q is one cycle old; cool_q blocks the cycle in which it still reflects the previous
-  // next_idx, so that a burst never asks for a group the writer has not announced.
+  // diff_q is one cycle old and the burst length another: cool_q blocks the two cycles in which
+  // they still reflect the previous next_idx, so that a burst never asks for a group the writer
+  // has not announced. Registering the length keeps the 48-bit index add apart from the
+  // length comparisons.
   always_comb begin : burst_size
     logic [SampleIdxWidth-LogL-1:0] avail_full;
     avail_full = diff_q[SampleIdxWidth-1:LogL];
@@ -267,9 +278,14 @@ module acg_acq_input #(
     end
     want = (req_left_q >= cnt_t'(SlotGroupsMax)) ? BurstMax : groups_t'(req_left_q);
     len = (avail < want) ? avail : want;
-    form = (state_q == InRun) && !err_set && !req_pend_q && !cool_q && (req_left_q != '0)
-        && (len != '0) && (len >= ((want < BurstMin) ? want : BurstMin));
+    len_ok = (len != '0) && (len >= ((want < BurstMin) ? want : BurstMin));
+    form  = (state_q == InRun) && !err_set && !req_pend_q && (cool_q == '0)
+         && (req_left_q != '0) && len_ok_q;
+    cool_d = (form || start) ? 2'd2 : ((cool_q != '0) ? cool_q - 2'd1 : '0);
   end
+
+  `ACG_FF(len_ok_q, len_ok, 1'b0, clk_i, rst_ni)
+  `ACG_FFNR(len_q, len, clk_i)
 
   always_comb begin : burst_request
     next_idx_d = next_idx_q;
@@ -288,11 +304,11 @@ module acg_acq_input #(
       req_pend_d       = 1'b1;
       req_d            = '0;
       req_d.start_idx  = next_idx_q;
-      req_d.num_groups = len;
+      req_d.num_groups = len_q;
       req_d.tag        = iss_tag_q[band];
       iss_tag_d[band]  = iss_tag_q[band] + tag_t'(1);
-      next_idx_d       = next_idx_q + (sample_idx_t'(len) << LogL);
-      req_left_d       = req_left_q - cnt_t'(len);
+      next_idx_d       = next_idx_q + (sample_idx_t'(len_q) << LogL);
+      req_left_d       = req_left_q - cnt_t'(len_q);
     end
   end
 
@@ -303,8 +319,8 @@ module acg_acq_input #(
   end
 
   `ACG_FF(req_pend_q, req_pend_d, 1'b0, clk_i, rst_ni)
-  // A start changes the band and next_idx: diff_q is one cycle late for both.
-  `ACG_FF(cool_q, form || start, 1'b0, clk_i, rst_ni)
+  // A start changes the band and next_idx: diff_q and len_q are late for both.
+  `ACG_FF(cool_q, cool_d, '0, clk_i, rst_ni)
   `ACG_FF(iss_tag_q, iss_tag_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(req_q, req_d, form, clk_i)
   `ACG_FFLNR(next_idx_q, next_idx_d, (start) || form, clk_i)
@@ -519,14 +535,16 @@ module acg_acq_input #(
   `ACG_ASSERT(req_groups_in_range,
               req_pend_q |-> (req_q.num_groups != '0) && (req_q.num_groups <= BurstMax), clk_i,
               rst_ni)
-  // A burst asks only for written samples: its end is at or below the write index that diff_q
-  // was computed from.
+  // A burst asks only for written samples: its end is at or below the write index that its
+  // length was computed from.
   sample_idx_t chk_wr_q;
+  sample_idx_t chk_wr2_q;
 
   `ACG_FFNR(chk_wr_q, band_status_i[band].wr_idx, clk_i)
+  `ACG_FFNR(chk_wr2_q, chk_wr_q, clk_i)
   `ACG_ASSERT(
     req_written,
-    form |-> ({1'b0, next_idx_q} + ({1'b0, sample_idx_t'(len)} << LogL)) <= {1'b0, chk_wr_q},
+    form |-> ({1'b0, next_idx_q} + ({1'b0, sample_idx_t'(len_q)} << LogL)) <= {1'b0, chk_wr2_q},
     clk_i, rst_ni)
   `ACG_ASSERT(x_valid_held, x_valid_o && !x_ready_i |=> x_valid_o, clk_i, rst_ni)
   `ACG_ASSERT(x_stable, x_valid_o && !x_ready_i |=> $stable(x_q), clk_i, rst_ni)

@@ -2,8 +2,8 @@
 // (code_len 2^32), the replica bits r_g(m) from the active code-RAM buffer with BOC, in chunks of
 // eight samples for the code shift registers, and the dwell's code-phase results.
 //
-// Function: a start reduces rho_chip modulo code_len by ten conditional subtractions (one per
-// cycle), then the NCO steps eight samples per cycle while the chunk pipeline has room, for
+// Function: a start reduces rho_chip modulo code_len by up to ten conditional subtractions (one
+// per cycle; none when rho_chip < code_len), then the NCO steps eight samples per cycle while the chunk pipeline has room, for
 // (N + C - 1) T samples. Per step: the eight sample phases from the per-dwell constants k Rc
 // (stage A), their chips relative to the step's first chip with the wrap at code_len (stage B),
 // the bits from a three-word cache of the code (stage C: the word of the step's first chip and
@@ -12,8 +12,9 @@
 // group has one word read outstanding and prefetches the next word of the code.
 // Results: rho_end is P_g(N T); the wrap is the first m in H .. min(N T, 2^32) - 1 where a code
 // period starts (m_w, P_g(m_w)). capture_i copies them to the outputs.
-// Latency: the first chunk of a group 14 cycles after start_i when its words are read without
-// contention; then one chunk per cycle while the cache hits and chunk_ready_i is high.
+// Latency: the first chunk of a group 8 cycles after start_i when its words are read without
+// contention (plus one cycle per subtraction for a rho_chip of code_len or more); then one
+// chunk per cycle while the cache hits and chunk_ready_i is high.
 // Handshakes: chunk_* valid/ready per group; the code read port answers one cycle after a
 // request. start_i, stop_i, capture_i are pulses; job_i and blocks_i hold from start_i on.
 `include "acg/registers.svh"
@@ -273,7 +274,8 @@ module acg_acq_replica #(
             chip_d = sub[ChipW-1:0];
           end
           red_d = red_q - 4'd1;
-          if (red_q == '0) begin
+          // Done at the last subtraction, or at once for a phase already within the code.
+          if ((red_q == '0) || (chip_q < code_len)) begin
             a_state_d = AStep;
           end
         end
