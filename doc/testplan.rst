@@ -497,6 +497,11 @@ random code phase, Doppler and attenuation, Gaussian noise, quantized to the sto
   map records and job-done records bit-exact.
 * ``acq_codes``, ``acq_codes_w``: several codes (up to ``gc_codes_max`` code groups, LFSR and
   memory codes mixed) and fewer groups than the configuration allows, at each rate.
+* ``acq_random``, ``acq_random_w``: random jobs over the whole field ranges (code lengths up to
+  K / G, BOC, code rates up to CodeRateMax, any replica phase, large Doppler words of either
+  sign, qthr 0 to 0xFFFF, map shift 0 to 31, thresholds 0 and 0xFFFF, phase counts 1 and H),
+  bypass with one block per interval (each value one block's mixed partial correlation), and
+  dwells whose 16-bit amplitude (and, on the handset, complex) map values saturate.
 * ``acq_map_mcode_w``: memory codes (one and two groups, a 1,000-chip code with BOC); every
   memory read inside a descriptor slot or a code's bytes.
 * ``acq_bypass_w``: bypass jobs (complex coherent records of every interval, with and without map

@@ -212,9 +212,14 @@ class AcqScoreboard(pyuvm.uvm_component):
                       f"running cycles {g.mac_cycles}")
 
     def _compare_handover(self, name: str, exp, rec: AcqRecord) -> None:
-        answers = [it for it in self.ho_items[self.ho_used:]
-                   if it.kind == "A" and it.cycle <= rec.last_cycle]
-        self.ho_used += len(answers)
+        # The stand-ins' events up to this job-done record belong to this job (one handover
+        # job at a time: the unit sends its record after the handover ends).
+        events = []
+        while self.ho_used < len(self.ho_items) and \
+                self.ho_items[self.ho_used].cycle <= rec.last_cycle:
+            events.append(self.ho_items[self.ho_used])
+            self.ho_used += 1
+        answers = [it for it in events if it.kind == "A"]
         tried = [it.chan for it in answers]
         if exp.handover is None and exp.candidates is None:
             if answers and exp.status not in (ACQ_HANDED_OVER, ACQ_HO_CFG_ERROR):

@@ -152,6 +152,11 @@ class AcqTestBase(pyuvm.uvm_test):
         self.submitted.append((desc, exp))
         return exp
 
+    def queue_job(self, desc, note: str = "", **kw):
+        """Place one descriptor and register its expectation (published by publish())."""
+        self.place(desc)
+        return self.expect(desc, note=note, **kw)
+
     async def submit(self, descs, note: str = "", publish: bool = True, **kw) -> list:
         exps = []
         for desc in descs:
@@ -172,6 +177,23 @@ class AcqTestBase(pyuvm.uvm_test):
         if wait:
             await self.player.wait_written(band, total - total % 8,
                                            limit_cycles=8 * period * len(i) + 1000)
+
+    def long_job(self, code, tag: int, start_idx: int = 64, **fields):
+        """A job at 4x that keeps the correlator busy for about 12,800 cycles (100 blocks of 128
+        taps or 200 of 64): long against descriptor fetches and code loads."""
+        blocks = 12_800 // self.acq.T
+        return st.random_desc(self.rng, self.acq, tag=tag, codes=[code], band_len=0, rate=2,
+                              ncoh=10, ncnc=blocks // 10, start_idx=start_idx, **fields)
+
+    def readable(self) -> int:
+        """Samples of a band buffer a reader may trail the writer by: 8 sbuf_words - guard."""
+        return 8 * self.cfg["sbuf_words"] - 256
+
+    def ho_counts(self, groups: int = 0, code_len: int = 255) -> dict:
+        """ncoh and ncnc of a handover job: the dwell covers H correlator samples plus two code
+        periods at 1x (one chip per correlator sample), as confirmation needs."""
+        blocks = -(-(self.acq.H(groups) + 2 * code_len) // self.acq.T)
+        return {"ncoh": max(1, -(-blocks // 2)), "ncnc": 2}
 
     async def play_signal(self, sats: list, band_len: int, release: int | None = None,
                           period: int = 1, **kw):
@@ -232,3 +254,7 @@ class AcqTestBase(pyuvm.uvm_test):
                 f"refused since the reset"
         assert self.monitor.cut_records == 0 or events is False, \
             f"{self.monitor.cut_records} records cut"
+        self.logger.info(f"{self.sb.jobs_compared} jobs and {self.sb.records_compared} records "
+                         f"compared with the model, {len(self.monitor.records)} records and "
+                         f"{int(self.dut.map_beat_count_o.value)} beats on the map port, "
+                         f"{len(self.memory.served)} reads served, {self.cycle()} cycles")

@@ -10,7 +10,8 @@
 // illegal) or to ChanStarting. A started channel gets its first slot grant (grant_first_o with
 // grant_chan_o) grant_delay_i cycles later and goes to ChanRunning. One command at a time:
 // ready_o stays low until the command is answered and its grant sent.
-// State changes leave on st_wr_*_o for the harness's channel-state array. Every answer and
+// State changes leave on st_wr_*_o for the harness's channel-state array, in the cycle before
+// the done or grant pulse, so that the unit sees the new state with the pulse. Every answer and
 // grant is a line of acq_ho_l<Lane>.log: "A <accept cycle> <answer cycle> <result> <command>"
 // (result 0 done, 1 refused, 2 done with ChanCfgError, 3 refused for a channel of another
 // lane) and "G <cycle> <channel>". Simulation only.
@@ -43,8 +44,8 @@ module acg_tb_acq_sched_stub
   input  logic             [      NumChannels-1:0] pool_i,           // pool bits of the unit
   input  chan_state_e      [      NumChannels-1:0] state_i,
   output logic                                     st_wr_o,          // channel state update
-  output logic             [        ChanWidth-1:0] st_wr_chan_o,
-  output chan_state_e                              st_wr_state_o
+  output logic             [        ChanWidth-1:0] st_wr_chan_o,      // (taken at the edge that
+  output chan_state_e                              st_wr_state_o     // raises done or grant)
 );
 
   typedef enum logic [1:0] {
@@ -67,6 +68,8 @@ module acg_tb_acq_sched_stub
   logic                        state_ok;
   logic                        refuse;
   logic                        handshake;
+  logic                        answer_now;
+  logic                        grant_now;
   int                          fd;
 
   initial begin : open_log
@@ -82,6 +85,16 @@ module acg_tb_acq_sched_stub
                 || refuse_i[chan];
     cmd_ready_o = (st_q == StubIdle) && cmd_valid_i && (wait_q >= ready_delay_i);
     handshake = cmd_valid_i && cmd_ready_o;
+    answer_now = (st_q == StubAnswer) && (wait_q >= answer_delay_i);
+    grant_now = (st_q == StubGrant) && (wait_q >= grant_delay_i);
+  end
+
+  // The channel's new state is written at the edge that raises done_o or grant_first_o, so
+  // that the unit sees it with the pulse, as from the scheduler's registers.
+  always_comb begin : state_write
+    st_wr_o       = (answer_now && !refuse) || grant_now;
+    st_wr_chan_o  = chan;
+    st_wr_state_o = grant_now ? ChanRunning : (cfg_error_i[chan] ? ChanCfgError : ChanStarting);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : stub_fsm
@@ -92,15 +105,11 @@ module acg_tb_acq_sched_stub
       refused_o      <= 1'b0;
       grant_first_o  <= 1'b0;
       grant_chan_o   <= '0;
-      st_wr_o        <= 1'b0;
-      st_wr_chan_o   <= '0;
-      st_wr_state_o  <= ChanIdle;
       accept_cycle_q <= '0;
     end else begin
       done_o        <= 1'b0;
       refused_o     <= 1'b0;
       grant_first_o <= 1'b0;
-      st_wr_o       <= 1'b0;
       unique case (st_q)
         StubIdle: begin
           if (handshake) begin
@@ -113,7 +122,7 @@ module acg_tb_acq_sched_stub
           end
         end
         StubAnswer: begin
-          if (wait_q >= answer_delay_i) begin
+          if (answer_now) begin
             wait_q <= '0;
             if (refuse) begin
               refused_o <= 1'b1;
@@ -121,16 +130,12 @@ module acg_tb_acq_sched_stub
               $fdisplay(fd, "A %0d %0d %0d %h", accept_cycle_q, cycle_i,
                         own_lane ? ResRefused : ResOtherLane, cmd_q);
             end else begin
-              done_o       <= 1'b1;
-              st_wr_o      <= 1'b1;
-              st_wr_chan_o <= chan;
+              done_o <= 1'b1;
               if (cfg_error_i[chan]) begin
-                st_wr_state_o <= ChanCfgError;
-                st_q          <= StubIdle;
+                st_q <= StubIdle;
                 $fdisplay(fd, "A %0d %0d %0d %h", accept_cycle_q, cycle_i, ResCfgError, cmd_q);
               end else begin
-                st_wr_state_o <= ChanStarting;
-                st_q          <= StubGrant;
+                st_q <= StubGrant;
                 $fdisplay(fd, "A %0d %0d %0d %h", accept_cycle_q, cycle_i, ResDone, cmd_q);
               end
             end
@@ -140,13 +145,10 @@ module acg_tb_acq_sched_stub
           end
         end
         StubGrant: begin
-          if (wait_q >= grant_delay_i) begin
+          if (grant_now) begin
             wait_q        <= '0;
             grant_first_o <= 1'b1;
             grant_chan_o  <= chan;
-            st_wr_o       <= 1'b1;
-            st_wr_chan_o  <= chan;
-            st_wr_state_o <= ChanRunning;
             st_q          <= StubIdle;
             $fdisplay(fd, "G %0d %0d", cycle_i, chan);
             $fflush(fd);

@@ -21,7 +21,8 @@ class AcqBackpressureTest(AcqTestBase):
 
     async def run_body(self):
         rng = self.rng
-        band_len = 14_000
+        # Two dwells of a handover job fit (the handset's H is 2,048 correlator samples).
+        band_len = 14_000 if self.cfg_name == "wearable" else 30_000
         code = st.lfsr_code(rng, 127)
         mcode = st.memory_code(rng, self.mem, MCODE_BASE, 200)
         sats = [dict(chips=st.code_chips(code), doppler_hz=250.0, amplitude=1.2,
@@ -47,7 +48,8 @@ class AcqBackpressureTest(AcqTestBase):
                            bypass=1, ncnc=2),
             st.random_desc(rng, self.acq, tag=3, codes=[mcode], band_len=band_len, rate=2),
             st.random_desc(rng, self.acq, tag=4, codes=[code], band_len=band_len, rate=0,
-                           handover=1, ncoh=2, ncnc=2, thr=48, phase_count=self.acq.H(0),
+                           handover=1, thr=48, phase_count=min(self.acq.H(0), 127),
+                           **self.ho_counts(0, 127),
                            dopp_hz=250.0),
             st.random_desc(rng, self.acq, tag=5, codes=[code, mcode], groups=1,
                            band_len=band_len, rate=1),

@@ -20,6 +20,14 @@ from env.acq import acq_stim as st
 from env.acq.acq_test_base import MCODE_BASE, AcqTestBase
 
 
+def desc_text(desc) -> str:
+    c = desc.codes[0]
+    return (f"rate {desc.rate}, groups {desc.groups}, ncoh {desc.ncoh}, ncnc {desc.ncnc}, "
+            f"phase_count {desc.phase_count}, code_rate {desc.code_rate:#x}, rho_chip "
+            f"{desc.rho_chip}, code 0: source {c.code_src}, length {c.code_len}, LFSR lengths "
+            f"{c.lfsr_a_len}/{c.lfsr_b_len}, address {c.mcode_addr:#x}")
+
+
 @pyuvm.test()
 class AcqBadDescTest(AcqTestBase):
     SEED = 4606
@@ -65,8 +73,10 @@ class AcqBadDescTest(AcqTestBase):
         case(S.BAD_RANGE, phase_count=0)
         case(S.BAD_RANGE, phase_count=H + 1)
         case(S.BAD_CODE, codes=[code_with(code_len=31)], rho_chip=0)
-        case(S.BAD_CODE, codes=[code_with(code_len=K + 1 if K < 16383 else 16383,
-                                          lfsr_a_len=14, lfsr_b_len=14)])
+        # Above K / G with the most code groups (K / Gmax fits the 14-bit field).
+        gmax = acq.Gmax
+        case(S.BAD_CODE, groups=acq.log2_gmax, phase_count=1,
+             codes=[code_with(code_len=K // gmax + 1, lfsr_a_len=14, lfsr_b_len=14)] * gmax)
         case(S.BAD_CODE, code_rate=0)
         case(S.BAD_CODE, code_rate=0xA000_0001)
         case(S.BAD_CODE, rho_chip=100)
@@ -88,7 +98,7 @@ class AcqBadDescTest(AcqTestBase):
             got = check_descriptor(desc, acq)
             if got != status:
                 model_gaps.append(f"the model gives {got!r} for a descriptor that the unit page "
-                                  f"refuses with {status!r}")
+                                  f"refuses with {status!r} ({desc_text(desc)})")
                 bad.remove((status, desc))
         assert check_descriptor(good_unused, acq) is None
         jobs = []

@@ -33,8 +33,7 @@ class AcqDescReadErrorTest(AcqTestBase):
             await self.enable_queue(log2_size=3)
             errors_before = int(self.dut.evt_error_count_o.value)
             tag0 = 0x10 * (round_no + 1)
-            long_job = st.random_desc(rng, self.acq, tag=tag0, codes=[code], band_len=band_len,
-                                      rate=2, ncoh=16, ncnc=8, start_idx=64)
+            long_job = self.long_job(code, tag=tag0)
             self.expect(long_job, note="running at the error")
             self.place(long_job)
             bad_slot = self.slot_addr(self.head)

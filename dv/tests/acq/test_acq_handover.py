@@ -34,7 +34,8 @@ class AcqHandoverTest(AcqTestBase):
 
     async def run_body(self):
         rng = self.rng
-        band_len = 14_000
+        # Two dwells of a handover job fit (the handset's H is 2,048 correlator samples).
+        band_len = 14_000 if self.cfg_name == "wearable" else 30_000
         code = st.lfsr_code(rng, 127, templ=1)
         mcode = st.memory_code(rng, self.mem, MCODE_BASE, 127, templ=2, mcode_slot=3)
         other = st.lfsr_code(rng, 127)
@@ -57,25 +58,24 @@ class AcqHandoverTest(AcqTestBase):
         states = {1: mp.CHAN_RUNNING, 2: mp.CHAN_RUNNING, 4: mp.CHAN_OVERRUN}
         self.ho.load_states(states)
         self.ho.set_delays(ready=3, answer=4, grant=60)
-        H = self.acq.H(0)
+        # One code period of hypotheses (one chip each at 1x): a single correlation peak.
+        H = min(self.acq.H(0), 127)
 
         def ho_desc(tag, c, dopp):
             return st.random_desc(rng, self.acq, tag=tag, codes=[c], band_len=band_len, rate=0,
-                                  handover=1, ncoh=2, ncnc=2, thr=64, phase_count=H,
+                                  handover=1, thr=64, phase_count=H, **self.ho_counts(0, 127),
                                   dopp_hz=dopp, dopp_step=st.carrier_word(500.0), start_idx=200)
 
         # Channel 4 (ChanOverrun) is the first candidate; then 5, 7.
         chans = macq.HandoverChannels(pool=pool, states=dict(states))
-        exp = self.expect(ho_desc(1, code, 600.0), note="handover", channels=chans)
+        exp = (await self.submit([ho_desc(1, code, 600.0)], note="handover", channels=chans))[0]
         assert exp.status == 2, f"the model gives status {exp.status} (HandedOver 2 expected)"
-        await self.publish()
         await self.wait_jobs(limit_cycles=200_000)
         await self.check_latency()
         # The channel taken is now starting or running: the next job takes the next one.
         chans.states[exp.handover.chan] = mp.CHAN_RUNNING
-        exp = self.expect(ho_desc(2, mcode, -900.0), note="memory-code handover",
-                          channels=chans)
-        await self.publish()
+        exp = (await self.submit([ho_desc(2, mcode, -900.0)], note="memory-code handover",
+                                 channels=chans))[0]
         await self.wait_jobs(limit_cycles=200_000)
         if exp.handover is not None:
             chans.states[exp.handover.chan] = mp.CHAN_RUNNING
@@ -86,11 +86,10 @@ class AcqHandoverTest(AcqTestBase):
         self.ho.set_cfg_error(free[:1])
         cfg_chans = macq.HandoverChannels(pool=pool, states=dict(chans.states),
                                           mcode_loaded=set())
-        exp = self.expect(ho_desc(3, mcode, -900.0), note="configuration error",
-                          channels=cfg_chans)
-        assert exp.status == 10, f"the model gives status {exp.status} for a handover to a " \
-            f"memory-code slot not loaded (HoCfgError 10 expected)"
-        await self.publish()
+        desc = ho_desc(3, mcode, -900.0)
+        assert self.predictor.run(desc, channels=cfg_chans).status == 10, \
+            "the model does not give HoCfgError for a handover to a memory-code slot not loaded"
+        await self.submit([desc], note="configuration error", channels=cfg_chans)
         await self.wait_jobs(limit_cycles=200_000)
         state = self.ho.read_states()[free[0]]
         assert state == mp.CHAN_CFG_ERROR, f"channel {free[0]} in state {state}"
@@ -98,8 +97,7 @@ class AcqHandoverTest(AcqTestBase):
         chans.states[free[0]] = mp.CHAN_CFG_ERROR
         # No signal on the code: no detection, no command.
         answers = len(self.ho.items)
-        self.expect(ho_desc(4, other, 0.0), note="absent code", channels=chans)
-        await self.publish()
+        await self.submit([ho_desc(4, other, 0.0)], note="absent code", channels=chans)
         await self.wait_jobs(limit_cycles=200_000)
         self.ho.poll()
         cmds = [it for it in self.ho.items[answers:] if it.kind == "A"]
@@ -108,7 +106,9 @@ class AcqHandoverTest(AcqTestBase):
         await self.final_checks()
 
     async def check_latency(self) -> None:
-        self.ho.poll()
+        # The first grant may come after the job-done record.
+        await self.wait_for("the first slot grant", lambda: any(
+            it.kind == "G" for it in self.ho.items), 5_000, step=8)
         answers = [it for it in self.ho.items if it.kind == "A" and it.result == 0]
         grants = [it for it in self.ho.items if it.kind == "G"]
         assert answers and grants, "no handover command taken or no grant sent"

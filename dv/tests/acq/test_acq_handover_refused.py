@@ -9,6 +9,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from acg_model import acq as macq
+from acg_model.acq_desc import HoTemplate
 
 import acg_model.params as mp
 
@@ -23,7 +24,8 @@ class AcqHandoverRefusedTest(AcqTestBase):
 
     async def run_body(self):
         rng = self.rng
-        band_len = 14_000
+        # Two dwells of a handover job fit (the handset's H is 2,048 correlator samples).
+        band_len = 14_000 if self.cfg_name == "wearable" else 30_000
         code = st.lfsr_code(rng, 127)
         sats = [dict(chips=st.code_chips(code), doppler_hz=-300.0, amplitude=1.5,
                      code_phase_chips=77.0)]
@@ -32,18 +34,24 @@ class AcqHandoverRefusedTest(AcqTestBase):
         nc = self.acq.num_channels
         pool = 0b01101101 & ((1 << nc) - 1)     # channels 0, 2, 3, 5, 6
         await self.regs.write(rm.ho_pool(0), pool)
-        H = self.acq.H(0)
+        template = HoTemplate(epoch_periods=1)
+        for k, word in enumerate(template.regs()):
+            await self.regs.write(rm.template(0, k), word)
+        self.predictor.templates = [template] + [HoTemplate.from_regs([0] * 5)] * 3
+        # One code period of hypotheses (one chip each at 1x): a single correlation peak.
+        H = min(self.acq.H(0), 127)
 
         def ho_desc(tag):
             return st.random_desc(rng, self.acq, tag=tag, codes=[code], band_len=band_len,
-                                  rate=0, handover=1, ncoh=2, ncnc=2, thr=64, phase_count=H,
+                                  rate=0, handover=1, thr=64, phase_count=H,
+                                  **self.ho_counts(0, 127),
                                   dopp_hz=-300.0, dopp_step=st.carrier_word(500.0),
                                   start_idx=300)
 
         # 1. The stand-in refuses channels 0 and 2: the unit must go on to 3.
         self.ho.set_refuse([0, 2])
         chans = macq.HandoverChannels(pool=pool, states={}, refuse={0, 2})
-        exp = self.expect(ho_desc(1), note="refused twice", channels=chans)
+        exp = self.queue_job(ho_desc(1), note="refused twice", channels=chans)
         assert exp.status == 2 and exp.handover.chan == 3, \
             f"the model gives status {exp.status}, channel " \
             f"{exp.handover.chan if exp.handover else None} (HandedOver to 3 expected)"
@@ -58,7 +66,7 @@ class AcqHandoverRefusedTest(AcqTestBase):
         offered = 0
         pool2 = pool & ~(1 << offered)
         chans = macq.HandoverChannels(pool=pool, states=dict(states), refuse={offered})
-        exp = self.expect(ho_desc(2), note="pool bit cleared in the race", channels=chans)
+        exp = self.queue_job(ho_desc(2), note="pool bit cleared in the race", channels=chans)
         cmds = int(self.dut.ho_cmd_count_o.value)
         await self.publish()
         await self.wait_for("a handover command taken",
@@ -75,7 +83,7 @@ class AcqHandoverRefusedTest(AcqTestBase):
         free = [c for c in range(nc) if (pool2 >> c) & 1 and c not in states]
         self.ho.set_refuse(free)
         chans = macq.HandoverChannels(pool=pool2, states=dict(states), refuse=set(free))
-        exp = self.expect(ho_desc(3), note="no channel", channels=chans)
+        exp = self.queue_job(ho_desc(3), note="no channel", channels=chans)
         assert exp.status == 4, f"the model gives status {exp.status} (NoChannel 4 expected)"
         await self.publish()
         await self.wait_jobs(limit_cycles=200_000)

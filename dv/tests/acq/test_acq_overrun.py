@@ -1,5 +1,5 @@
 """Acquisition, samples overwritten before they are read: the writer is held with the band
-nearly full (16,000 samples written), a job starts at sample 64 and, once it reads, the writer
+nearly full (the readable depth less 128 samples written), a job starts at sample 64 and, once it reads, the writer
 is released at one word per cycle and laps the job's samples. The job ends with status
 Overrun, no map record, no peak and no handover; the read port delivered groups with a status
 other than SbufOk (the unit was never given the overwritten samples as valid); the unit is idle
@@ -19,8 +19,8 @@ class AcqOverrunTest(AcqTestBase):
 
     async def run_body(self):
         rng = self.rng
-        total = 64_000
-        held = 16_000
+        held = self.readable() - 128
+        total = held + self.readable()
         code = st.lfsr_code(rng, 127)
         sats = [dict(chips=st.code_chips(code), doppler_hz=0.0, amplitude=0.9)]
         await self.play_signal(sats, total, release=held)

@@ -39,8 +39,7 @@ class AcqPriorityTest(AcqTestBase):
         sats = [dict(chips=st.code_chips(code), doppler_hz=300.0, amplitude=0.7)]
         await self.play_signal(sats, band_len)
         await self.enable_queue(log2_size=4)
-        first = [st.random_desc(rng, self.acq, tag=1, codes=[code], band_len=band_len, rate=2,
-                                ncoh=20, ncnc=10, start_idx=100),
+        first = [self.long_job(code, tag=1, start_idx=100),
                  st.random_desc(rng, self.acq, tag=2, codes=[code], band_len=band_len,
                                 ncoh=2, ncnc=2)]
         await self.submit(first, note="first")

@@ -1,9 +1,9 @@
-"""Acquisition, reset in the middle of a job: the unit (not the band buffers) is reset while a
-job is on the correlator and another waits in the queue. No record of the cut job or of the
-waiting one may appear after the reset, the register window reads its reset values (ACQ_CTRL
+"""Acquisition, reset in the middle of a job: the core reset (the unit and the band buffers)
+is asserted while a job is on the correlator and another waits in the queue. No record of the
+cut job or of the waiting one may appear after the reset, the register window reads its reset values (ACQ_CTRL
 0, ACQ_STATUS idle, ACQ_HEAD and ACQ_TAIL 0, ACQ_LAST 0x00FF0000, counters 0), the pool bits are
-clear, the unit is idle; then the queue is enabled again and new jobs on the samples still in
-the buffers give the model's records. A second reset hits while a job's map records are
+clear, the unit is idle; then the band restarts with the same samples, the queue is enabled
+again and new jobs give the model's records. A second reset hits while a job's map records are
 leaving."""
 
 import pyuvm
@@ -19,7 +19,7 @@ from env.acq.acq_test_base import AcqTestBase
 class AcqResetTest(AcqTestBase):
     SEED = 5111
 
-    async def cut(self, descs, when) -> None:
+    async def cut(self, descs, when, settle: int = 0) -> None:
         """Publish descs, wait for `when`, reset the unit, and check that nothing follows."""
         for d in descs:
             self.place(d)
@@ -28,8 +28,11 @@ class AcqResetTest(AcqTestBase):
                                      note="cut by the reset", fields_only={}))
         await self.publish()
         await self.wait_for("the reset point", when, 200_000, step=4)
+        await ClockCycles(self.dut.clk_o, settle)
         records_before = len(self.monitor.records)
-        await self.reset_design(unit=True, band=False)
+        # The core reset of the block resets the band buffers with the unit (the buffer's read
+        # port rules hold only across a common reset); the band restarts with its samples.
+        await self.reset_design(unit=True, band=True)
         await ClockCycles(self.dut.clk_o, 3000)
         self.monitor.poll()
         late = [str(r) for r in self.monitor.records[records_before:]]
@@ -42,20 +45,22 @@ class AcqResetTest(AcqTestBase):
         assert int(self.dut.idle_o.value) == 1, "unit not idle after the reset"
         for d in descs:
             self.sb.forget(d.tag)
+        i, q = self.samples
+        await self.load_band(0, i, q)
 
     async def run_body(self):
         rng = self.rng
         band_len = 14_000
         code = st.lfsr_code(rng, 127)
         sats = [dict(chips=st.code_chips(code), doppler_hz=100.0, amplitude=0.8)]
-        await self.play_signal(sats, band_len)
+        self.samples = await self.play_signal(sats, band_len)
         await self.enable_queue(log2_size=3)
-        long_job = st.random_desc(rng, self.acq, tag=1, codes=[code], band_len=band_len,
-                                  rate=2, ncoh=16, ncnc=8, start_idx=64)
+        long_job = self.long_job(code, tag=1)
         waiting = st.random_desc(rng, self.acq, tag=2, codes=[code], band_len=band_len)
         bursts = int(self.dut.acq_bursts_o.value)
+        # The long job runs about 12,800 cycles: reset it 2,000 cycles after its first read.
         await self.cut([long_job, waiting],
-                       lambda: int(self.dut.acq_bursts_o.value) > bursts + 20)
+                       lambda: int(self.dut.acq_bursts_o.value) > bursts, settle=2_000)
         await self.enable_queue(log2_size=3)
         dumping = st.random_desc(rng, self.acq, tag=3, codes=[code], band_len=band_len,
                                  rate=0, map_dump=1)
