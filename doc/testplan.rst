@@ -484,7 +484,8 @@ address, section, bin, code and hypothesis, peak entry, floor, status, handover 
 job cycles against running cycles, and compares every handover command (channel order,
 operation, channel configuration, start values, NCO words) with the model's. At the end every
 expected job must have completed, no record may be left over, one job-done event must have come
-per job-done record and ``ACQ_JOBS_DONE``, ``ACQ_JOBS_REFUSED`` and ``ACQ_STATUS`` idle must
+per job-done record and ``ACQ_JOBS_DONE``, ``ACQ_JOBS_REFUSED``, ``ACQ_STATUS`` idle and
+``ACQ_CYC_JOB`` and ``ACQ_CYC_MAC`` (the sums of the records' cycle fields since the enable) must
 agree.
 
 Codes are short (random dual-LFSR codes of 32 to 255 chips, random memory codes), dwells of 1
@@ -502,6 +503,9 @@ random code phase, Doppler and attenuation, Gaussian noise, quantized to the sto
   sign, qthr 0 to 0xFFFF, map shift 0 to 31, thresholds 0 and 0xFFFF, phase counts 1 and H),
   bypass with one block per interval (each value one block's mixed partial correlation), and
   dwells whose 16-bit amplitude (and, on the handset, complex) map values saturate.
+* ``acq_busy``, ``acq_busy_w``: four 64-block jobs (16 blocks per interval) at the three rates,
+  one and several codes, samples in the buffer: ACQ_CYC_MAC is N T per job and the busy
+  fraction ACQ_CYC_MAC / ACQ_CYC_JOB at least the 90 % target (printed as ``FIGURE acq_busy_*``).
 * ``acq_map_mcode_w``: memory codes (one and two groups, a 1,000-chip code with BOC); every
   memory read inside a descriptor slot or a code's bytes.
 * ``acq_bypass_w``: bypass jobs (complex coherent records of every interval, with and without map

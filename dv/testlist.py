@@ -545,7 +545,7 @@ def acq_test(name, cfg="wearable", timeout=600, **extra):
 
 TESTS += [
     # Bit-exact maps, peaks and floors of random codes and composite signals at the three rates.
-    *[acq_test(t, cfg) for cfg in CONFIG_FILES for t in ("map_lfsr", "codes", "random")],
+    *[acq_test(t, cfg) for cfg in CONFIG_FILES for t in ("map_lfsr", "codes", "random", "busy")],
     *[acq_test(t) for t in (
         "map_mcode", "bypass", "priority", "bad_desc", "start_behind", "desc_read_error",
         "mcode_read_error", "backpressure", "reset", "overrun", "band_stop", "handover",

@@ -19,6 +19,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from acg_model import acq as macq
+from acg_model import acq_records as mrec
 from acg_model.acq_desc import ACQ_CONFIGS, REFUSED_STATUSES, encode_descriptor
 
 from env.acq import acq_regmap as rm
@@ -61,6 +62,7 @@ class AcqTestBase(pyuvm.uvm_test):
         self.ring_size = 0
         self.refused_count = 0
         self.jobs_base = 0       # job-done records before the last reset of the unit
+        self.enable_records = 0  # records on the map port before the last queue enable
         self.refused_base = 0
         self.submitted: list = []
 
@@ -125,10 +127,12 @@ class AcqTestBase(pyuvm.uvm_test):
         status = await self.regs.read(rm.STATUS)
         assert status & rm.STATUS_RUNNING and not status & rm.STATUS_REFUSED, \
             f"queue enable: ACQ_STATUS {status:#x} (running and not refused expected)"
-        for reg, name in ((rm.HEAD, "ACQ_HEAD"), (rm.TAIL, "ACQ_TAIL")):
+        for reg, name in ((rm.HEAD, "ACQ_HEAD"), (rm.TAIL, "ACQ_TAIL"), (rm.CYC_JOB, "ACQ_CYC_JOB"),
+                          (rm.CYC_MAC, "ACQ_CYC_MAC")):
             value = await self.regs.read(reg)
             assert value == 0, f"{name} = {value} after the enable"
         self.head = 0
+        self.enable_records = len(self.monitor.records)
 
     def slot_addr(self, index: int) -> int:
         return self.ring_base + (index % self.ring_size) * DESC_BYTES
@@ -254,6 +258,20 @@ class AcqTestBase(pyuvm.uvm_test):
                 f"refused since the reset"
         assert self.monitor.cut_records == 0 or events is False, \
             f"{self.monitor.cut_records} records cut"
+        # ACQ_CYC_JOB and ACQ_CYC_MAC accumulate the cycle fields of the job-done records since
+        # the enable (acquisition unit page, "Throughput and busy fraction").
+        jobs_since = [mrec.decode_job_done(r.beats)
+                      for r in self.monitor.records[self.enable_records:] if r.is_job]
+        cyc_job = await self.regs.read(rm.CYC_JOB)
+        cyc_mac = await self.regs.read(rm.CYC_MAC)
+        want_job = sum(j.job_cycles for j in jobs_since) & 0xFFFF_FFFF
+        want_mac = sum(j.mac_cycles for j in jobs_since) & 0xFFFF_FFFF
+        assert (cyc_job, cyc_mac) == (want_job, want_mac), \
+            f"ACQ_CYC_JOB, ACQ_CYC_MAC = {cyc_job}, {cyc_mac}; the {len(jobs_since)} job-done " \
+            f"records since the enable sum to {want_job}, {want_mac}"
+        if cyc_job:
+            self.logger.info(f"FIGURE acq_busy_fraction_{self.cfg_name} {cyc_mac / cyc_job:.3f} "
+                             f"(ACQ_CYC_MAC / ACQ_CYC_JOB over {len(jobs_since)} jobs)")
         self.logger.info(f"{self.sb.jobs_compared} jobs and {self.sb.records_compared} records "
                          f"compared with the model, {len(self.monitor.records)} records and "
                          f"{int(self.dut.map_beat_count_o.value)} beats on the map port, "
