@@ -550,6 +550,8 @@ random code phase, Doppler and attenuation, Gaussian noise, quantized to the sto
   descriptors chosen with the model; no handover command.
 * ``acq_sb_fires_w``: a planted difference (peak 0's amplitude plus one in a copy of the
   expected job-done record) must make the scoreboard fail with the field named.
+* ``acq_checker_fires_w``: a map valid planted at the checker's input for one cycle, with ready
+  low, must stop the simulation with ``acq_map_valid_held``.
 
 Cover points (each reached by the tests named): rates 1x, 2x, 4x (``map_lfsr``, ``codes``);
 groups 0 to log2 ``gc_codes_max`` (``codes``); LFSR and memory code in one job (``codes``); BOC

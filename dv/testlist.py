@@ -552,6 +552,8 @@ TESTS += [
         "handover_refused", "ho_status")],
     # The scoreboard itself fails on a planted difference in a copy of an expected record.
     acq_test("sb_fires", expect_log=r"tag \d+ \(planted\): job-done record: peak 0 expected"),
+    # The harness's output protocol checker fails on a map valid withdrawn without a transfer.
+    acq_test("checker_fires", expect_log=r"Assertion failed in \S*u_checker\.acq_map_valid_held"),
     # Sensitivity: the unit's peak against the independent floating-point search at 45 and
     # 35 dB-Hz (doc/testplan.rst, "Acquisition sensitivity"); the dwell is the handset's.
     acq_test("sens", "handset", timeout=900),

@@ -19,6 +19,7 @@ class AcqMapAgent(pyuvm.uvm_component):
 
     def start_of_simulation_phase(self):
         self.dut.map_stall_pct_i.value = 0
+        self.dut.chk_plant_valid_i.value = 0
         self.dut.map_seed_i.value = (self.seed * 2654435761) & 0xFFFF_FFFF or 1
 
     def set_stall(self, pct: int) -> None:

@@ -15,7 +15,8 @@
 // Resets: rst_ni (the unit and the stand-ins) and rst_band_ni (buffers and players), raw,
 // synchronized here. Design outputs towards the test are delayed by OutputDelayPs, so that a
 // model woken at a clock edge reads the values the design presented at that edge.
-// Checks: acg_tb_acq_checker on the unit's output protocols, the buffers' own assertions.
+// Checks: acg_tb_acq_checker on the unit's output protocols (chk_plant_valid_i plants a map
+// valid at its input, to prove that it fires), the buffers' own assertions.
 `include "acg/assertions.svh"
 
 module acg_tb_acq
@@ -96,7 +97,11 @@ module acg_tb_acq
   output logic         [     31:0]            evt_job_done_cycle_o,  // cycle of the last one
   output logic         [     31:0]            evt_error_count_o,
   output logic         [     31:0]            evt_error_cycle_o,
-  output logic                                idle_o
+  output logic                                idle_o,
+  // ---- Checker proof -----------------------------------------------------------------------
+  input  logic                                chk_plant_valid_i      // ORed into the checker's
+                                                                     // map valid (0 but in the
+                                                                     // checker-fires test)
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -449,7 +454,7 @@ module acg_tb_acq
   ) u_checker (
     .clk_i          (clk),
     .rst_ni         (rst_n),
-    .map_valid_i    (map_valid),
+    .map_valid_i    (map_valid || chk_plant_valid_i),
     .map_ready_i    (map_ready),
     .map_i          (map_beat),
     .dma_req_valid_i(dma_rd_req_valid),
