@@ -510,7 +510,7 @@ Decoded by the acquisition unit (:doc:`units/acq`); offsets in ``acg_acq_pkg``.
      - RO
      - correlator running cycles of all jobs since the enable, wrapping
    * - 0x0C038
-     - ACQ_LAST = 0x00FF0000
+     - ACQ_LAST = 0xFFFF0000
      - RO
      - last completed job: [7:0] tag, [15:8] status, [31:16] handover channel (0xFFFF none)
    * - 0x0C03C

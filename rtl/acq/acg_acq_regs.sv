@@ -72,7 +72,7 @@ module acg_acq_regs #(
   localparam int unsigned T0Width = 22;  // epoch_periods .. sec_len
   localparam int unsigned PoolBits = PoolWords * 32;
   localparam int unsigned RingAlignBits = 12;
-  localparam logic [31:0] LastReset = 32'h00FF_0000;
+  localparam logic [31:0] LastReset = 32'hFFFF_0000;
   // ACQ_STATUS bits
   localparam int unsigned StRunning = 0;
   localparam int unsigned StErrStop = 1;

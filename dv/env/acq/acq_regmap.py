@@ -33,7 +33,7 @@ ERR_RESP_VALID = 1 << 8
 # Reset values of the table.
 RESET_VALUES = {CTRL: 0, STATUS: 0x8, BASE_LO: 0, BASE_HI: 0, SIZE: 0, HEAD: 0, TAIL: 0,
                 ERR_RESP: 0, JOBS_DONE: 0, JOBS_REFUSED: 0, CYC_JOB: 0, CYC_MAC: 0,
-                LAST: 0x00FF0000, HO_LATENCY: 0}
+                LAST: 0xFFFF0000, HO_LATENCY: 0}
 
 RESP_OKAY = 0
 RESP_SLVERR = 2

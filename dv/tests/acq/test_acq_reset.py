@@ -1,7 +1,7 @@
 """Acquisition, reset in the middle of a job: the core reset (the unit and the band buffers)
 is asserted while a job is on the correlator and another waits in the queue. No record of the
 cut job or of the waiting one may appear after the reset, the register window reads its reset values (ACQ_CTRL
-0, ACQ_STATUS idle, ACQ_HEAD and ACQ_TAIL 0, ACQ_LAST 0x00FF0000, counters 0), the pool bits are
+0, ACQ_STATUS idle, ACQ_HEAD and ACQ_TAIL 0, ACQ_LAST 0xFFFF0000, counters 0), the pool bits are
 clear, the unit is idle; then the band restarts with the same samples, the queue is enabled
 again and new jobs give the model's records. A second reset hits while a job's map records are
 leaving."""
