@@ -67,15 +67,40 @@ module acg_acq_codeload #(
   typedef logic [ChipW-1:0] chip_t;
   typedef acg_codegen_pkg::lfsr_t lfsr_t;
 
-  // What the load keeps of a code description.
+  // What the load keeps of a code description: its LFSR fields as given (the memory-code
+  // address overlays them, as in the descriptor).
   typedef struct packed {
-    code_src_e                  code_src;
-    logic [CodeChipWidth-1:0]   code_len;
-    acg_codegen_pkg::lfsr_cfg_t cfg_a;
-    acg_codegen_pkg::lfsr_cfg_t cfg_b;
-    logic [CodeChipWidth-1:0]   a_short;
-    logic [AxiAddrWidth-1:0]    addr;
+    code_src_e                code_src;
+    logic [CodeChipWidth-1:0] code_len;
+    logic [3:0]               a_len;
+    lfsr_t                    a_taps;
+    lfsr_t                    a_init;
+    logic [CodeChipWidth-1:0] a_short;
+    logic [3:0]               b_len;
+    lfsr_t                    b_taps;
+    lfsr_t                    b_init;
   } code_t;
+
+  // Stages 1 .. len of a register.
+  function automatic lfsr_t len_mask(logic [3:0] len);
+    lfsr_t mask;
+    for (int unsigned k = 0; k < LfsrMaxStages; k++) begin
+      mask[k] = k < 32'(len);
+    end
+    return mask;
+  endfunction
+
+  // The memory-code address as the descriptor overlays it on the LFSR fields.
+  function automatic logic [AxiAddrWidth-1:0] mcode_addr(
+    logic [CodeChipWidth-1:0] a_short, logic [3:0] b_len, lfsr_t b_taps, lfsr_t b_init);
+    code_desc_t d;
+    d         = '0;
+    d.a_short = a_short;
+    d.b_len   = b_len;
+    d.b_taps  = b_taps;
+    d.b_init  = b_init;
+    return code_mcode_addr(d);
+  endfunction
 
   logic busy_q;
   logic busy_d;
@@ -108,6 +133,11 @@ module acg_acq_codeload #(
   word_t lf_addr_q;
   logic lf_gen;
   logic [GW-1:0] lf_idx;
+  lfsr_t lf_mask_a;
+  lfsr_t lf_mask_b;
+  lfsr_t lf_nx_a;  // initial states of the code that starts next
+  lfsr_t lf_nx_b;
+  logic [CodeChipWidth-1:0] lf_nx_short;
   lfsr_t lf_a_nx;
   lfsr_t lf_b_nx;
   logic [CodeChipWidth-1:0] lf_rl_nx;
@@ -160,12 +190,13 @@ module acg_acq_codeload #(
     for (int unsigned g = 0; g < NG; g++) begin
       code_d[g].code_src = load_codes_i[g].code_src;
       code_d[g].code_len = load_codes_i[g].code_len;
-      code_d[g].cfg_a = acg_codegen_pkg::lfsr_cfg(load_codes_i[g].a_len, load_codes_i[g].a_taps,
-                                                  load_codes_i[g].a_init);
-      code_d[g].cfg_b = acg_codegen_pkg::lfsr_cfg(load_codes_i[g].b_len, load_codes_i[g].b_taps,
-                                                  load_codes_i[g].b_init);
-      code_d[g].a_short = load_codes_i[g].a_short;
-      code_d[g].addr = code_mcode_addr(load_codes_i[g]);
+      code_d[g].a_len    = load_codes_i[g].a_len;
+      code_d[g].a_taps   = load_codes_i[g].a_taps;
+      code_d[g].a_init   = load_codes_i[g].a_init;
+      code_d[g].a_short  = load_codes_i[g].a_short;
+      code_d[g].b_len    = load_codes_i[g].b_len;
+      code_d[g].b_taps   = load_codes_i[g].b_taps;
+      code_d[g].b_init   = load_codes_i[g].b_init;
       // Handover fields and reserved bits are the control's.
       unused_desc[g] = BeatBits'(load_codes_i[g]);
     end
@@ -207,7 +238,9 @@ module acg_acq_codeload #(
     lfsr_t a;
     lfsr_t b;
     logic [MultW-1:0] last_rl;
-    last_rl = '0;
+    lf_mask_a = len_mask(code_q[lf_idx].a_len);
+    lf_mask_b = len_mask(code_q[lf_idx].b_len);
+    last_rl   = '0;
     for (int unsigned j = 1; j <= 8; j++) begin
       if (lf_rlm_q[j]) begin
         last_rl = MultW'(j);
@@ -216,11 +249,11 @@ module acg_acq_codeload #(
     a = lf_a_q;
     b = lf_b_q;
     for (int unsigned j = 0; j < 8; j++) begin
-      lf_chips[j] = acg_codegen_pkg::lfsr_out(a, code_q[lf_idx].cfg_a.outsel) ^
-        acg_codegen_pkg::lfsr_out(b, code_q[lf_idx].cfg_b.outsel);
-      a = lf_rlm_q[j+1] ? code_q[lf_idx].cfg_a.init :
-        acg_codegen_pkg::lfsr_step(a, code_q[lf_idx].cfg_a.taps, code_q[lf_idx].cfg_a.mask);
-      b = acg_codegen_pkg::lfsr_step(b, code_q[lf_idx].cfg_b.taps, code_q[lf_idx].cfg_b.mask);
+      lf_chips[j] = acg_codegen_pkg::lfsr_out(a, lf_mask_a & ~(lf_mask_a >> 1)) ^
+        acg_codegen_pkg::lfsr_out(b, lf_mask_b & ~(lf_mask_b >> 1));
+      a = lf_rlm_q[j+1] ? (code_q[lf_idx].a_init & lf_mask_a) :
+        acg_codegen_pkg::lfsr_step(a, code_q[lf_idx].a_taps & lf_mask_a, lf_mask_a);
+      b = acg_codegen_pkg::lfsr_step(b, code_q[lf_idx].b_taps & lf_mask_b, lf_mask_b);
     end
     lf_a_d = a;
     lf_b_d = b;
@@ -273,20 +306,24 @@ module acg_acq_codeload #(
   // A code starts from the initial states: they are loaded when its first chip is next (at the
   // load start, after the previous code, after a memory code skipped).
   always_comb begin : lfsr_next
+    if (start) begin
+      lf_nx_a     = code_d[0].a_init & len_mask(code_d[0].a_len);
+      lf_nx_b     = code_d[0].b_init & len_mask(code_d[0].b_len);
+      lf_nx_short = code_d[0].a_short;
+    end else begin
+      lf_nx_a     = code_q[lf_g_d[GW-1:0]].a_init & len_mask(code_q[lf_g_d[GW-1:0]].a_len);
+      lf_nx_b     = code_q[lf_g_d[GW-1:0]].b_init & len_mask(code_q[lf_g_d[GW-1:0]].b_len);
+      lf_nx_short = code_q[lf_g_d[GW-1:0]].a_short;
+    end
     lf_a_nx  = lf_a_d;
     lf_b_nx  = lf_b_d;
     lf_rl_nx = lf_rl_d;
     lf_as_nx = code_q[lf_idx].a_short;
-    if (start) begin
-      lf_a_nx  = code_d[0].cfg_a.init;
-      lf_b_nx  = code_d[0].cfg_b.init;
-      lf_rl_nx = code_d[0].a_short;
-      lf_as_nx = code_d[0].a_short;
-    end else if (lf_chip_d == '0) begin
-      lf_a_nx  = code_q[lf_g_d[GW-1:0]].cfg_a.init;
-      lf_b_nx  = code_q[lf_g_d[GW-1:0]].cfg_b.init;
-      lf_rl_nx = code_q[lf_g_d[GW-1:0]].a_short;
-      lf_as_nx = code_q[lf_g_d[GW-1:0]].a_short;
+    if (start || (lf_chip_d == '0)) begin
+      lf_a_nx  = lf_nx_a;
+      lf_b_nx  = lf_nx_b;
+      lf_rl_nx = lf_nx_short;
+      lf_as_nx = lf_nx_short;
     end
     lf_rlm_nx = reload_mask(lf_rl_nx, lf_as_nx);
   end
@@ -315,9 +352,14 @@ module acg_acq_codeload #(
     if (busy_q && !mq_valid_d && (mq_g_q != ncodes) && !err_q) begin
       mq_g_d = mq_g_q + (GW + 1)'(1);
       if (code_q[mq_g_q[GW-1:0]].code_src == CodeSrcMemory) begin
-        mq_valid_d     = 1'b1;
-        mq_req_d       = '0;
-        mq_req_d.addr  = code_q[mq_g_q[GW-1:0]].addr;
+        mq_valid_d = 1'b1;
+        mq_req_d = '0;
+        mq_req_d.addr = mcode_addr(
+          code_q[mq_g_q[GW-1:0]].a_short,
+          code_q[mq_g_q[GW-1:0]].b_len,
+          code_q[mq_g_q[GW-1:0]].b_taps,
+          code_q[mq_g_q[GW-1:0]].b_init
+        );
         mq_req_d.beats = BeatW'((32'(code_q[mq_g_q[GW-1:0]].code_len) + 127) >> 7);
       end
     end
@@ -383,8 +425,13 @@ module acg_acq_codeload #(
     err_addr_d = load_err_addr_o;
     err_resp_d = load_err_resp_o;
     if (rsp_err && !err_q) begin
-      err_d      = 1'b1;
-      err_addr_d = code_q[g_next[GW-1:0]].addr;
+      err_d = 1'b1;
+      err_addr_d = mcode_addr(
+        code_q[g_next[GW-1:0]].a_short,
+        code_q[g_next[GW-1:0]].b_len,
+        code_q[g_next[GW-1:0]].b_taps,
+        code_q[g_next[GW-1:0]].b_init
+      );
       err_resp_d = dma_rd_rsp_i.resp;
     end
     if (start) begin
@@ -479,9 +526,7 @@ module acg_acq_codeload #(
   // A load never writes the buffer the replica reads in the same cycle.
   `ACG_ASSERT(no_buffer_conflict, !(wr_en && code_rd_req_i && (code_rd_buf_i == buf_q)), clk_i,
               rst_ni)
-  `ACG_ASSERT(lfsr_len_legal,
-              lf_gen |-> (code_q[lf_idx].cfg_a.mask[1] && code_q[lf_idx].cfg_b.mask[1]), clk_i,
-              rst_ni)
+  `ACG_ASSERT(lfsr_len_legal, lf_gen |-> (lf_mask_a[1] && lf_mask_b[1]), clk_i, rst_ni)
   `ACG_ASSERT(code_len_legal, lf_gen |-> (32'(code_q[lf_idx].code_len) <= K / (1 << groups_q)),
               clk_i, rst_ni)
 `endif

@@ -2,9 +2,10 @@
 // replica generators and the group-correlator core, producing the Z stream of each dwell.
 //
 // Function: a dwell taken on run_* enters a two-entry store with its block count N = ncoh ncnc
-// (one cycle later). The input stage works on the oldest dwell it has not finished, the core and
-// the replica on the oldest the core has not finished, so the input stage reads the next
-// dwell's samples while the core still issues the current one; an entry leaves with the
+// (one cycle later). The input stage works on the oldest dwell it has not finished, so it reads
+// the next dwell's samples while the core still issues the current one; the core and the
+// replica take a dwell once the one before has left (its last Z item handshaken), so the
+// replica's registers hold a dwell's results at its run_done_o. An entry leaves with the
 // handshake of its dwell's last Z item, and z_job_o is the job of the oldest entry. The code
 // load is independent of the dwells: the control loads a job's codes into the buffer that no
 // running dwell reads.
@@ -119,7 +120,6 @@ module acg_acq_front #(
   logic [GM-1:0][7:0] chunk;
   logic rep_start;
   logic rep_stop;
-  logic rep_capture;
   logic rep_busy;
   logic code_rd_req;
   logic code_rd_buf;
@@ -228,7 +228,6 @@ module acg_acq_front #(
     .rst_ni        (rst_ni),
     .start_i       (rep_start),
     .stop_i        (rep_stop),
-    .capture_i     (rep_capture),
     .job_i         (job_q[core_ptr_q[0]]),
     .blocks_i      (blocks_q[core_ptr_q[0]]),
     .busy_o        (rep_busy),
@@ -267,12 +266,11 @@ module acg_acq_front #(
   ) u_gc (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .run_valid_i  ((vis_ptr_q != core_ptr_q) && !rep_busy),
+    .run_valid_i  ((vis_ptr_q != core_ptr_q) && (out_ptr_q == core_ptr_q) && !rep_busy),
     .job_i        (job_q[core_ptr_q[0]]),
     .run_end_o    (core_end),
     .rep_start_o  (rep_start),
     .rep_stop_o   (rep_stop),
-    .rep_capture_o(rep_capture),
     .x_valid_i    (x_valid),
     .x_ready_o    (x_ready),
     .x_sg_i       (x_sg),

@@ -35,7 +35,6 @@ module acg_acq_gc #(
   output logic run_end_o,  // the dwell's last item entered the pipeline (pulse)
   output logic rep_start_o,  // replica: start the dwell of job_i (pulse)
   output logic rep_stop_o,  // replica: abandon the dwell (pulse)
-  output logic rep_capture_o,  // replica: keep the dwell's results for done_o (pulse)
   // Correlator samples
   input logic x_valid_i,  // a sample or the abort item
   output logic x_ready_o,  // taken
@@ -248,11 +247,10 @@ module acg_acq_gc #(
   // Dwell state and counters
   // -------------------------------------------------------------------------------------------
   always_comb begin : core_state
-    state_d       = state_q;
-    run_end_o     = 1'b0;
-    rep_start_o   = take;
-    rep_stop_o    = 1'b0;
-    rep_capture_o = 1'b0;
+    state_d     = state_q;
+    run_end_o   = 1'b0;
+    rep_start_o = take;
+    rep_stop_o  = 1'b0;
     case (state_q)
       CoreIdle: begin
         if (take) begin
@@ -274,9 +272,8 @@ module acg_acq_gc #(
       default: state_d = CoreIdle;
     endcase
     if (abort_issue || (issue && dwell_last)) begin
-      run_end_o     = 1'b1;
-      rep_capture_o = 1'b1;
-      rep_stop_o    = abort_issue;
+      run_end_o  = 1'b1;
+      rep_stop_o = abort_issue;
     end
   end
 

@@ -11,12 +11,12 @@
 // caches of the groups share the buffer's one read port through a round-robin arbiter; each
 // group has one word read outstanding and prefetches the next word of the code.
 // Results: rho_end is P_g(N T); the wrap is the first m in H .. min(N T, 2^32) - 1 where a code
-// period starts (m_w, P_g(m_w)). capture_i copies them to the outputs.
+// period starts (m_w, P_g(m_w)). They hold from the dwell's last chunk until the next start_i.
 // Latency: the first chunk of a group 8 cycles after start_i when its words are read without
 // contention (plus one cycle per subtraction for a rho_chip of code_len or more); then one
 // chunk per cycle while the cache hits and chunk_ready_i is high.
 // Handshakes: chunk_* valid/ready per group; the code read port answers one cycle after a
-// request. start_i, stop_i, capture_i are pulses; job_i and blocks_i hold from start_i on.
+// request. start_i and stop_i are pulses; job_i and blocks_i hold from start_i on.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -31,7 +31,6 @@ module acg_acq_replica #(
   // Dwell control
   input logic start_i,  // start the dwell of job_i (pulse)
   input logic stop_i,  // abandon the dwell (pulse)
-  input logic capture_i,  // copy the dwell's results to the outputs (pulse)
   input acg_acq_pkg::acq_job_t job_i,  // the dwell, stable from start_i to its end
   input logic [31:0] blocks_i,  // N, with job_i
   output logic busy_o,  // a group generates or holds bits
@@ -505,10 +504,12 @@ module acg_acq_replica #(
     // -----------------------------------------------------------------------------------------
     // Results
     // -----------------------------------------------------------------------------------------
-    `ACG_FFLNR(rho_end_o[g], {rho_chip_q, rho_frac_q}, capture_i, clk_i)
-    `ACG_FFL(wrap_found_o[g], found_q, capture_i, 1'b0, clk_i, rst_ni)
-    `ACG_FFLNR(wrap_m_o[g], wm_q + 32'(wk_q), capture_i, clk_i)
-    `ACG_FFLNR(wrap_p_o[g], {wchip_q, wfrac_q + krc_q[wk_q][FracW-1:0]}, capture_i, clk_i)
+    // The front end starts the next dwell only after this one's last item has left, so the
+    // working registers serve as the outputs (m_w and the fraction of p_w formed here).
+    assign rho_end_o[g]    = {rho_chip_q, rho_frac_q};
+    assign wrap_found_o[g] = found_q;
+    assign wrap_m_o[g]     = wm_q + 32'(wk_q);
+    assign wrap_p_o[g]     = {wchip_q, wfrac_q + krc_q[wk_q][FracW-1:0]};
 
 `ifdef ACG_ASSERTIONS_ENABLED
     `ACG_ASSERT(phase_in_code, (a_state_q == AStep) |-> (chip_q < code_len), clk_i, rst_ni)
@@ -559,7 +560,7 @@ module acg_acq_replica #(
   // Assertions
   // -------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(ctrl_known, !$isunknown({start_i, stop_i, capture_i, chunk_ready_i}), clk_i, rst_ni)
+  `ACG_ASSERT(ctrl_known, !$isunknown({start_i, stop_i, chunk_ready_i}), clk_i, rst_ni)
   `ACG_ASSERT(start_when_idle, start_i |-> !busy_o, clk_i, rst_ni)
   `ACG_ASSERT(rate_legal, start_i |-> (job_i.code_rate <= CodeRateMax) && (job_i.rate != 2'd3),
               clk_i, rst_ni)
