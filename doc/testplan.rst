@@ -548,6 +548,10 @@ random code phase, Doppler and attenuation, Gaussian noise, quantized to the sto
 * ``acq_ho_status_w``: NotConfirmed (the satellite only in the detection dwell's samples) and
   NoBoundary (a 255-chip code, no period start of the confirmation replica in H <= m < N T),
   descriptors chosen with the model; no handover command.
+* ``acq_queue_ctrl_w``: enables refused for a misaligned base and size codes 0 and 13 (status
+  bit, nothing fetched, W1C clear); ACQ_HEAD and ACQ_TAIL (fetched descriptors); a disable
+  with two jobs dispatched and four fetched: the two run to their records, the four are dropped,
+  nothing fetched after it, stopped and idle, ACQ_LAST; a new enable from slot 0.
 * ``acq_sb_fires_w``: a planted difference (peak 0's amplitude plus one in a copy of the
   expected job-done record) must make the scoreboard fail with the field named.
 * ``acq_checker_fires_w``: a map valid planted at the checker's input for one cycle, with ready

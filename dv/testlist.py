@@ -549,7 +549,7 @@ TESTS += [
     *[acq_test(t) for t in (
         "map_mcode", "bypass", "priority", "bad_desc", "start_behind", "desc_read_error",
         "mcode_read_error", "backpressure", "reset", "overrun", "band_stop", "handover",
-        "handover_refused", "ho_status")],
+        "handover_refused", "ho_status", "queue_ctrl")],
     # The scoreboard itself fails on a planted difference in a copy of an expected record.
     acq_test("sb_fires", expect_log=r"tag \d+ \(planted\): job-done record: peak 0 expected"),
     # The harness's output protocol checker fails on a map valid withdrawn without a transfer.
