@@ -10,12 +10,13 @@
 // load is independent of the dwells: the control loads a job's codes into the buffer that no
 // running dwell reads.
 // Latency: with its samples written and its codes loaded, the first Z item of a dwell follows
-// its acceptance by about max(T + 12 + Lr, C (T / 8 + 1) + 23) cycles (Lr: the read port's
+// its acceptance by about max(T + 12 + Lr, C T / 8 + 15) cycles (Lr: the read port's
 // first-group latency; the prefill), then one item per cycle; run_done_o one cycle after the
 // handshake of its last item.
 // Handshakes: run, load, DMA read, read-port request and response, and Z: valid/ready, valid
-// held with a stable payload until ready. run_done_o and load_done_o are pulses with their
-// results; the results hold until the next pulse. rd_abort_o is a pulse.
+// held with a stable payload until ready. run_done_o and load_done_o are pulses; a dwell's
+// results are valid in the cycle of its run_done_o (run_status_o holds until the next one), a
+// load's hold until the next load_done_o. rd_abort_o is a pulse.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
