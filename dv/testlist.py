@@ -550,6 +550,9 @@ TESTS += [
         "map_mcode", "bypass", "priority", "bad_desc", "start_behind", "desc_read_error",
         "mcode_read_error", "backpressure", "reset", "overrun", "band_stop", "handover",
         "handover_refused", "ho_status", "queue_ctrl")],
+    # Handover corner cases: overlapping handovers behind a slow scheduler, ChanCfgError
+    # candidates, ACQ_HO_LATENCY against the scheduler stand-in's delays.
+    *[acq_test(t) for t in ("handover_overlap", "handover_cfg_state", "handover_latency")],
     # The scoreboard itself fails on a planted difference in a copy of an expected record.
     acq_test("sb_fires", expect_log=r"tag \d+ \(planted\): job-done record: peak 0 expected"),
     # The harness's output protocol checker fails on a map valid withdrawn without a transfer.
