@@ -1,20 +1,21 @@
 // Coherent integration of the acquisition integrator: the Z stream input, the mixer bank, and the
 // read-modify-write of the two coherent copies, each two parity banks of T/2 words x 48 S B bits
 // (one-port RAM wrappers; address d in bank d mod 2, entry e = s B + b at bits [48e +: 48], I in
-// the low 24 bits). Pipeline, advanced in lockstep (one stage per item taken): S0 input register
-// and bin sectors; S0 -> S1 issues the read of address d (not in an interval's first block);
+// the low 24 bits). S0 is the input register (item, bin sectors, flags); z_ready_o depends on
+// registers only (S0 empty, or its item moving on). S1 .. S3 advance in lockstep, one stage per
+// item that leaves S0: S0 -> S1 issues the read of address d (not in an interval's first block);
 // S1 -> S2 carries the item; S2 -> S3 forms sat_24(C + M) from the held read data and the mixer
 // terms in one carry-save sum (M in a first block); S3 -> out writes address d. The narrow item
 // waits in S1, S2 instead of a wide M register. Read and write of one advance are
-// L = 3 items apart, hence in different parity banks. A stall freezes every stage: the front end
-// may pause between items; after a dwell's last item the pipeline drains with bubbles and takes
-// no item until it is empty, so the item sequence in the pipeline is always contiguous.
-// Copies: an interval uses the copy that the previous interval did not; it starts (first item)
-// only when its copy's dump has released it (interlock). An interval's last write pushes a dump
-// command (cmd_valid_o, one pulse, no ready: an item that ends an interval is taken only with a
-// free command credit; a credit returns with cmd_pop_i). An aborted dwell pushes a command with
-// abort set and frees the copy of its unfinished interval.
-// Latency: Z item taken to its RAM write: 4 advances (4 cycles in a steady stream).
+// L = 3 items apart, hence in different parity banks. A stall freezes S1 .. S3: the front end
+// may pause between items; after a dwell's last item S1 .. S3 drain with bubbles and S0 holds the
+// next item until they are empty, so the item sequence in S1 .. S3 is always contiguous.
+// Copies: an interval uses the copy that the previous interval did not; its first item leaves
+// S0 only when that copy's dump has released it (interlock). An interval's last write pushes a
+// dump command (cmd_valid_o, one pulse, no ready: an item that ends an interval leaves S0 only
+// with a free command credit; a credit returns with cmd_pop_i). An aborted dwell pushes a
+// command with abort set and frees the copy of its unfinished interval.
+// Latency: Z item taken in cycle c is written in cycle c + 4 when nothing stalls it.
 // Handshakes: z_valid_i / z_ready_o (the front end holds the item while ready is low); the dump
 // reads the finished copy through dump_rd_* and selects the held word with dump_sel_*.
 `include "acg/registers.svh"
@@ -85,6 +86,8 @@ module acg_acq_coh #(
     logic                 reads;    // not in an interval's first block: read-modify-write
     logic                 copy;     // coherent copy of its interval
     logic [AddrWidth-1:0] addr;     // d
+    logic                 first;    // first item of the dwell
+    logic                 start;    // first item of an interval: takes the other copy
     logic                 push;     // ends an interval or the dwell: a dump command
     logic                 last;     // last item of the dwell
     logic                 aborted;  // the dwell ended early
@@ -108,7 +111,9 @@ module acg_acq_coh #(
   logic                                                                       interlock;
   logic                                                                       no_credit;
   logic                                                                       take;
+  logic                                                                       move;
   logic                                                                       adv;
+  logic                                                                       copy0;
   item_ctl_t                                                                  ctl_in;
   // Copy and dwell state
   logic                                                                       acc_copy_d;
@@ -125,8 +130,10 @@ module acg_acq_coh #(
   credit_t                                                                    credit_q;
   logic       [ CountWidth-1:0]                                               int_cnt_d;
   logic       [ CountWidth-1:0]                                               int_cnt_q;
+  dump_cmd_t                                                                  job0_q;
   dump_cmd_t                                                                  job_q;
   dump_cmd_t                                                                  job_d;
+  item_ctl_t                                                                  ctl1_in;
   logic                                                                       unused_job;
   // Pipeline
   logic       [     Stages-1:0]                                               valid_d;
@@ -155,29 +162,42 @@ module acg_acq_coh #(
   word_t      [            1:0][            1:0]                              ram_rdata;
 
   // -------------------------------------------------------------------------------------------
-  // Input: interval start and end, interlock, drain, command credits
+  // Input: the item's flags are taken into S0; it moves on unless the interlock, the drain or a
+  // missing command credit holds it. z_ready_o and the lockstep advance depend on registers only.
   // -------------------------------------------------------------------------------------------
-  // z_ready_o depends on flops and on the item's own flags, never on the datapath.
-  always_comb begin : input_control
-    int_start = z_valid_i && !z_abort_i && z_int_first_i && (z_addr_i == '0);
-    int_end   = z_valid_i && (z_last_i || (z_int_last_i && (z_addr_i == AddrLast)));
-    next_copy = !acc_copy_q;
-    interlock = int_start && busy_q[next_copy];
-    no_credit = int_end && (credit_q == '0);
-    z_ready_o = !drain_q && !interlock && !no_credit;
-    take      = z_valid_i && z_ready_o;
-    adv       = take || drain_q;
+  always_comb begin : input_flags
+    int_start = !z_abort_i && z_int_first_i && (z_addr_i == '0);
+    int_end   = z_last_i || (z_int_last_i && (z_addr_i == AddrLast));
   end
 
   always_comb begin : item_control
+    ctl_in         = '0;
     ctl_in.data    = !z_abort_i;
     ctl_in.reads   = !z_abort_i && !z_int_first_i;
-    ctl_in.copy    = int_start ? next_copy : acc_copy_q;
     ctl_in.addr    = z_addr_i;
+    ctl_in.first   = z_first_i;
+    ctl_in.start   = int_start;
     ctl_in.push    = int_end;
     ctl_in.last    = z_last_i;
     ctl_in.aborted = z_abort_i;
-    ctl_in.discard = z_abort_i && int_open_q;
+  end
+
+  always_comb begin : advance
+    next_copy = !acc_copy_q;
+    interlock = ctl_q[0].start && busy_q[next_copy];
+    no_credit = ctl_q[0].push && (credit_q == '0);
+    move      = valid_q[0] && !drain_q && !interlock && !no_credit;
+    adv       = move || drain_q;
+    z_ready_o = !valid_q[0] || move;
+    take      = z_valid_i && z_ready_o;
+  end
+
+  // The copy and the discard of the item that leaves S0, resolved with the state at that time.
+  always_comb begin : item_resolve
+    copy0           = ctl_q[0].start ? next_copy : acc_copy_q;
+    ctl1_in         = ctl_q[0];
+    ctl1_in.copy    = copy0;
+    ctl1_in.discard = ctl_q[0].aborted && int_open_q;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -190,12 +210,12 @@ module acg_acq_coh #(
     acc_copy_d = acc_copy_q;
     busy_d     = busy_q;
     int_open_d = int_open_q;
-    if (take && int_start) begin
+    if (move && ctl_q[0].start) begin
       acc_copy_d        = next_copy;
       busy_d[next_copy] = 1'b1;
       int_open_d        = 1'b1;
     end
-    if (take && (int_end || z_abort_i)) begin
+    if (move && (ctl_q[0].push || ctl_q[0].aborted)) begin
       int_open_d = 1'b0;
     end
     if (release_i) begin
@@ -214,7 +234,9 @@ module acg_acq_coh #(
     end
     if (take && z_last_i) begin
       dwell_open_d = 1'b0;
-      drain_d      = 1'b1;
+    end
+    if (move && ctl_q[0].last) begin
+      drain_d = 1'b1;
     end
     if (exit_item && ctl_q[Stages-1].last) begin
       drain_d = 1'b0;
@@ -223,9 +245,9 @@ module acg_acq_coh #(
 
   always_comb begin : command_credits
     credit_d = credit_q;
-    if (take && int_end && !cmd_pop_i) begin
+    if (move && ctl_q[0].push && !cmd_pop_i) begin
       credit_d = credit_q - 1'b1;
-    end else if (cmd_pop_i && !(take && int_end)) begin
+    end else if (cmd_pop_i && !(move && ctl_q[0].push)) begin
       credit_d = credit_q + 1'b1;
     end
   end
@@ -238,8 +260,9 @@ module acg_acq_coh #(
   `ACG_FF(credit_q, credit_d, credit_t'(CmdDepth), clk_i, rst_ni)
 
   // -------------------------------------------------------------------------------------------
-  // Dwell parameters the dumps need, taken with the dwell's first item; the next dwell's first
-  // item comes only after the drain, so every command of a dwell is built from its own values
+  // Dwell parameters the dumps need, taken with the dwell's first item into S0 and on when it
+  // leaves S0; the next dwell's first item leaves S0 only after the drain, so every command of
+  // a dwell is built from its own values
   // -------------------------------------------------------------------------------------------
   always_comb begin : job_fields
     job_d             = '0;
@@ -256,7 +279,8 @@ module acg_acq_coh #(
   // The code, carrier and count fields belong to the front end and the control.
   assign unused_job = ^z_job_i;
 
-  `ACG_FFLNR(job_q, job_d, take && z_first_i, clk_i)
+  `ACG_FFLNR(job0_q, job_d, take && z_first_i, clk_i)
+  `ACG_FFLNR(job_q, job0_q, move && ctl_q[0].first, clk_i)
 
   // Interval index, counted where the commands leave, in stream order.
   always_comb begin : interval_count
@@ -281,19 +305,25 @@ module acg_acq_coh #(
   // -------------------------------------------------------------------------------------------
   // Pipeline registers
   // -------------------------------------------------------------------------------------------
+  // S0 fills on a take and empties when its item moves; S1 .. S3 shift on every advance.
   always_comb begin : stage_valid
-    valid_d = {valid_q[Stages-2:0], take};
+    valid_d    = valid_q;
+    valid_d[0] = take || (valid_q[0] && !move);
+    if (adv) begin
+      valid_d[Stages-1:1] = {valid_q[Stages-2:1], move};
+    end
   end
 
-  `ACG_FFL(valid_q, valid_d, adv, '0, clk_i, rst_ni)
+  `ACG_FF(valid_q, valid_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(ctl_q[0], ctl_in, take, clk_i)
-  for (genvar k = 1; k < Stages; k++) begin : gen_stage_ctl
+  `ACG_FFLNR(ctl_q[1], ctl1_in, move, clk_i)
+  for (genvar k = 2; k < Stages; k++) begin : gen_stage_ctl
     `ACG_FFLNR(ctl_q[k], ctl_q[k-1], adv && valid_q[k-1], clk_i)
   end
   `ACG_FFLNR(z0_q, z_i, take, clk_i)
   `ACG_FFLNR(sector0_q, sector_in, take, clk_i)
-  `ACG_FFLNR(z1_q, z0_q, adv && valid_q[0], clk_i)
-  `ACG_FFLNR(sector1_q, sector0_q, adv && valid_q[0], clk_i)
+  `ACG_FFLNR(z1_q, z0_q, move, clk_i)
+  `ACG_FFLNR(sector1_q, sector0_q, move, clk_i)
   `ACG_FFLNR(z2_q, z1_q, adv && valid_q[1], clk_i)
   `ACG_FFLNR(sector2_q, sector1_q, adv && valid_q[1], clk_i)
 
@@ -343,13 +373,13 @@ module acg_acq_coh #(
   `ACG_FFLNR(sum_q, sum_d, adv && valid_q[2], clk_i)
 
   // -------------------------------------------------------------------------------------------
-  // RAM accesses: accumulation read (S0) and write (S3) in advance cycles, dump reads any cycle
+  // RAM accesses: accumulation read (S0 -> S1) and write (S3) in advance cycles, dump reads any
+  // cycle
   // -------------------------------------------------------------------------------------------
   always_comb begin : ram_access
     for (int unsigned x = 0; x < 2; x++) begin
       for (int unsigned e = 0; e < 2; e++) begin
-        acc_rd_sel[x][e] = adv && valid_q[0] && ctl_q[0].reads && (ctl_q[0].copy == x[0])
-                           && (ctl_q[0].addr[0] == e[0]);
+        acc_rd_sel[x][e] = move && ctl_q[0].reads && (copy0 == x[0]) && (ctl_q[0].addr[0] == e[0]);
         acc_wr_sel[x][e] = adv && valid_q[Stages-1] && ctl_q[Stages-1].data
                            && (ctl_q[Stages-1].copy == x[0])
                            && (ctl_q[Stages-1].addr[0] == e[0]);
@@ -445,16 +475,17 @@ module acg_acq_coh #(
 
   assign acc_rd_any    = |acc_rd_sel;
   assign acc_wr_any    = |acc_wr_sel;
-  assign acc_same_copy = ctl_q[0].copy == ctl_q[Stages-1].copy;
+  assign acc_same_copy = copy0 == ctl_q[Stages-1].copy;
   assign acc_same_bank = ctl_q[0].addr[0] == ctl_q[Stages-1].addr[0];
 
   `ACG_ASSERT(parity_banks_distinct, acc_rd_any && acc_wr_any && acc_same_copy |-> !acc_same_bank,
               clk_i, rst_ni)
   `ACG_ASSERT(release_of_busy, release_i |-> busy_q[release_copy_i], clk_i, rst_ni)
-  `ACG_ASSERT(start_on_free_copy, take && int_start |-> !busy_q[next_copy], clk_i, rst_ni)
+  `ACG_ASSERT(start_on_free_copy, move && ctl_q[0].start |-> !busy_q[next_copy], clk_i, rst_ni)
   `ACG_ASSERT(credit_in_range, credit_q <= credit_t'(CmdDepth), clk_i, rst_ni)
-  `ACG_ASSERT(credit_for_push, take && int_end |-> credit_q != '0, clk_i, rst_ni)
-  `ACG_ASSERT(no_take_in_drain, drain_q |-> !take, clk_i, rst_ni)
+  `ACG_ASSERT(credit_for_push, move && ctl_q[0].push |-> credit_q != '0, clk_i, rst_ni)
+  `ACG_ASSERT(no_move_in_drain, drain_q |-> !move, clk_i, rst_ni)
+  `ACG_ASSERT(ready_known, !$isunknown(z_ready_o), clk_i, rst_ni)
   `ACG_ASSERT(interval_count_no_wrap,
               exit_item && ctl_q[Stages-1].push && !ctl_q[Stages-1].last |-> int_cnt_q != '1,
               clk_i, rst_ni)
@@ -465,8 +496,8 @@ module acg_acq_coh #(
 
   `ACG_ASSERT(pipeline_contiguous, pair_data |-> ctl_q[0].addr == ctl_q[1].addr + 1'b1, clk_i,
               rst_ni)
-  `ACG_COVER(cover_interlock, z_valid_i && interlock, clk_i, rst_ni)
-  `ACG_COVER(cover_no_credit, z_valid_i && no_credit, clk_i, rst_ni)
+  `ACG_COVER(cover_interlock, valid_q[0] && interlock, clk_i, rst_ni)
+  `ACG_COVER(cover_no_credit, valid_q[0] && no_credit, clk_i, rst_ni)
   `ACG_COVER(cover_discard, exit_item && ctl_q[Stages-1].discard, clk_i, rst_ni)
 `endif
 
