@@ -1,4 +1,4 @@
-// Integrator of the group-correlator acquisition unit (doc/units/acq.rst, "Microarchitecture"):
+// Integrator of the group-correlator acquisition unit (the unit specification, Microarchitecture):
 // the Z stream of partial correlations in, the mixer bank and coherent read-modify-write
 // (acg_acq_coh with acg_acq_mixer), the dump with amplitudes and non-coherent integration
 // (acg_acq_dump), the peak list and floor (acg_acq_peaks) and the map records (acg_acq_maprec).
@@ -15,7 +15,7 @@
 
 module acg_acq_back #(
   parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
-  // Record beat {data, last} of acg_types.svh: 128 data bits, then `last` in bit 0.
+  // Record beat {data, last} as the core typedef macros declare it: `last` in bit 0.
   parameter type rec_beat_t = logic [acg_pkg::AxiDataWidth:0],
   localparam int unsigned NumSections = Cfg.gc_sections,
   localparam int unsigned ZWidth = acg_acq_pkg::zwidth(Cfg),

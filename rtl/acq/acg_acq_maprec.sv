@@ -17,7 +17,7 @@
 
 module acg_acq_maprec #(
   parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
-  // Record beat {data, last} of acg_types.svh: 128 data bits, then `last` in bit 0.
+  // Record beat {data, last} as the core typedef macros declare it: `last` in bit 0.
   parameter type rec_beat_t = logic [acg_pkg::AxiDataWidth:0],
   localparam int unsigned NumUnits = acg_acq_pkg::amp_units(Cfg),
   localparam int unsigned NumSteps = acg_acq_pkg::dump_steps(Cfg),
