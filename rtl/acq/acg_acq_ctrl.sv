@@ -1,20 +1,18 @@
 // Job sequencer of the acquisition unit: takes dispatched descriptors, checks them, has their
 // codes loaded, runs the detection and confirmation dwells, decides detection and
-// confirmation, asks for the handover and offers the job-done record (doc/units/acq.rst).
-//
+// confirmation, asks for the handover and offers the job-done record (the acquisition unit's
+// specification, sections Confirmation and handover, Job queue, Microarchitecture).
 // Jobs: two job contexts; context c owns code-RAM buffer c. A descriptor is taken into the
-// context nxt_q when it is free; checks and the code load of one context overlap the other's
-// run, and the accepted jobs alternate contexts, so dwells issue in dispatch order. A handover
-// job holds the next job's detection dwell until its detection is decided; a confirmation
-// dwell issues before any detection dwell. Dwell completions (run_done), results (res_valid)
-// and Z items come in issue order and go to their context through three 2-entry FIFOs.
-// Decisions: 16 N >= thr F with a 16-cycle shift-add product (also used for N = ncoh ncnc and
-// n1 = n0 + A N T); confirmation when it detects with the same code, |h1 - h0| <= 2 and
-// |b1 - b0| <= 1, and the replica found a period start.
+// context next_ctx_q when it is free; checks and the code load of one context overlap the
+// other's run, and the accepted jobs alternate contexts, so dwells issue in dispatch order. A
+// handover job holds the next job's detection dwell until its detection is decided; a
+// confirmation dwell issues first. Dwell completions, results and Z items reach their context
+// through three 2-entry owner FIFOs in issue order. The handover port has a registered owner,
+// set at the handover's acceptance and held until its done pulse.
+// Decisions: 16 N >= thr F with a 16-cycle shift-add product (also N = ncoh ncnc for n1).
 // Cycles: a job owns the correlator from its dispatch (idle correlator) or from the cycle after
-// the previous owner's release; it releases at the last Z item of its last dwell, or for a
-// handover job without confirmation at that decision; job cycles count while it owns it, MAC
-// cycles count its Z items.
+// the previous owner's release, until the last Z item of its last dwell (a handover job without
+// confirmation: that decision); job cycles count while it owns it, MAC cycles its Z items.
 // Latency: dispatch to load request 3 cycles (21 with handover); from the later of a dwell's
 // completion and result to its decision 19 cycles.
 // Handshakes: dispatch a same-cycle take; load, run, handover request and record valid held
@@ -185,11 +183,11 @@ module acg_acq_ctrl #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Dispatch into context nxt_q; the checks read that context's descriptor. Only nxt_q is ever
+  // Dispatch into context next_ctx_q; the checks read that context's descriptor. Only next_ctx_q is ever
   // checked or loading: it moves to the other context once its codes are loaded.
   // ---------------------------------------------------------------------------------------------
-  logic        nxt_d;
-  logic        nxt_q;
+  logic        next_ctx_d;
+  logic        next_ctx_q;
   logic        chk_accept;
   acq_status_e chk_status;
   sample_idx_t chk_n0;
@@ -201,29 +199,29 @@ module acg_acq_ctrl #(
   logic        rec_busy_q;
   logic        rec_fail_q;
 
-  assign disp_ready_o = disp_rd_err_i ? !fail_q : free[nxt_q];
+  assign disp_ready_o = disp_rd_err_i ? !fail_q : free[next_ctx_q];
 
   always_comb begin : dispatch
-    take        = '0;
-    take[nxt_q] = disp_valid_i && disp_ready_o && !disp_rd_err_i;
-    fail_d      = fail_q;
+    take             = '0;
+    take[next_ctx_q] = disp_valid_i && disp_ready_o && !disp_rd_err_i;
+    fail_d           = fail_q;
     if (disp_valid_i && disp_ready_o && disp_rd_err_i) begin
       fail_d = 1'b1;
     end
     if (rec_busy_q && rec_fail_q && rec_done_i) begin
       fail_d = 1'b0;
     end
-    ev_load_ready        = '0;
-    ev_load_ready[nxt_q] = load_ready_i && load_valid_o;
-    ev_load_done         = '0;
-    ev_load_done[nxt_q]  = load_done_i;
-    nxt_d                = nxt_q;
-    if (load_wait[nxt_q] && load_done_i && !load_error_i) begin
-      nxt_d = !nxt_q;
+    ev_load_ready             = '0;
+    ev_load_ready[next_ctx_q] = load_ready_i && load_valid_o;
+    ev_load_done              = '0;
+    ev_load_done[next_ctx_q]  = load_done_i;
+    next_ctx_d                = next_ctx_q;
+    if (load_wait[next_ctx_q] && load_done_i && !load_error_i) begin
+      next_ctx_d = !next_ctx_q;
     end
   end
 
-  `ACG_FF(nxt_q, nxt_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(next_ctx_q, next_ctx_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(fail_q, fail_d, 1'b0, clk_i, rst_ni)
 
   acg_acq_check #(
@@ -231,7 +229,7 @@ module acg_acq_ctrl #(
   ) i_check (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .desc_i  (desc[nxt_q]),
+    .desc_i  (desc[next_ctx_q]),
     .wr_idx_i(wr_idx_q),
     .accept_o(chk_accept),
     .status_o(chk_status),
@@ -435,7 +433,7 @@ module acg_acq_ctrl #(
     end
     if (!owner_valid_d && (take != '0)) begin
       owner_valid_d = 1'b1;
-      owner_d       = nxt_q;
+      owner_d       = next_ctx_q;
     end
     owner          = '0;
     owner[owner_q] = owner_valid_q;
@@ -447,22 +445,50 @@ module acg_acq_ctrl #(
   // ---------------------------------------------------------------------------------------------
   // Handover and record ports: one handover job at a time; records by a registered grant
   // ---------------------------------------------------------------------------------------------
+  // Handover port: ho_sel_q is the context whose request is offered, or, with ho_busy_q, the
+  // owner of the handover running since the handover module accepted it. The owner keeps the
+  // port until its done pulse, so a second confirmed job waits in its request state and the
+  // done pulse always reaches the context that waits for it. While the port is free, the
+  // request of ho_sel_q is offered when it is raised, else the other context's; the choice is
+  // registered every cycle, so a request on offer stays on offer until it is accepted.
   logic ho_ctx;
+  logic ho_busy_d;
+  logic ho_busy_q;
+  logic ho_sel_d;
+  logic ho_sel_q;
+  logic ho_accept;
   logic rec_busy_d;
   logic rec_ctx_d;
   logic rec_ctx_q;
   logic rec_fail_d;
 
-  assign ho_ctx = ho_req[1] || ho_wait[1];
+  always_comb begin : handover_port
+    ho_ctx = ho_sel_q;
+    if (!ho_busy_q && !ho_req[ho_sel_q] && ho_req[!ho_sel_q]) begin
+      ho_ctx = !ho_sel_q;
+    end
+    ho_req_valid_o = !ho_busy_q && ho_req[ho_ctx];
+    ho_accept      = ho_req_valid_o && ho_req_ready_i;
+    ho_sel_d       = ho_ctx;
+    ho_busy_d      = ho_busy_q;
+    if (ho_accept) begin
+      ho_busy_d = 1'b1;
+    end else if (ho_busy_q && ho_done_i) begin
+      ho_busy_d = 1'b0;
+    end
+    ev_ho_ready          = '0;
+    ev_ho_ready[ho_ctx]  = ho_accept;
+    ev_ho_done           = '0;
+    ev_ho_done[ho_sel_q] = ho_busy_q && ho_done_i;
+  end
+
+  `ACG_FF(ho_busy_q, ho_busy_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(ho_sel_q, ho_sel_d, 1'b0, clk_i, rst_ni)
 
   always_comb begin : ports
-    ev_ho_ready         = '0;
-    ev_ho_ready[ho_ctx] = ho_req_ready_i && ho_req_valid_o;
-    ev_ho_done          = '0;
-    ev_ho_done[ho_ctx]  = ho_done_i;
-    rec_busy_d          = rec_busy_q;
-    rec_ctx_d           = rec_ctx_q;
-    rec_fail_d          = rec_fail_q;
+    rec_busy_d = rec_busy_q;
+    rec_ctx_d  = rec_ctx_q;
+    rec_fail_d = rec_fail_q;
     if (rec_busy_q && rec_done_i) begin
       rec_busy_d = 1'b0;
     end else if (!rec_busy_q && fail_q) begin
@@ -573,15 +599,14 @@ module acg_acq_ctrl #(
   // ---------------------------------------------------------------------------------------------
   // Port payloads of the context that holds each port
   // ---------------------------------------------------------------------------------------------
-  assign load_valid_o = load_req[nxt_q];
-  assign load_codes_o = desc[nxt_q].code;
-  assign load_groups_o = desc[nxt_q].b0.groups;
-  assign load_buf_o = nxt_q;
-  assign lerr_valid_o = load_wait[nxt_q] && load_done_i && load_error_i;
+  assign load_valid_o = load_req[next_ctx_q];
+  assign load_codes_o = desc[next_ctx_q].code;
+  assign load_groups_o = desc[next_ctx_q].b0.groups;
+  assign load_buf_o = next_ctx_q;
+  assign lerr_valid_o = load_wait[next_ctx_q] && load_done_i && load_error_i;
   assign lerr_addr_o = load_err_addr_i;
   assign lerr_resp_o = load_err_resp_i;
 
-  assign ho_req_valid_o = ho_req[ho_ctx];
   assign ho_n1_o = ho_n1[ho_ctx];
   assign ho_rate_o = desc[ho_ctx].b0.rate;
   assign ho_hyp_o = ho_hyp[ho_ctx];
@@ -650,9 +675,22 @@ module acg_acq_ctrl #(
   // One context prepares at a time (the checks and the load port are shared), one handover.
   `ACG_ASSERT(
     prepare_in_nxt,
-    (load_req | load_wait | check) == ((load_req | load_wait | check) & (NumCtx'(1) << nxt_q)),
+    (load_req | load_wait | check) == ((load_req | load_wait | check) & (NumCtx'(1) << next_ctx_q)),
     clk_i, rst_ni)
-  `ACG_ASSERT(one_handover, !((ho_req[0] || ho_wait[0]) && (ho_req[1] || ho_wait[1])), clk_i,
+  // Handover port: the owner is held from the acceptance to its done pulse and is the context
+  // that waits; the done pulse goes to it alone; the port is offered only while it is free.
+  `ACG_ASSERT(ho_owner_held, ho_busy_q && !ho_done_i |=> ho_busy_q && $stable(ho_sel_q), clk_i,
+              rst_ni)
+  `ACG_ASSERT(ho_owner_waits, ho_busy_q |-> ho_wait[ho_sel_q], clk_i, rst_ni)
+  `ACG_ASSERT(ho_accept_owner, ho_accept |=> ho_busy_q && (ho_sel_q == $past(ho_ctx)), clk_i,
+              rst_ni)
+  `ACG_ASSERT(ho_done_to_owner,
+              ho_done_i |-> ho_busy_q && (ev_ho_done == (NumCtx'(1) << ho_sel_q)), clk_i, rst_ni)
+  `ACG_ASSERT(ho_wait_owned, (ho_wait != '0) |-> ho_busy_q && (ho_wait == (NumCtx'(1) << ho_sel_q)),
+              clk_i, rst_ni)
+  logic ho_offer_wait;
+  assign ho_offer_wait = ho_req_valid_o && !ho_req_ready_i;
+  `ACG_ASSERT(ho_valid_until_ready, ho_offer_wait |=> ho_req_valid_o && $stable(ho_ctx), clk_i,
               rst_ni)
   `ACG_ASSERT(one_conf, $onehot0(conf_ready), clk_i, rst_ni)
   `ACG_ASSERT(run_onehot, $onehot0(ev_run) && $onehot0(ev_rec), clk_i, rst_ni)
