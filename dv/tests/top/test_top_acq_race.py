@@ -1,0 +1,352 @@
+"""acg_top: a handover racing a host release of its target channel, directed and at random.
+
+The scenario of TopAcqTestBase (four GPS L1 C/A satellites with 255-chip codes on port 0,
+closed-loop template), channels 0..3 in the pool. Every iteration runs one handover job on
+samples already in the buffer; its target is the lowest idle pool channel c, the next one c2.
+Around the job the host acts on c. The acquisition page ("Race with a host release") states
+the outcome: whichever of the handover START and the host command the scheduler checks first
+decides; a pool bit cleared before the check refuses the handover (the next candidate is
+taken), a handover checked first owns the channel, a host STOP or pool clear after it applies
+to the new owner; every accepted START increments the run generation and no update of an
+earlier run reaches the new owner. The order the scheduler saw is read from a passive probe of
+the lanes' command arbiters and the pool bits at the schedulers (TopCmdProbe).
+
+Directed cases: the pool bit cleared before the job (c2 is taken); a host START of c before
+the job (c2 is taken, c runs the host's configuration); the pool bit cleared after the
+handover (c keeps its run); a host START of c after the handover (refused); a host STOP of c
+right after the handover (c stops), then a new host START at once (a new generation while
+the stopped run's loop updates may be in flight). Random cases (+race=random, after two directed
+cases that measure the delays): three pool clears and three host STARTs, each issued at a
+random offset within +-RACE_WINDOW core cycles of the predicted cycle of the handover command
+(one offset drawn from each third of the window), in random order; both outcomes of each kind
+must occur.
+
+Checked every time: the job-done record against the model with the outcome the observed order
+gives (pool, states and refusals), the answers of both commands, every epoch record of every
+run of every channel against the model's records of that run with its generation (no record
+of a new run with an old generation, no record of an old run after one of the new run), the
+stopped runs stop. At the end, how many random iterations fell on each side of the race."""
+
+from __future__ import annotations
+
+import random
+import statistics
+
+import cocotb
+import pyuvm
+from cocotb.triggers import Timer
+
+import acg_model
+from acg_model import acq as macq
+
+from env import regmap as rm
+from env.top_acq_base import CHAN_STARTING, TopAcqTestBase
+from env.top_cmd_probe import OP_HANDOVER, OP_START, TopCmdProbe
+from env.top_host import stg_cfg_words, stg_shadow_words, stg_start_words
+from env.top_track_base import PRNS
+from env.track import Track
+
+RACE_WINDOW = 40
+RANDOM_PER_KIND = 3
+# A stopped run's last loop updates target the boundaries two epochs after its last epochs: a
+# new run of the channel shows whether one was applied by its fourth record (epoch 3).
+RECORDS_PER_RUN = 4
+CHAN_IDLE = 0
+DIRECTED = ["pool_before", "start_before", "pool_after", "start_after", "stop_after"]
+# The random run first measures the delays its window is centred on.
+CALIBRATION = ["pool_after", "start_after"]
+
+
+@pyuvm.test()
+class TopAcqRaceTest(TopAcqTestBase):
+    SEED = 73
+    EPOCHS = RECORDS_PER_RUN
+    BLOCK_SAMPLES = 48_000
+    WATCHDOG_CYCLES = 40_000_000
+
+    def build_phase(self):
+        super().build_phase()
+        self.probe = TopCmdProbe("probe", self)
+
+    # ---- Host actions ----------------------------------------------------------------------
+    def cycle(self) -> int:
+        return self.probe.cycle()
+
+    async def stage_host_start(self, chan: int, k: int) -> Track:
+        """Staging registers of a host START of chan: satellite k's code and Doppler, started
+        behind the writer (its samples are in the buffer), loop closed."""
+        sat = self.sats[k % len(self.sats)]
+        gen = dict(acg_model.gps_ca_gen_cfg(PRNS[k % len(self.sats)]))
+        gen["code_len"] = self.CODE_LEN
+        track = Track(chan, sat, 0.0, 0.0)
+        track.cfg = acg_model.make_chan_cfg(gen, band=0, epoch_periods=1, loop_closed=1)
+        wr = await self.env.regs.read48(rm.band_reg(0, rm.WR_IDX_LO))
+        track.start = {"start_idx": (wr - 2048) // 64 * 64, "code_chip": 0, "code_frac": 0,
+                       "sec_idx": 0, "period_idx": 0, "carr_phase": 0}
+        track.shadow = {"code_rate": self.code_rate_word(),
+                        "carr_rate": self.hz_word(sat.doppler_hz) & 0xFFFF_FFFF,
+                        "profile": 0, "tap_spacing": 0}
+        regs = self.env.regs
+        for n, w in enumerate(stg_cfg_words(track.cfg)):
+            await regs.write(rm.stg_cfg(n), w)
+        for n, w in enumerate(stg_start_words(track.start)):
+            await regs.write(rm.stg_start(n), w)
+        for n, w in enumerate(stg_shadow_words(track.shadow)):
+            await regs.write(rm.stg_shadow(n), w)
+        return track
+
+    async def issue(self, chan: int, op: int) -> int:
+        """Write CHAN_CMD without waiting for its answer; returns the cycle of the write."""
+        at = self.cycle()
+        await self.env.regs.write(rm.CHAN_CMD, rm.chan_cmd(chan, op))
+        return at
+
+    async def cmd_status(self) -> int:
+        return await self.env.regs.poll(rm.CHAN_CMD_STATUS, rm.CMD_ST_BUSY, 0,
+                                        timeout_ns=self.host.CMD_TIMEOUT_NS, interval_ns=20)
+
+    async def clear_pool_bit(self, chan: int) -> int:
+        at = self.cycle()
+        await self.set_pool(self.pool - {chan})
+        return at
+
+    def host_run(self, track: Track) -> None:
+        """A host START of track.chan was taken: its run's expected records."""
+        gen = (self.host.gen.get(track.chan, 0) + 1) % 16
+        self.host.gen[track.chan] = gen
+        self.model_track(track, self.band_i, self.band_q, self.engine, RECORDS_PER_RUN + 8)
+        self.run_sb.expect(track.chan, gen, track.records, RECORDS_PER_RUN)
+        self.chan_states[track.chan] = CHAN_STARTING
+
+    async def stop_runs(self, chans) -> None:
+        """Host STOP of each channel, until idle; then the pool is whole again."""
+        for chan in chans:
+            await self.host.stop_channel(chan)
+            self.stopped[(chan, self.host.gen[chan])] = self.run_sb.count(chan,
+                                                                          self.host.gen[chan])
+        for chan in chans:
+            for _ in range(200):
+                if await self.host.chan_state(chan) == CHAN_IDLE:
+                    break
+                await Timer(2, "us")
+            else:
+                raise AssertionError(f"channel {chan} not idle after STOP")
+            self.chan_states.pop(chan, None)
+        await self.set_pool(self.POOL)
+
+    async def wait_runs(self, runs) -> None:
+        """Until every (chan, gen) run has its records."""
+        epoch_ps = self.epoch_samples * self.tb_cfg.rf_ps[0]
+        for _ in range(60):
+            if all(self.run_sb.count(c, g) >= RECORDS_PER_RUN for c, g in runs):
+                return
+            await Timer(epoch_ps // 4, "ps")
+        raise AssertionError(f"runs {runs}: records "
+                             f"{[self.run_sb.count(c, g) for c, g in runs]}, "
+                             f"{RECORDS_PER_RUN} expected each ({self.run_sb.errors[:1]})")
+
+    # ---- One job ----------------------------------------------------------------------------
+    def job(self, k: int):
+        prn = PRNS[k % len(self.sats)]
+        return self.descriptor(prn, tag=0x40 + k, n0=self.n0), prn
+
+    async def finish_job(self, desc, count: int, pool, states, refuse, note: str):
+        """The job-done record against the model with this pool, these states and refusals;
+        the handover run's expected records; returns the model's result."""
+        model = self.predict(desc, macq.HandoverChannels(pool=set(pool), states=dict(states),
+                                                         refuse=set(refuse)))
+        got = (await self.wait_job_records(count))[count - 1]
+        self.compare_job(got, model, note)
+        assert model.status == macq.AcqStatus.HANDED_OVER, f"{note}: model {model.status.name}"
+        ho = model.handover
+        gen = (self.host.gen.get(ho.chan, 0) + 1) % 16
+        self.chan_states[ho.chan] = CHAN_STARTING
+        self.expect_run(ho, gen, RECORDS_PER_RUN + 8)
+        return model
+
+    def handover_events(self, since: int):
+        return [e for e in self.probe.events if e.op == OP_HANDOVER and e.cycle >= since]
+
+    async def answered(self, events_fn, limit_us: float = 200) -> None:
+        waited = 0.0
+        while any(e.answer is None for e in events_fn()):
+            await Timer(1, "us")
+            waited += 1
+            assert waited < limit_us, "a command was not answered"
+
+    # ---- Run -------------------------------------------------------------------------------
+    async def run_body(self):
+        self.rng = random.Random(self.SEED)
+        self.stopped: dict = {}
+        self.delays = {"ho": [], "host": [], "pool": []}
+        sides = {"pool": {"refused": 0, "owned": 0}, "start": {"host": 0, "handover": 0}}
+        await self.set_up_acq(macq.HoTemplate(epoch_periods=1, loop_closed=1))
+        await self.start_stream()
+        # Each job starts its dwells 512 samples before the writer's position minus a dwell.
+        await self.wait_written(self.dwell_samples() + 600)
+        count = 0
+        random_run = cocotb.plusargs.get("race", "directed") == "random"
+        offsets = []
+        if random_run:
+            cases = list(CALIBRATION)
+            w3 = RACE_WINDOW // 3
+            for kind in ("pool_race", "start_race"):
+                for lo, hi in ((-RACE_WINDOW, -w3), (-w3, w3), (w3, RACE_WINDOW)):
+                    offsets.append((kind, self.rng.randint(lo, hi)))
+            self.rng.shuffle(offsets)
+            cases += [kind for kind, _ in offsets]
+        else:
+            cases = list(DIRECTED)
+        offsets = [o for _, o in offsets]
+        for k, case in enumerate(cases):
+            wr = await self.env.regs.read48(rm.band_reg(0, rm.WR_IDX_LO))
+            self.n0 = (wr - self.dwell_samples() - 512) // 8 * 8
+            idle = [c for c in sorted(self.POOL) if c not in self.chan_states]
+            c, c2 = idle[0], idle[1]
+            desc, prn = self.job(k)
+            note = f"{case} (tag {desc.tag:#x}, PRN {prn}, channel {c})"
+            runs = []
+            count += 1
+            if case == "pool_before":
+                await self.clear_pool_bit(c)
+                t_pub = self.cycle()
+                await self.acq_host.submit(desc)
+                model = await self.finish_job(desc, count, self.pool, self.chan_states, (),
+                                              note)
+                assert model.handover.chan == c2, f"{note}: {model.handover.chan}"
+                assert not self.probe.commands(c, t_pub, OP_HANDOVER), \
+                    f"{note}: a handover command to channel {c} out of the pool"
+            elif case == "start_before":
+                track = await self.stage_host_start(c, k + 1)
+                t0 = await self.issue(c, rm.CHAN_OP_START)
+                status = await self.cmd_status()
+                assert not status & rm.CMD_ST_REFUSED, f"{note}: host START refused"
+                self.host_run(track)
+                runs.append((c, self.host.gen[c]))
+                self.delays["host"].append(self.probe.commands(c, t0, OP_START)[0].cycle - t0)
+                await self.acq_host.submit(desc)
+                model = await self.finish_job(desc, count, self.pool, self.chan_states, (),
+                                              note)
+                assert model.handover.chan == c2, f"{note}: {model.handover.chan}"
+            else:
+                t_pub = self.cycle()
+                if case.endswith("_race"):
+                    track = await self.stage_host_start(c, k + 1) if case == "start_race" \
+                        else None
+                    t_pub = self.cycle()
+                    await self.acq_host.submit(desc)
+                    lat = statistics.median(self.delays["host" if track else "pool"])
+                    target = statistics.median(self.delays["ho"])
+                    offset = offsets.pop(0)
+                    wait = max(0, int(target - lat + offset) - (self.cycle() - t_pub))
+                    await Timer(wait * self.tb_cfg.core_ps, "ps")
+                    if track is not None:
+                        t0 = await self.issue(c, rm.CHAN_OP_START)
+                        host_status = await self.cmd_status()
+                    else:
+                        t0 = await self.clear_pool_bit(c)
+                else:
+                    await self.acq_host.submit(desc)
+                    track = None
+                # The job-done record follows the last handover answer of the job.
+                await self.wait_job_records(count)
+                await self.answered(lambda: self.handover_events(t_pub))
+                hos = self.handover_events(t_pub)
+                assert hos, f"{note}: no handover command"
+                first = hos[0]
+                refuse = ()
+                if case == "pool_race":
+                    fall = self.probe.pool_fall(c, t0)
+                    assert fall is not None, f"{note}: the pool bit never fell"
+                    if first.chan == c:
+                        if fall <= first.cycle:
+                            assert first.answer == "refused", \
+                                f"{note}: pool bit clear in cycle {fall}, handover START taken " \
+                                f"in cycle {first.cycle} and not refused"
+                        if fall > first.answer_cycle:
+                            assert first.answer == "done", \
+                                f"{note}: pool bit clear in cycle {fall} after the handover's " \
+                                f"answer in cycle {first.answer_cycle}, yet refused"
+                        if first.answer == "refused":
+                            refuse = (c,)
+                        sides["pool"]["refused" if refuse else "owned"] += 1
+                    else:
+                        assert fall <= first.cycle, f"{note}: channel {c} skipped while its " \
+                            f"pool bit was set (cleared in cycle {fall})"
+                        sides["pool"]["refused"] += 1
+                    pool = set(self.POOL) if first.chan == c else self.pool
+                    model = await self.finish_job(desc, count, pool, self.chan_states, refuse,
+                                                  note)
+                elif case == "start_race":
+                    host_ev = self.probe.commands(c, t0, OP_START)
+                    assert host_ev, f"{note}: host START not seen"
+                    host_first = first.chan != c or host_ev[0].cycle < first.cycle
+                    if host_first:
+                        assert not host_status & rm.CMD_ST_REFUSED, \
+                            f"{note}: host START taken first (cycle {host_ev[0].cycle}) refused"
+                        if first.chan == c:
+                            assert first.answer == "refused", \
+                                f"{note}: handover START to channel {c} after the host START " \
+                                f"not refused"
+                            refuse = (c,)
+                        self.host_run(track)
+                        runs.append((c, self.host.gen[c]))
+                        sides["start"]["host"] += 1
+                    else:
+                        assert first.answer == "done", f"{note}: handover START refused"
+                        assert host_status & rm.CMD_ST_REFUSED, \
+                            f"{note}: host START after the handover START not refused"
+                        sides["start"]["handover"] += 1
+                    model = await self.finish_job(desc, count, set(self.POOL),
+                                                  self.chan_states, refuse, note)
+                else:
+                    model = await self.finish_job(desc, count, self.pool, self.chan_states, (),
+                                                  note)
+                    assert model.handover.chan == c, f"{note}: {model.handover.chan}"
+                    assert first.chan == c and first.answer == "done", f"{note}: {first}"
+                    self.delays["ho"].append(first.cycle - t_pub)
+                    if case == "pool_after":
+                        t0 = await self.clear_pool_bit(c)
+                        fall = self.probe.pool_fall(c, t0)
+                        self.delays["pool"].append(fall - t0)
+                    elif case == "start_after":
+                        await self.stage_host_start(c, k + 1)
+                        t0 = await self.issue(c, rm.CHAN_OP_START)
+                        status = await self.cmd_status()
+                        assert status & rm.CMD_ST_REFUSED, \
+                            f"{note}: host START of the handed-over channel not refused"
+                        self.delays["host"].append(
+                            self.probe.commands(c, t0, OP_START)[0].cycle - t0)
+                    elif case == "stop_after":
+                        gen = self.host.gen[c]
+                        await self.wait_runs([(c, gen)])
+                        await self.stop_runs([c])
+                        track = await self.stage_host_start(c, k + 1)
+                        await self.issue(c, rm.CHAN_OP_START)
+                        status = await self.cmd_status()
+                        assert not status & rm.CMD_ST_REFUSED, f"{note}: restart refused"
+                        self.host_run(track)
+                        runs.append((c, self.host.gen[c]))
+            ho = model.handover
+            runs.append((ho.chan, self.host.gen[ho.chan]))
+            await self.wait_runs(runs)
+            self.report(f"acq race {case}: channel {c}: handover to {ho.chan}, runs "
+                        f"{runs}, delays {dict((n, v[-1:]) for n, v in self.delays.items())}")
+            await self.stop_runs(sorted({r[0] for r in runs}))
+        await self.wait_stopped()
+        self.run_sb.final_check()
+        if random_run:
+            self.report(f"acq race: sides taken at random {sides}")
+            for kind, counts in sides.items():
+                assert all(counts.values()), f"the random {kind} races fell on one side only " \
+                    f"({counts}): the window is not centred on the handover command"
+
+    async def wait_stopped(self) -> None:
+        """A stopped run gives at most one more record (an epoch already closed) after its
+        STOP was answered."""
+        await Timer(2 * self.epoch_samples * self.tb_cfg.rf_ps[0], "ps")
+        await self.ring_host.poll_once()
+        for (chan, gen), n in self.stopped.items():
+            now = self.run_sb.count(chan, gen)
+            assert now <= n + 1, f"channel {chan} generation {gen}: {now - n} records after " \
+                "its STOP"
