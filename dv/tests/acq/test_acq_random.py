@@ -21,6 +21,7 @@ CODE_RATE_MAX = 0xA000_0000
 @pyuvm.test()
 class AcqRandomTest(AcqTestBase):
     SEED = 5818
+    REQUIRE_SATURATION = True  # the fixed seed's jobs reach the 16-bit map limits
 
     def random_code(self, g_max_len: int, k: int):
         rng = self.rng
@@ -97,7 +98,7 @@ class AcqRandomTest(AcqTestBase):
                     saturated["amplitude"] += int((values == 0xFFFF).sum())
         # The wearable's 3-bit samples and 64 taps stay below the complex limit in these dwells.
         wanted = ("amplitude",) if wearable else ("amplitude", "complex")
-        assert all(saturated[k] for k in wanted), f"saturated map values in the expected " \
+        assert not self.REQUIRE_SATURATION or all(saturated[k] for k in wanted), f"saturated map values in the expected " \
             f"records: {saturated} ({', '.join(wanted)} wanted)"
         await self.wait_jobs(limit_cycles=1_500_000)
         await self.final_checks()
