@@ -8,8 +8,10 @@ and answer delay (handshake to answer) once per command sent, and its grant dela
 to first grant) once. With one refused candidate each of the two commands carries the ready and
 answer delays. A handover that ends without a grant (NoChannel: every candidate refused;
 HoCfgError: the START found illegal) leaves the register unchanged, and the next confirmation
-restarts the count. Besides: the register is at least the time from the first command's offer
-to the grant, and the job-done records equal the model's."""
+restarts the count. A second job confirmed while the first job's command still waits counts
+from its own confirmation: with a longer ready delay its register value grows exactly as much
+as the cycle of its first grant. Besides: the register is at least the time from the first
+command's offer to the grant, and the job-done records equal the model's."""
 
 import copy
 
@@ -24,6 +26,7 @@ from env.acq.acq_ho_corner_base import HANDED_OVER, AcqHoCornerBase
 NO_CHANNEL = 4
 HO_CFG_ERROR = 10
 START_IDX = 400
+CONF_SLACK = 32
 
 
 @pyuvm.test()
@@ -70,10 +73,77 @@ class AcqHandoverLatencyTest(AcqHoCornerBase):
         assert latency == base + 120, \
             f"ACQ_HO_LATENCY {latency} after jobs without a grant: the count must restart at " \
             f"the confirmation ({base} + 120 = {base + 120} expected)"
+        # A second job confirmed while the first job's command waits: its count starts at its
+        # own confirmation, which does not move with the stand-in's delays, so its register
+        # value moves exactly as its first grant does.
+        # The confirmation's own cycle may move by a few cycles between the runs (the
+        # implementation's timing: coherent copy alternation, fetch): measured by the end of the
+        # second job's detection map, and at most CONF_SLACK more for its confirmation dwell.
+        l1, g1, m1 = await self.run_pair(1_800)
+        l2, g2, m2 = await self.run_pair(3_300)
+        want = l1 + (g2 - g1) - (m2 - m1)
+        assert abs(l2 - want) <= CONF_SLACK, \
+            f"second job of a pair: ACQ_HO_LATENCY {l1} and {l2} with ready delays 1,800 and " \
+            f"3,300; its first grant {g1} and {g2}, its detection map's end {m1} and {m2} " \
+            f"cycles after the publish: the register must move with the grant, as the job's " \
+            f"confirmation does not wait for the first job's command ({want} +- {CONF_SLACK} " \
+            f"expected)"
         await self.final_checks()
 
     def map_agent_stall_off(self) -> None:
+        """No map back-pressure and a fixed read latency: the same job runs the same way."""
         self.sink.set_stall(0)
+        self.memory.lat_min = self.memory.lat_max = 8
+
+    async def run_pair(self, ready: int) -> tuple[int, int, int]:
+        """Two handover jobs published together, the stand-in slow to take a command; returns
+        ACQ_HO_LATENCY after the second job's first grant, and that grant's cycle and the end of
+        the second job's detection map, both from the publish."""
+        await self.wait_idle()
+        self.ho.load_states({})
+        self.ho.set_refuse([])
+        self.ho.set_cfg_error([])
+        self.ho.set_delays(ready=ready, answer=2, grant=20)
+        await ClockCycles(self.dut.clk_o, 8)
+        answers0 = len(self.answers())
+        grants0 = int(self.dut.ho_grant_count_o.value)
+        tags = []
+        chans = self.channels({})
+        for start in (START_IDX, START_IDX + 3_500):
+            self.tag += 1
+            desc = copy.deepcopy(self.desc)
+            desc.tag = self.tag
+            desc.start_idx = start
+            tags.append(self.tag)
+            want = min(c for c in range(self.acq.num_channels)
+                       if (self.pool >> c) & 1 and chans.states.get(c, 0) == mp.CHAN_IDLE)
+            result = self.expect_job(desc, chans, note=f"pair, ready delay {ready}",
+                                     want_status=HANDED_OVER, want_chan=want)
+            chans = self.channels(self.after(result))
+        published = self.cycle()
+        await self.publish()
+        await self.wait_jobs(limit_cycles=40_000 + 4 * ready)
+        await self.wait_for("the pair's first grants",
+                            lambda: int(self.dut.ho_grant_count_o.value) >= grants0 + 2,
+                            1_000, step=4)
+        await ClockCycles(self.dut.clk_o, 8)
+        latency = await self.regs.read(rm.HO_LATENCY)
+        cmds = [it for it in self.answers()[answers0:] if it.result == 0]
+        grant = self.grants()[-1]
+        # The second job asked for its handover while the first one's command waited: its
+        # detection map (followed by its confirmation dwell) left well before the first
+        # job's command was taken, by more than the first job's own map-to-offer time.
+        first_offer = cmds[0].accept_cycle - ready
+        confirm_time = first_offer - self.map_records(tags[0])[-1].last_cycle
+        asked = self.map_records(tags[1])[-1].last_cycle + confirm_time
+        assert asked < cmds[0].accept_cycle, \
+            f"stimulus: tag {tags[1]} asked at about cycle {asked}, after tag {tags[0]}'s " \
+            f"command was taken ({cmds[0].accept_cycle})"
+        self.logger.info(f"pair with ready delay {ready}: ACQ_HO_LATENCY {latency}, second grant "
+                         f"{grant.cycle - published} cycles after the publish, second job "
+                         f"asked at about {asked - published}")
+        return latency, grant.cycle - published, \
+            self.map_records(tags[1])[-1].last_cycle - published
 
     async def run_one(self, note: str, refuse=(), cfg_error=(), status: int = HANDED_OVER,
                       ready: int = 0, answer: int = 2, grant: int = 20) -> int:

@@ -12,13 +12,15 @@ fails at the budget, not at a wall-clock limit), its job-done record (status, ha
 start index, confirmation) and its commands equal the model's with the channel states carried
 from job to job, each job's record comes once and one job-done event per record, and the
 stimulus did overlap: each later job's detection map was out before the earlier job's command
-was taken."""
+was taken. After each round ACQ_HO_LATENCY counts from the last job's confirmation, not from an
+earlier job's, to its channel's first grant (bounds from the observed map and command cycles)."""
 
 import pyuvm
 from cocotb.triggers import ClockCycles
 
 import acg_model.params as mp
 
+from env.acq import acq_regmap as rm
 from env.acq.acq_ho_corner_base import HANDED_OVER, AcqHoCornerBase
 
 
@@ -79,6 +81,7 @@ class AcqHandoverOverlapTest(AcqHoCornerBase):
                             lambda: int(self.dut.ho_grant_count_o.value) >= grants,
                             delays["grant"] + 2_000, step=16)
         self.check_overlap(tags, answers0)
+        await self.check_latency(tags, answers0, delays["ready"])
 
     def handed_over(self) -> int:
         return sum(1 for _, exp in self.submitted if exp.status == HANDED_OVER)
@@ -104,3 +107,25 @@ class AcqHandoverOverlapTest(AcqHoCornerBase):
             assert asked < accepted, \
                 f"stimulus: tag {tags[k]}'s handover request (about cycle {asked}) did not " \
                 f"arrive while tag {tags[k - 1]}'s command waited (taken at {accepted})"
+
+    async def check_latency(self, tags, answers0: int, ready: int) -> None:
+        """ACQ_HO_LATENCY after the round counts from the last job's confirmation to its
+        channel's first grant (acquisition unit page, "Handover latency"). That confirmation
+        follows the job's detection map (the map records of a dwell leave before its result)
+        and precedes its command's offer, which the stand-in took `ready` cycles after it
+        became idle with the command waiting: so the register lies between the grant less
+        (handshake - ready) and the grant less the end of the detection map."""
+        latency = await self.regs.read(rm.HO_LATENCY)
+        taken = [it for it in self.answers()[answers0:] if it.result == 0][-1]
+        grant = self.grants()[-1]
+        assert grant.chan == taken.chan, f"{grant}: the last command went to {taken}"
+        map_end = self.map_records(tags[-1])[-1].last_cycle
+        low = grant.cycle - (taken.accept_cycle - ready)
+        high = grant.cycle + 1 - map_end
+        self.logger.info(f"tag {tags[-1]}: ACQ_HO_LATENCY {latency}, bounds {low} .. {high}")
+        assert low <= latency < high, \
+            f"tag {tags[-1]}: ACQ_HO_LATENCY {latency}; its confirmation lies between its " \
+            f"detection map (cycle {map_end}) and its command offer (at most cycle " \
+            f"{taken.accept_cycle - ready}), its first grant at cycle {grant.cycle}: " \
+            f"{low} .. {high - 1} expected"
+
