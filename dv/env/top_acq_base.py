@@ -175,8 +175,9 @@ class TopAcqTestBase(TopTrackTestBase):
         i_codes, q_codes = acg_model.quantize_signmag(x, self.CODE_BITS, 1.0,
                                                       port_bits=self.cfg["port_sample_bits"])
         fe = fe_model_args(fmt=0, decim=0, shift=8)
+        # The test ends while the block still plays: every band word that arrives is checked.
         result, self.play_task = await self.start_and_play(0, 0, fe, i_codes, q_codes,
-                                                           wait_done=False)
+                                                           wait_done=False, min_words=1)
         self.band_i = np.asarray(result.i)
         self.band_q = np.asarray(result.q)
         self.samples = self.band_i + 1j * self.band_q

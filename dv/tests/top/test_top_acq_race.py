@@ -255,9 +255,13 @@ class TopAcqRaceTest(TopAcqTestBase):
                 assert hos, f"{note}: no handover command"
                 first = hos[0]
                 refuse = ()
+                race_info = ""
                 if case == "pool_race":
                     fall = self.probe.pool_fall(c, t0)
                     assert fall is not None, f"{note}: the pool bit never fell"
+                    race_info = f"pool bit clear in cycle {fall}, handover command to " \
+                        f"{first.chan} in cycle {first.cycle} answered {first.answer} in " \
+                        f"{first.answer_cycle}"
                     if first.chan == c:
                         if fall <= first.cycle:
                             assert first.answer == "refused", \
@@ -281,6 +285,8 @@ class TopAcqRaceTest(TopAcqTestBase):
                     host_ev = self.probe.commands(c, t0, OP_START)
                     assert host_ev, f"{note}: host START not seen"
                     host_first = first.chan != c or host_ev[0].cycle < first.cycle
+                    race_info = f"host START in cycle {host_ev[0].cycle}, handover command to " \
+                        f"{first.chan} in cycle {first.cycle}"
                     if host_first:
                         assert not host_status & rm.CMD_ST_REFUSED, \
                             f"{note}: host START taken first (cycle {host_ev[0].cycle}) refused"
@@ -330,8 +336,10 @@ class TopAcqRaceTest(TopAcqTestBase):
             ho = model.handover
             runs.append((ho.chan, self.host.gen[ho.chan]))
             await self.wait_runs(runs)
-            self.report(f"acq race {case}: channel {c}: handover to {ho.chan}, runs "
-                        f"{runs}, delays {dict((n, v[-1:]) for n, v in self.delays.items())}")
+            info = race_info if case.endswith("_race") else \
+                f"delays {dict((n, v[-1:]) for n, v in self.delays.items())}"
+            self.report(f"acq race {case}: channel {c}: handover to {ho.chan}, runs {runs}, "
+                        f"{info}")
             await self.stop_runs(sorted({r[0] for r in runs}))
         await self.wait_stopped()
         self.run_sb.final_check()
