@@ -6,8 +6,12 @@
 #                             or latch (the clock-gate model's latch excepted)
 #   make test [TESTS=glob]    cocotb tests of dv/testlist.py (dv/run_tests.py)
 #   make scenario             the main top-level scenario with its printed summary
-#   make synth [CONFIG=name]  OpenROAD flow synthesis and timing on ASAP7 of one configuration
-#                             (wearable by default), products in $(BUILD)/synth/<name>
+#   make synth [CONFIG=name] [UNIT=unit]
+#                             OpenROAD flow synthesis and timing on ASAP7 of one configuration
+#                             (wearable by default): the whole design (UNIT=acg_top, the
+#                             wearable's default), one unit, or every unit (UNIT=all, the
+#                             handset's default); products in $(BUILD)/synth/<name>/<unit>
+#   make synth-units [CONFIG=name]  every unit, two runs at a time
 #   make clean
 
 SHELL       := /bin/bash
@@ -134,23 +138,56 @@ test: $(VENV)/.installed
 	$(VENV)/bin/python dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test '$(TESTS)'
 
 # ---- Synthesis ---------------------------------------------------------------------------------
-# The stock OpenROAD flow with syn/config.mk: yosys synthesis and the flow's post-synthesis
-# reports, then syn/timing.tcl (per-clock worst paths); reports in
-# $(BUILD)/synth/<name>/reports/asap7/acg_<name>/base/ (synth_stat.txt, acg_timing.rpt).
-CONFIG    ?= wearable
-FLOW_HOME ?= /opt/orfs/flow
-SYNTH_JOBS ?= $(JOBS)
+# The stock OpenROAD flow with syn/config.mk and syn/acg.sdc: yosys synthesis (the flow's cell
+# and area statistics), then syn/timing.tcl (per-clock worst paths, one summary line). UNIT is
+# acg_top (the whole design) or one unit of SYNTH_UNITS; the handset, past the release flow's
+# 40,000 cells, is synthesized unit by unit by default (synth-units: every unit, a repeated one
+# once, SYNTH_PARALLEL runs at a time of SYNTH_JOBS cores each). Products of one run in
+# $(BUILD)/synth/<config>/<unit>/ (reports/asap7/<nickname>/base/: synth_stat.txt,
+# acg_timing.rpt, acg_summary.txt); synth-units collects the summary lines in
+# $(BUILD)/synth/<config>/summary.txt.
+CONFIG         ?= wearable
+FLOW_HOME      ?= /opt/orfs/flow
+SYNTH_JOBS     ?= 3
+SYNTH_PARALLEL ?= 2
+# Units under acg_top, largest first so that the parallel runs end together.
+SYNTH_UNITS    := $(if $(wildcard rtl/acq/acg_acq.sv),acg_acq) acg_lane acg_loop acg_dma \
+                  acg_frontend acg_sched acg_sbuf acg_regs acg_axil_sub acg_qch
+UNIT           ?= $(if $(filter handset,$(CONFIG)),all,acg_top)
+SYNTH_DIR      := $(BUILD)/synth/$(CONFIG)
+synth_flow      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                  ACG_CONFIG=$(CONFIG) ACG_UNIT=$(1) WORK_HOME=$(abspath $(SYNTH_DIR)/$(1)) \
+                  NUM_CORES=$(SYNTH_JOBS)
 
-synth:
+# synth-unit-<unit> is a pattern rule and therefore not declared phony (make skips the rule
+# search for phony targets); it names no file, so it always runs.
+.PHONY: synth-units
+
+synth: $(if $(filter all,$(UNIT)),synth-units,synth-unit-$(UNIT))
+
+synth-units:
+	@rm -f $(SYNTH_DIR)/summary.txt
+	$(MAKE) -k -j$(SYNTH_PARALLEL) CONFIG=$(CONFIG) $(addprefix synth-unit-,$(SYNTH_UNITS))
+	@cat $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/reports/asap7/*/base/acg_summary.txt) \
+	  | tee $(SYNTH_DIR)/summary.txt
+	@test -f rtl/acq/acg_acq.sv || echo "synth-units: acg_acq not run (rtl/acq/acg_acq.sv absent)"
+
+# The flow's Yosys steps are called one by one: its rule for the netlist and its SDC copy has
+# two targets, and `make synth` alone runs the whole Yosys synthesis once for each.
+synth-unit-%:
 	@test -f $(FLOW_HOME)/Makefile || { echo "synth: no OpenROAD flow in FLOW_HOME"; exit 1; }
-	@mkdir -p $(BUILD)/synth/$(CONFIG)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  ACG_CONFIG=$(CONFIG) WORK_HOME=$(abspath $(BUILD)/synth/$(CONFIG)) \
-	  NUM_CORES=$(SYNTH_JOBS) synth synth-report
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  ACG_CONFIG=$(CONFIG) WORK_HOME=$(abspath $(BUILD)/synth/$(CONFIG)) \
-	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=acg_timing run
-	@cat $(BUILD)/synth/$(CONFIG)/reports/asap7/acg_$(CONFIG)/base/acg_timing.rpt
+	@mkdir -p $(SYNTH_DIR)/$*
+	@date +%s > $(SYNTH_DIR)/$*/start_time
+	TMPDIR=/tmp $(call synth_flow,$*) do-yosys-canonicalize > $(SYNTH_DIR)/$*/synth.log 2>&1 \
+	  && TMPDIR=/tmp $(call synth_flow,$*) do-yosys >> $(SYNTH_DIR)/$*/synth.log 2>&1 \
+	  && TMPDIR=/tmp $(call synth_flow,$*) synth >> $(SYNTH_DIR)/$*/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/synth.log; echo "synth $*: failed"; exit 1; }
+	TMPDIR=/tmp ACG_START_TIME=$$(cat $(SYNTH_DIR)/$*/start_time) $(call synth_flow,$*) \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=acg_timing run \
+	  > $(SYNTH_DIR)/$*/timing.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/timing.log; echo "synth $*: timing failed"; exit 1; }
+	@sed -n '/worst setup slack [-+0-9.]*$$/p' $(SYNTH_DIR)/$*/reports/asap7/*/base/acg_timing.rpt
+	@cat $(SYNTH_DIR)/$*/reports/asap7/*/base/acg_summary.txt
 
 # ---- Main top-level scenario ------------------------------------------------------------------
 # GPS L1 C/A satellites through the whole block with closed loops

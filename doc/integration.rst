@@ -163,34 +163,67 @@ power control, not yet built (see :doc:`known_issues`): a busy block denies.
 Synthesis
 ---------
 
-``make synth CONFIG=<wearable|handset>`` (wearable by default) runs the stock OpenROAD flow on
-ASAP7 with ``syn/config.mk`` and ``syn/acg.sdc``: Yosys synthesis (slang front end, the flow's
-ABC mapping with the core period as target), the flow's post-synthesis reports, then
-``syn/timing.tcl`` (OpenSTA: per-clock worst paths). Products go to
-``build/synth/<config>/``; the figures below are in its ``reports/asap7/acg_<config>/base/``
-(``synth_stat.txt``: cells and area; ``acg_timing.rpt``: timing).
+``make synth CONFIG=<wearable|handset> [UNIT=<unit>]`` runs the stock OpenROAD flow on ASAP7
+with ``syn/config.mk`` and ``syn/acg.sdc``: Yosys synthesis (slang front end, the flow's ABC
+mapping with the core period as target, the flow's cell and area statistics), then
+``syn/timing.tcl`` (OpenSTA: per-clock worst paths and a one-line summary). ``UNIT`` is
+``acg_top`` (the whole design, the wearable's default), one unit, or ``all`` (the handset's
+default, the same as ``make synth-units``): the handset is past the release flow's 40,000 cells
+many times over, so it is synthesized unit by unit, one flow run per unit top, a repeated unit
+once, at most two runs at a time (``SYNTH_PARALLEL``) of three cores each (``SYNTH_JOBS``).
+Products of one run go to ``build/synth/<config>/<unit>/``; the figures below are in its
+``reports/asap7/<design>/base/`` (``synth_stat.txt``: cells and area; ``acg_timing.rpt``:
+timing; ``acg_summary.txt``: the summary line); ``make synth-units`` also collects the summary
+lines in ``build/synth/<config>/summary.txt``.
+
+Units (``make synth CONFIG=<config> UNIT=<unit>``)
+  ``acg_frontend`` (``u_frontend``: every port's conditioner on its sample clock, the
+  crossings, band control and writers), ``acg_sbuf`` (``gen_band[*].u_sbuf``), ``acg_sched``
+  (``gen_lane[*].u_sched``, lane 0's instance), ``acg_lane`` (``gen_lane[*].u_lane``, with its
+  code generator and channel state RAM), ``acg_loop`` (``u_loop``), ``acg_dma`` (``u_dma``),
+  ``acg_regs`` (``u_regs``), ``acg_axil_sub`` (``u_axil_sub``), ``acg_qch`` (``u_qch``) and
+  ``acg_acq`` (the acquisition engine, once ``rtl/acq/acg_acq.sv`` exists; until the project
+  file list names its sources its run adds those of ``rtl/acq/``). A unit with type parameters
+  is synthesized through a wrapper ``syn/wrap/acg_syn_<name>.sv``: the types of ``acg_top``
+  (``syn/wrap/acg_syn_pkg.sv`` expands the same typedef macros for the configuration of the
+  file list) passed to one instance with open ports; ``syn/acg_unit.tcl``, run by the flow
+  after reading the sources, makes that instance's elaborated module the design top under the
+  wrapper's name, so the netlist has the unit's own ports (structs as flat vectors) and the
+  unit's parameters as ``acg_top`` sets them. ``acg_qch`` has no type parameters and is its own
+  top. Within a unit the flow flattens; timing reports name every end point by its instance
+  path, so figures by sub-block come from the same run. The glue logic of ``acg_top`` itself
+  (the reset synchronizers, the idle AND, pin-to-struct assignments) is in no unit run.
 
 Settings (``syn/config.mk``)
   Sources are the entries of ``rtl/acg_rtl.f`` with the RAM models of ``rtl/tech/behav``
-  replaced by ``rtl/tech/asap7`` (below); the wearable configuration adds
-  ``-D ACG_CFG_WEARABLE``. Synthesis and setup timing use the slow corner (``CORNER = WC``);
-  hold is also reported at the fast corner (``CORNERS = WC BC``). Units are picoseconds.
+  replaced by ``rtl/tech/asap7`` (below), plus the wrapper of a unit run; the wearable
+  configuration adds ``-D ACG_CFG_WEARABLE``. Synthesis and setup timing use the slow corner
+  (``CORNER = WC``); hold is also reported at the fast corner (``CORNERS = WC BC``). Units are
+  picoseconds.
 
 Constraints (``syn/acg.sdc``)
-  Clocks ``clk_core`` 2,443.8 ps (409.2 MHz), ``clk_bus`` 2,500.0 ps (400 MHz) and one
-  ``clk_rf_<p>`` of 12,218.9 ps (81.84 MHz) per RF port. Between every ordered pair of clocks a
+  One file for ``acg_top`` and every unit top. Clocks ``clk_core`` 2,443.8 ps (409.2 MHz),
+  ``clk_bus`` 2,500.0 ps (400 MHz) and one ``clk_rf_<p>`` of 12,218.9 ps (81.84 MHz) per RF
+  port, each created on the clock port that the design has (``clk_core_i``, or ``clk_i`` of the
+  core-clock units; ``clk_bus_i``; ``rf_clk_i[p]``). Between every ordered pair of clocks a
   ``set_max_delay`` of the shorter of the two periods with clock latency ignored, and no hold
   check: this is the single-value form that :doc:`common_cells` (Constraints for synthesis)
   allows for every ``*_async`` net, and it also meets the gray-pointer rule (one period of the
   launching clock) for pointers launched by the faster clock. The clocks are deliberately not
   put in asynchronous clock groups, since that exception is a false path and would override
-  the maximum delays. Input and output delays are 30 % of the period of the owning clock: the
-  AXI4-Lite and AXI4 ports on ``clk_bus``, each RF port's valid and I/Q bits on its
-  ``clk_rf_<p>``, the interrupts and Q-Channel outputs on ``clk_core``. ``test_mode_i`` is held
-  at 0 (functional mode, ``set_case_analysis``), so each reset input reaches only the clear
-  pins of its reset synchronizer. The asynchronous inputs (``time_capture_i``, ``qreq_ni`` and
-  the reset inputs) are false paths: each feeds a synchronizer's first flop and has no timing
-  relation to any clock. These are the only timing exceptions.
+  the maximum delays. Every other port has an input or output delay of 30 % of the period of
+  the clock that owns it: the AXI4-Lite and AXI4 pins (``acg_top``), the AXI4-Lite request and
+  response (``acg_axil_sub``) and the AXI4 request and response (``acg_dma``) on ``clk_bus``;
+  each RF port's valid and I/Q bits on its ``clk_rf_<p>``; every other port on ``clk_core``
+  (at ``acg_top`` the interrupts and Q-Channel outputs). ``test_mode_i`` is held at 0
+  (functional mode, ``set_case_analysis``), so each reset input reaches only the clear pins of
+  its reset synchronizer. The asynchronous inputs (``time_capture_i``, ``qreq_ni`` and, at
+  ``acg_top``, the reset inputs) are false paths: each feeds a synchronizer's first flop and
+  has no timing relation to any clock. A unit's reset inputs come from a reset synchronizer of
+  the owning clock in ``acg_top`` and have the 30 % delay of that clock (``rst_bus_ni`` and each
+  port's ``rf_rst_ni[p]`` on their clocks). These are the only timing exceptions.
+  ``syn/timing.tcl`` lists every port without a delay (OpenSTA ``check_setup``); the summary
+  line says ``io_delays all`` when there is none.
 
 RAM mapping (``rtl/tech/asap7/``)
   The flow refuses arrays over 4,096 bits. ``acg_tech_ram_1p`` and ``acg_tech_ram_2p`` for
@@ -250,8 +283,9 @@ RAM mapping (``rtl/tech/asap7/``)
   8 x 1,600 bits), which synthesis turns into a ROM and then into logic. ``syn/config.mk``
   raises the flow's limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size for it.
 
-Results, wearable (``make synth CONFIG=wearable``)
-  Synthesis completed (Yosys check: 0 problems). 331,826 cells, 55,659 um^2 including the
+Results, wearable (``make synth CONFIG=wearable``, the whole design)
+  Measured before the per-unit flow, with products then in ``build/synth/wearable/`` (now
+  ``build/synth/wearable/acg_top/``). Synthesis completed (Yosys check: 0 problems). 331,826 cells, 55,659 um^2 including the
   macros (8 ``fakeram_256x64``, 16 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``, 4
   ``fakeregfile_128x64``); 58,168 flops, of which 24,692 in the loop engine and 10,475 in the
   channel state RAMs (arrays of at most 4,096 bits are flops by the mapping rule). Worst
@@ -291,15 +325,180 @@ Results, wearable (``make synth CONFIG=wearable``)
   group are in ``acg_timing.rpt``.
   Synthesis took 25 minutes, the timing report 6 minutes, on a shared machine.
 
+Results, handset (``make synth CONFIG=handset``, unit by unit)
+  Run on 2026-12-19 with ``make synth CONFIG=handset`` (every unit; one unit:
+  ``make synth CONFIG=handset UNIT=<unit>``), on the sources of commit ``e40b8fe`` with this
+  flow; the acquisition engine did not exist at that commit and is reported apart below. Every
+  unit's synthesis completed (Yosys check: 0 problems) and every port of every unit has a delay
+  (``io_delays all``). Slow corner, data pins, worst setup slack in ps per clock of the unit
+  (``clk_core`` 2,443.8, ``clk_bus`` 2,500.0, ``clk_rf_<p>`` 12,218.9; "crossings": the
+  ``set_max_delay`` group; "none": the unit has no such clock or path). Area includes the RAM
+  macros, whose part is given in brackets; flops are the platform's ``DFF*`` cells (RAM arrays
+  of at most 4,096 bits among them, by the mapping rule).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - unit (instance under ``acg_top``)
+       - cells
+       - area (um^2)
+       - flops
+       - ``clk_core``
+       - ``clk_bus``
+       - ``clk_rf_<p>``
+       - crossings
+       - Yosys, timing (min)
+     * - ``acg_frontend`` (``u_frontend``)
+       - 117,982
+       - 16,807
+       - 22,466
+       - +966.8
+       - none
+       - +8,465.2
+       - +1,680.7
+       - 7.4, 4.1
+     * - ``acg_sbuf`` (``gen_band[*].u_sbuf``)
+       - 63,770
+       - 51,725 (44,030)
+       - 7,473
+       - -445.6 (+975.4 after repair)
+       - none
+       - none
+       - none
+       - 7.2, 2.8
+     * - ``acg_sched`` (``gen_lane[*].u_sched``)
+       - 108,104
+       - 14,065
+       - 11,835
+       - +792.5
+       - none
+       - none
+       - none
+       - 19.4, 1.5
+     * - ``acg_lane`` (``gen_lane[*].u_lane``)
+       - 151,459
+       - 29,999 (10,365)
+       - 13,858
+       - +495.2
+       - none
+       - none
+       - none
+       - 14.4, 7.4
+     * - ``acg_loop`` (``u_loop``)
+       - 147,602
+       - 25,045 (3,767)
+       - 25,761
+       - +222.8
+       - none
+       - none
+       - none
+       - 9.7, 3.6
+     * - ``acg_dma`` (``u_dma``)
+       - 109,133
+       - 15,680 (706)
+       - 19,675
+       - +1,083.1
+       - +1,261.1
+       - none
+       - +1,313.7
+       - 6.5, 1.9
+     * - ``acg_regs`` (``u_regs``)
+       - 30,215
+       - 3,981
+       - 4,448
+       - +915.6
+       - none
+       - none
+       - none
+       - 4.3, 1.7
+     * - ``acg_axil_sub`` (``u_axil_sub``)
+       - 1,299
+       - 225
+       - 392
+       - +1,517.8
+       - +853.4
+       - none
+       - +2,256.9
+       - 0.2, 0.4
+     * - ``acg_qch`` (``u_qch``)
+       - 22
+       - 3.5
+       - 6
+       - +1,565.0
+       - none
+       - none
+       - none
+       - 0.1, 0.3
+
+  ``acg_top`` as a whole holds the units once each except the band buffer, scheduler and lane,
+  which it holds twice; summed that way the units give 1,052,919 cells, 253,320 um^2 and 139,080 flops (the top's own glue logic,
+  reset synchronizers and idle detection, is not in any unit run).
+
+  Worst path of each unit (start -> end, cells between, from ``acg_timing.rpt``):
+
+  * ``acg_frontend``: ``clk_core`` ``band_ctrl_i[2]`` -> ``u_ctrl.want_cfg_q[73]``, 18 cells;
+    ``clk_rf_<p>`` ``rf_valid_i[p]`` -> ``gen_port[p].u_port.pin_i_q[0]``, 2 cells after the
+    3,665.7 ps input delay (every port alike; the deepest internal sample-clock end points, the
+    histograms and the filter, +10,780 ps or more); crossings ``fe_clr_i[2]`` -> the first flop
+    of ``gen_port[0].u_port.u_hist_hold_sync``, 0 cells.
+  * ``acg_sbuf``: ``wr_fire_q`` -> ``gen_bank[0].u_ram`` macro ``addr_in[6]``, 11 cells
+    (below); after the buffering, ``band_run_i`` -> ``lo_idx_q[46]``, 15 cells.
+  * ``acg_sched``: ``slot_grant_ready_i`` -> ``gen_chan_gate[52].late_count_q[30]``, 16 cells.
+  * ``acg_lane``: ``ram_cmd_i[149]`` -> ``u_chanram.u_seek.count_a_o[9]`` (the LFSR seek of a
+    START), 29 cells; by sub-block: slot control +688.8, code NCO +702.8, memory codes +721.1,
+    write-back +739.8, multiply-accumulate +859.2, channel context RAM +912.4.
+  * ``acg_loop``: ``epoch_i[831]`` -> ``epoch_ready_o[1]`` (input to output through the lane
+    arbitration, both ends with the 30 % delay), 19 cells; the worst register end point,
+    ``u_issue.inflight_q``, +698.6.
+  * ``acg_dma``: ``clk_core`` ``epoch_valid_i`` -> ``gen_ring[0].u_ring.u_regs.dropped_q[26]``,
+    10 cells; ``clk_bus`` ``axi_rsp_i[140]`` -> ``u_axi_wr.committed_q[5]``, 12 cells; crossings
+    ``u_b_cdc.i_src.mem_q`` -> ``gen_ring[0].u_ring.u_regs.wr_o[31]``, 19 cells.
+  * ``acg_regs``: ``quiesced_i`` -> ``idle_o`` (input to output), 2 cells.
+  * ``acg_axil_sub``: ``clk_core`` ``reg_rsp_valid_i`` -> ``core_rsp_q[23]``, 4 cells;
+    ``clk_bus`` ``axil_req_i[63]`` -> ``axil_rsp_o[39]`` (input to output), 5 cells; crossings
+    ``u_req_cdc.data_async[3]`` -> ``u_req_cdc.dst_data_o[3]``, 2 cells.
+  * ``acg_qch``: ``state_q[1]`` -> ``quiesced_o``, 1 cell.
+
+  One path fails as synthesized: in the band sample buffer, ``wr_fire_q`` (the writer's
+  cycle) -> the address pins of the bank RAM macros, -445.6 ps (arrival 2,839.4 ps). Of the
+  arrival, 2,098 ps are two gates that drive nets synthesis leaves unbuffered: a select derived
+  from ``wr_fire_q`` with 40 loads (164 fF) and the bank address that reaches the 32
+  ``fakeram_256x64`` macros of a bank (160 fF), each with a transition near 2,270 ps against the
+  library's 320 ps limit. ABC
+  maps for a fixed small load and does not see the macro pins' load. After
+  ``repair_design -pre_placement`` (the flow's electrical repair, buffering by gain, run by
+  ``syn/timing.tcl`` on every unit with a max-transition or max-capacitance violation; no
+  timing repair) the unit has no design-rule violation and its worst slack is +975.4 ps.
+  This is not a logic-depth problem, so no pipeline stage was added: a register on the bank
+  address would add a cycle to every read and write of the buffer. Units with design-rule
+  violations as synthesized (max transition and capacitance) and their worst ``clk_core``
+  slack after that repair: ``acg_frontend`` 3,744, +902.0; ``acg_sbuf`` 288, +975.4;
+  ``acg_lane`` 31, +480.0; ``acg_loop`` 64, +110.4 (the input-to-output path above);
+  ``acg_dma`` 2,220, +1,047.8 (``clk_bus`` +1,234.6); ``acg_axil_sub`` 68, +1,478.6
+  (``clk_bus`` +840.6); ``acg_sched``, ``acg_regs`` and ``acg_qch`` have none. Each repaired
+  unit has no design-rule violation left.
+  No other path fails, so no RTL was changed for timing.
+
+Acquisition engine (``make synth CONFIG=handset UNIT=acg_acq``)
+  Started on 2026-12-19 on the sources of commit ``bd7d435``, the first with the whole unit
+  (the other units' run was on ``e40b8fe``, before it). The unit elaborated through its wrapper
+  and its Yosys synthesis reached ABC mapping with 486,120 generic gates (the lane's: 146,682);
+  the mapping had not finished when this page was written, so no cell count, area, slack or
+  figure of merit is recorded for it. For this unit the summary adds the figure of merit
+  ``FIGURE acq_ge_per_bin <value> GE target <21``: the unit's synthesized area, macros
+  included, in areas of the two-input NAND ``NAND2x1_ASAP7_75t_R`` (0.08748 um^2, the platform's
+  slow-corner Liberty), divided by the parallel search bins ``gc_sections * gc_taps *
+  doppler_bins`` (16,384 in the handset), with the same figure without the macros on the next
+  line; the target is the group-correlator figure of 0.021 kilo-gates per bin of *Design and
+  silicon area optimization of time-domain GNSS receiver baseband architectures*, section 5.2,
+  Table 14, whose estimates include the memories.
+
 Limits of these figures
   Before placement there are no wire loads and no clock tree, and the reset nets are not
   buffered: recovery and removal checks are switched off in ``syn/timing.tcl`` (they would
   report the unbuffered reset fanout), so resets are not timed, and the slack margins above
-  will shrink with wire delay. Not run: placement, routing and sign-off (``make pnr``).
-
-Handset (``make synth CONFIG=handset``)
-  Started, not finished when this page was written: the flow passed its array check (every RAM
-  mapped; the only arrays over 4,096 bits are the four ports' coefficient tables, 8 x 1,600
-  bits each) and reached ABC mapping with 858,748 generic gates, about 3.3 times the wearable's
-  262,921; the wearable's mapping of that size took 22 minutes. No handset cell count or slack
-  is recorded yet.
+  will shrink with wire delay. The unit tops' ports carry the 30 % delays of the SDC rather than
+  the real timing of the neighbouring unit; a path through ``acg_top``'s glue between two
+  units is in neither run. The times are wall-clock times on a machine shared with other
+  builds (load average 20 to 35 during these runs). Not run: synthesis of the handset
+  ``acg_top`` as a whole, placement, routing and sign-off (``make pnr``).

@@ -36,9 +36,15 @@ Limits of the implementation
 - Correlator lane, stage F: the code NCO's epoch-boundary decision feeds the lane's slot-end and
   slot-start decisions in the same cycle (estimated at about 2.1 ns of the 2.444 ns period on
   the unit page). The proposed fix decides the boundary of group g + 1 one group ahead.
-  Measured in the wearable configuration only (``make synth CONFIG=wearable``, before
-  placement): no failing path, worst slack +690 ps in the lane slot control and +728 ps in the
-  code generator; the handset's eight-sample groups not yet.
+  Measured before placement (``make synth``, slow corner), no failing path in either
+  configuration: wearable +690 ps in the lane slot control and +728 ps in the code generator;
+  handset (``UNIT=acg_lane``) +688.8 ps in the slot control and +702.8 ps in the code NCO.
+- Sample buffer, handset (``make synth CONFIG=handset UNIT=acg_sbuf``, before placement):
+  synthesis leaves the address of each bank's 32 RAM macros and a select derived from the
+  writer's cycle (40 loads) unbuffered, so as synthesized the path from ``wr_fire_q`` to the
+  macro address fails by 445.6 ps; after the pre-placement buffering that ``syn/timing.tcl``
+  applies, the unit meets timing with +975.4 ps. Layout, which buffers these nets with wires,
+  not yet run.
 - Scheduler: a grant decision that overlaps a recent grant and a recent eligibility change is
   dropped and taken again (at most 7 cycles, handset); measured in ``sched_full_rate`` at the
   load of one handset lane it costs under 0.1 % of the cycles, not measured for a load of
@@ -89,3 +95,6 @@ Targets not yet measured
   (``make test TESTS='dma_utilization*'``: handset 96.3 %, wearable 86.7 %), not at the top
   level.
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
+- Acquisition area, gate equivalents per parallel search bin (target below 21): not measured;
+  ``make synth CONFIG=handset UNIT=acg_acq`` was started and had not finished its ABC mapping
+  (486,120 generic gates) when the figures were written.

@@ -1,7 +1,13 @@
-# OpenROAD flow settings for acg_top on ASAP7, one file for both configurations.
+# OpenROAD flow settings on ASAP7, one file for both configurations and for acg_top or any
+# one unit of it.
 #
-# Used by `make synth CONFIG=<handset|wearable>` from the repository root, which calls
-#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/syn/config.mk ACG_CONFIG=<config> ...
+# Used by `make synth CONFIG=<handset|wearable> [UNIT=<unit>]` from the repository root, which
+# calls
+#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/syn/config.mk ACG_CONFIG=<config> \
+#     ACG_UNIT=<unit> ...
+# ACG_UNIT is acg_top (the whole design) or one unit module of ACG_UNITS. A unit with a
+# wrapper syn/wrap/acg_syn_<name>.sv (type parameters) is synthesized under the wrapper's name
+# with the unit's ports (syn/acg_unit.tcl); a unit without type parameters is its own top.
 # Sources are the entries of rtl/acg_rtl.f; a file of rtl/tech/asap7/ replaces the behavioural
 # model of the same name in rtl/tech/behav/ (the two RAM models). Timing: slow corner (WC)
 # for synthesis and setup, fast corner (BC) as the second corner.
@@ -9,18 +15,48 @@
 ACG_ROOT   := $(abspath $(dir $(DESIGN_CONFIG))..)
 ACG_CONFIG ?= wearable
 
+ACG_UNIT   ?= acg_top
+export ACG_ROOT ACG_CONFIG ACG_UNIT
+
 ifeq ($(filter $(ACG_CONFIG),handset wearable),)
   $(error ACG_CONFIG must be handset or wearable, not '$(ACG_CONFIG)')
 endif
 
-export PLATFORM        = asap7
-export DESIGN_NAME     = acg_top
-export DESIGN_NICKNAME = acg_$(ACG_CONFIG)
+# Units: the instances under acg_top, a repeated one (band buffer, scheduler, lane) once, and
+# the acquisition engine once its source exists.
+ACG_UNITS := acg_frontend acg_sbuf acg_sched acg_lane acg_loop acg_dma acg_regs acg_axil_sub \
+             acg_qch acg_acq
+ifeq ($(filter $(ACG_UNIT),acg_top $(ACG_UNITS)),)
+  $(error ACG_UNIT must be acg_top or one of $(ACG_UNITS), not '$(ACG_UNIT)')
+endif
+ACG_WRAPPER := $(wildcard $(ACG_ROOT)/syn/wrap/acg_syn_$(patsubst acg_%,%,$(ACG_UNIT)).sv)
+
+export PLATFORM = asap7
+ifeq ($(ACG_UNIT),acg_top)
+  export DESIGN_NAME     = acg_top
+  export DESIGN_NICKNAME = acg_$(ACG_CONFIG)
+else ifneq ($(ACG_WRAPPER),)
+  export DESIGN_NAME            = $(basename $(notdir $(ACG_WRAPPER)))
+  export DESIGN_NICKNAME        = $(DESIGN_NAME)_$(ACG_CONFIG)
+  export SYNTH_CANONICALIZE_TCL = $(ACG_ROOT)/syn/acg_unit.tcl
+else
+  export DESIGN_NAME     = $(ACG_UNIT)
+  export DESIGN_NICKNAME = $(ACG_UNIT)_$(ACG_CONFIG)
+endif
 
 # ---- Sources -------------------------------------------------------------------------------
 # File entries of the project list (comments and +incdir/+define lines dropped), each
 # behavioural technology model replaced by its ASAP7 mapping where one exists.
 ACG_LIST_FILES := $(shell sed -e 's@//.*@@' -e '/^[[:space:]]*[+-]/d' $(ACG_ROOT)/rtl/acg_rtl.f)
+# The acquisition engine's own run adds its sources (rtl/acq/) that the project list does not
+# name yet; slang reads all files at once, in any order.
+ifeq ($(ACG_UNIT),acg_acq)
+  ACG_ACQ_SRCS   := $(patsubst $(ACG_ROOT)/%,%,$(sort $(wildcard $(ACG_ROOT)/rtl/acq/*.sv)))
+  ACG_LIST_FILES += $(filter-out $(ACG_LIST_FILES),$(ACG_ACQ_SRCS))
+  ifeq ($(filter rtl/acq/acg_acq.sv,$(ACG_LIST_FILES)),)
+    $(error ACG_UNIT=acg_acq: rtl/acq/acg_acq.sv does not exist)
+  endif
+endif
 ACG_ASAP7_SRCS := $(notdir $(wildcard $(ACG_ROOT)/rtl/tech/asap7/acg_tech_*.sv))
 acg_map_tech    = $(if $(filter $(notdir $(1)),$(ACG_ASAP7_SRCS)),$\
                     rtl/tech/asap7/$(notdir $(1)),$(1))
@@ -28,8 +64,10 @@ acg_map_tech    = $(if $(filter $(notdir $(1)),$(ACG_ASAP7_SRCS)),$\
 # The macro port declarations of rtl/tech/asap7/ come first (black boxes: the flow reads the
 # macros from their Liberty views).
 ACG_MACROS     := fakeram_256x64 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+ACG_WRAP_SRCS  := $(if $(ACG_WRAPPER),$(ACG_ROOT)/syn/wrap/acg_syn_pkg.sv $(ACG_WRAPPER))
 export VERILOG_FILES        = $(foreach m,$(ACG_MACROS),$(ACG_ROOT)/rtl/tech/asap7/$(m).sv) \
-                              $(foreach f,$(ACG_LIST_FILES),$(ACG_ROOT)/$(call acg_map_tech,$(f)))
+                              $(foreach f,$(ACG_LIST_FILES),$(ACG_ROOT)/$(call acg_map_tech,$(f))) \
+                              $(ACG_WRAP_SRCS)
 export VERILOG_INCLUDE_DIRS = $(ACG_ROOT)/rtl/include
 export SDC_FILE             = $(ACG_ROOT)/syn/acg.sdc
 

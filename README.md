@@ -94,3 +94,4 @@ in `doc/known_issues.rst`.
 | epoch-record DMA write-data utilization, coalesced (DMA harness) | 96.3 % handset, 86.7 % wearable | at least 80 % | `make test TESTS='dma_utilization*'` |
 | main scenario: four channels, 76 epoch records, all bit-exact with the model; prompt I/Q power ratio 14 to 99, carrier error within 20 Hz | pass | | `make scenario` |
 | post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
+| post-synthesis timing, handset configuration unit by unit, slow corner | every unit of the tracking path, DMA and registers meets timing except the sample buffer as synthesized (-445.6 ps on unbuffered RAM-macro nets, +975.4 ps after pre-placement buffering); acquisition engine not finished; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
