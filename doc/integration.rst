@@ -482,8 +482,9 @@ Results, handset (``make synth CONFIG=handset``, unit by unit)
 Acquisition engine (``make synth CONFIG=handset UNIT=acg_acq``)
   Started on 2026-12-19 on the sources of commit ``bd7d435``, the first with the whole unit
   (the other units' run was on ``e40b8fe``, before it). The unit elaborated through its wrapper
-  and its Yosys synthesis reached ABC mapping with 486,120 generic gates (the lane's: 146,682);
-  the mapping had not finished when this page was written, so no cell count, area, slack or
+  and its Yosys synthesis reached ABC mapping with 486,120 generic gates (the lane's: 146,682)
+  after about 33 minutes; the mapping was stopped unfinished after another 26 minutes, with the
+  machine at a load average of 15 to 47 on its eight cores, so no cell count, area, slack or
   figure of merit is recorded for it. For this unit the summary adds the figure of merit
   ``FIGURE acq_ge_per_bin <value> GE target <21``: the unit's synthesized area, macros
   included, in areas of the two-input NAND ``NAND2x1_ASAP7_75t_R`` (0.08748 um^2, the platform's

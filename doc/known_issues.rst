@@ -96,5 +96,5 @@ Targets not yet measured
   level.
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 - Acquisition area, gate equivalents per parallel search bin (target below 21): not measured;
-  ``make synth CONFIG=handset UNIT=acg_acq`` was started and had not finished its ABC mapping
-  (486,120 generic gates) when the figures were written.
+  ``make synth CONFIG=handset UNIT=acg_acq`` was started and stopped before its ABC mapping
+  (486,120 generic gates) finished.
