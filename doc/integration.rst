@@ -285,11 +285,11 @@ RAM mapping (``rtl/tech/asap7/``)
 
 Results, wearable (``make synth CONFIG=wearable``, the whole design)
   Measured before the per-unit flow, with products then in ``build/synth/wearable/`` (now
-  ``build/synth/wearable/acg_top/``). Synthesis completed (Yosys check: 0 problems). 331,826 cells, 55,659 um^2 including the
-  macros (8 ``fakeram_256x64``, 16 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``, 4
-  ``fakeregfile_128x64``); 58,168 flops, of which 24,692 in the loop engine and 10,475 in the
-  channel state RAMs (arrays of at most 4,096 bits are flops by the mapping rule). Worst
-  setup slack at the slow corner, data pins:
+  ``build/synth/wearable/acg_top/``). Synthesis completed (Yosys check: 0 problems). 331,826
+  cells, 55,659 um^2 including the macros (8 ``fakeram_256x64``, 16 ``fakeregfile_32x46``, 2
+  ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``); 58,168 flops, of which 24,692 in the loop
+  engine and 10,475 in the channel state RAMs (arrays of at most 4,096 bits are flops by the
+  mapping rule). Worst setup slack at the slow corner, data pins:
 
   .. list-table::
      :header-rows: 1
@@ -431,8 +431,9 @@ Results, handset (``make synth CONFIG=handset``, unit by unit)
        - 0.1, 0.3
 
   ``acg_top`` as a whole holds the units once each except the band buffer, scheduler and lane,
-  which it holds twice; summed that way the units give 1,052,919 cells, 253,320 um^2 and 139,080 flops (the top's own glue logic,
-  reset synchronizers and idle detection, is not in any unit run).
+  which it holds twice; summed that way the units give 1,052,919 cells, 253,320 um^2 and 139,080
+  flops (the top's own glue logic, reset synchronizers and idle detection, is not in any unit
+  run).
 
   Worst path of each unit (start -> end, cells between, from ``acg_timing.rpt``):
 
