@@ -9,12 +9,15 @@ Features not yet built
 
 - Lock, C/N0 and bit-sync unit: not yet built; the epoch-record fields it fills (``cn0``,
   ``lock``) read 0 and no lock-change interrupt is raised.
-- Group-correlator acquisition engine, job queue and hardware handover: not yet built; the
-  acquisition read port of each band buffer and the DMA's descriptor read client are tied off
-  at ``acg_top``.
+- Top-level simulation time: with the acquisition unit instantiated in ``acg_top`` the
+  handset's top-level tests run 2.3 to 3.3 times longer, measured with eight tests in parallel:
+  ``top_open_loop_handset`` 416 to 515 s (180 s before), ``top_reset_records_handset`` 644 to
+  823 s of its 900 s timeout (284 s), ``top_closed_loop_4bit`` 832 s of 1,200 s (317 s),
+  ``top_main_scenario`` 1,019 s of 1,200 s (312 s); the timeouts and the CI time target are at
+  risk.
 - Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
-  the snapshot and correlation-map ring inputs of the DMA are tied off at ``acg_top`` (the ring
-  engines themselves are built and tested in the DMA's unit harness).
+  the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
+  built and tested in the DMA's unit harness).
 - Power control (clock-gate enables, duty-cycled tracking idle, the draining Q-Channel
   quiesce): not yet built; the Q-Channel accepts a request only when the block is already idle,
   denies it otherwise, and while accepted refuses the register writes that would start work.

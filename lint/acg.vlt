@@ -24,3 +24,10 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*unused_*"
 // read a few fields, as the memory-code address function reads one field of a beat.
 lint_off -rule UNUSEDPARAM -file "*rtl/acq/acg_acq_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/acg_acq_pkg.sv" -match "*function variable*"
+
+// Acquisition unit: Verilator orders each always_comb block as a whole, so a block that reads a
+// ready and also drives a signal that ready depends on looks circular; bit by bit there is no
+// loop (make elab: Yosys check -assert finds none).
+lint_off -rule UNOPTFLAT -file "*rtl/acq/acg_acq_dump.sv" -match "*peaks_ready_i*"
+lint_off -rule UNOPTFLAT -file "*rtl/acq/acg_acq_dump.sv" -match "*map_ready_i*"
+lint_off -rule UNOPTFLAT -file "*rtl/acq/acg_acq_input.sv" -match "*g_free*"

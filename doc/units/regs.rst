@@ -342,3 +342,10 @@ and ``top_main_scenario``, all passing, with the acquisition unit's window answe
 the top level (the unit not yet instantiated). No test yet reaches the acquisition window,
 raises bit 5 or 16, or writes ``ACQ_CTRL`` while quiesced; those come with the acquisition's
 top-level tests, written separately.
+
+With ``acg_acq`` instantiated in ``acg_top`` the window is decoded there (``0x0C000`` is
+``ACQ_CTRL``; the register-map tests' unlisted-region address moved to ``0x0D000``). Run on
+that version: ``make lint-handset lint-wearable`` and ``make elab`` (Yosys, both
+configurations), and the top-level tests ``top_*_wearable`` (17 of 17), ``top_regs_map``,
+``top_regs_irq``, ``top_regs_windows``, ``top_regs_qchannel_quiesced``, ``top_open_loop`` and
+``top_reset_records`` on the handset and ``top_main_scenario``, all passing.

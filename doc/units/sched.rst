@@ -243,6 +243,8 @@ First-slot grant for the handover latency
    slot_grant_ready_i and slot_grant_o.first``, ``grant_chan[l] = slot_grant_o.chan``, into
    ``grant_first_i`` / ``grant_chan_i`` of ``acg_acq``, in the cycle the lane takes the grant
    (the ``ACQ_HO_LATENCY`` end point of :doc:`acq`). The scheduler itself has no port for it.
+   ``acg_top`` connects the arbiters' handover side, ``ho_pool_i`` and these taps to
+   ``acg_acq``.
 
 Earliest-deadline-first selection (``acg_sched_edf``, ``acg_sched_min_tree``)
 -------------------------------------------------------------------------------

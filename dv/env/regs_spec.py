@@ -240,7 +240,7 @@ def unmapped(cfg: dict) -> dict[str, list[int]]:
                  dr.reg(3, dr.CTRL), 0x08FFC],
         "loop": [lm.LOOP_WINDOW + off for off in (0x008, 0x00C, 0x030, 0x03C, 0x068, 0x07C,
                                                   0x088, 0x0FC, 0x11C, 0x200, 0xFFC)],
-        "unlisted": [0x07000, 0x07FFC, 0x09000, 0x09FFC, 0x0B000, 0x0C000, 0x10000, 0x80000,
+        "unlisted": [0x07000, 0x07FFC, 0x09000, 0x09FFC, 0x0B000, 0x0D000, 0x10000, 0x80000,
                      0xFF000, 0xFFFFC],
     }
     # Instances beyond this configuration (every register of the first missing one).

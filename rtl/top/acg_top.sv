@@ -2,8 +2,9 @@
 //
 // Function: RF sample ports -> front-end conditioners -> band sample buffers -> correlator
 // lanes under the channel schedulers -> tracking-loop engine (NCO updates back to the lanes)
-// -> epoch records -> AXI4 results DMA; AXI4-Lite registers; Q-Channel; level interrupts.
-// See doc/architecture.rst.
+// -> epoch records -> AXI4 results DMA; group-correlator acquisition (band buffers, descriptor
+// and code reads, correlation maps, handover commands through the per-lane command arbiters);
+// AXI4-Lite registers; Q-Channel; level interrupts. See doc/architecture.rst.
 // Clocks: rf_clk_i[p] per port (sample), clk_core_i (core), clk_bus_i (bus); every crossing is
 // a common cell. Resets: active-low asynchronous inputs, one per domain, each synchronized here
 // (asynchronous assert, synchronous deassert; bypassed by test_mode_i).
@@ -416,13 +417,24 @@ module acg_top #(
   sbuf_rd_rsp_t [NumBands-1:0][NumReadPorts-1:0] sb_rsp;
   logic         [NumBands-1:0][NumReadPorts-1:0] sb_abort;
 
+  // The acquisition unit's read port of every band (acg_acq below).
+  logic         [NumBands-1:0]                   acq_rd_req_valid;
+  logic         [NumBands-1:0]                   acq_rd_req_ready;
+  sbuf_rd_req_t                                  acq_rd_req;
+  logic         [NumBands-1:0]                   acq_rd_rsp_valid;
+  logic         [NumBands-1:0]                   acq_rd_rsp_ready;
+  sbuf_rd_rsp_t [NumBands-1:0]                   acq_rd_rsp;
+  logic         [NumBands-1:0]                   acq_rd_abort;
+
   for (genvar b = 0; b < NumBands; b++) begin : gen_band
-    // The acquisition and snapshot read ports have no client in this release (see
-    // doc/known_issues.rst): they are held idle.
-    assign sb_req_valid[b][AcqReadPort]  = 1'b0;
-    assign sb_req[b][AcqReadPort]        = '0;
-    assign sb_rsp_ready[b][AcqReadPort]  = 1'b1;
-    assign sb_abort[b][AcqReadPort]      = 1'b0;
+    assign sb_req_valid[b][AcqReadPort]  = acq_rd_req_valid[b];
+    assign sb_req[b][AcqReadPort]        = acq_rd_req;
+    assign acq_rd_req_ready[b]           = sb_req_ready[b][AcqReadPort];
+    assign acq_rd_rsp_valid[b]           = sb_rsp_valid[b][AcqReadPort];
+    assign acq_rd_rsp[b]                 = sb_rsp[b][AcqReadPort];
+    assign sb_rsp_ready[b][AcqReadPort]  = acq_rd_rsp_ready[b];
+    assign sb_abort[b][AcqReadPort]      = acq_rd_abort[b];
+    // The snapshot read port has no client in this release (doc/known_issues.rst): idle.
     assign sb_req_valid[b][SnapReadPort] = 1'b0;
     assign sb_req[b][SnapReadPort]       = '0;
     assign sb_rsp_ready[b][SnapReadPort] = 1'b1;
@@ -662,11 +674,16 @@ module acg_top #(
   );
 
   // ---- Results DMA ----------------------------------------------------------------------------
-  logic dma_idle;
-  logic map_ready;
-  logic snap_ready;
-  logic dma_rd_req_ready;
-  logic dma_rd_rsp_valid;
+  logic        dma_idle;
+  logic        map_valid;
+  logic        map_ready;
+  rec_beat_t   map_beat;
+  logic        snap_ready;
+  logic        dma_rd_req_valid;
+  logic        dma_rd_req_ready;
+  dma_rd_req_t dma_rd_req;
+  logic        dma_rd_rsp_valid;
+  logic        dma_rd_rsp_ready;
   dma_rd_rsp_t dma_rd_rsp;
 
   acg_dma #(
@@ -687,19 +704,20 @@ module acg_top #(
     .epoch_valid_i  (epoch_rec_valid),
     .epoch_ready_o  (epoch_rec_ready),
     .epoch_i        (epoch_rec),
-    // Correlation-map and snapshot producers are not in this release (doc/known_issues.rst).
-    .map_valid_i    (1'b0),
+    // Correlation-map ring: the acquisition unit's map and job-done records.
+    .map_valid_i    (map_valid),
     .map_ready_o    (map_ready),
-    .map_i          ('0),
+    .map_i          (map_beat),
+    // The snapshot producer is not in this release (doc/known_issues.rst).
     .snap_valid_i   (1'b0),
     .snap_ready_o   (snap_ready),
     .snap_i         ('0),
-    // The descriptor-fetch client (acquisition job queue) is not in this release.
-    .rd_req_valid_i (1'b0),
+    // Read client: the acquisition unit's descriptor and memory-code reads.
+    .rd_req_valid_i (dma_rd_req_valid),
     .rd_req_ready_o (dma_rd_req_ready),
-    .rd_req_i       ('0),
+    .rd_req_i       (dma_rd_req),
     .rd_rsp_valid_o (dma_rd_rsp_valid),
-    .rd_rsp_ready_i (1'b1),
+    .rd_rsp_ready_i (dma_rd_rsp_ready),
     .rd_rsp_o       (dma_rd_rsp),
     .reg_req_valid_i(dma_reg_req_valid),
     .reg_req_i      (dma_reg_req),
@@ -713,25 +731,61 @@ module acg_top #(
   );
 
   // ---- Group-correlator acquisition ----------------------------------------------------------
-  // Not in this build (doc/known_issues.rst): its register window answers SLVERR the cycle after
-  // the access, no handover command is offered, the handover pool is empty.
-  logic acq_reg_rsp_valid_q;
-
-  `ACG_FF(acq_reg_rsp_valid_q, acq_reg_req_valid, 1'b0, clk_core_i, rst_core_n)
-
-  assign acq_reg_rsp_valid = acq_reg_rsp_valid_q;
-  assign acq_reg_rsp       = '{rdata: '0, error: 1'b1};
-  assign ho_cmd_valid      = '0;
-  assign ho_cmd            = '0;
-  assign ho_pool           = '0;
-  assign evt_acq_error     = 1'b0;
-  assign evt_job_done      = 1'b0;
-  assign acq_idle          = 1'b1;
+  acg_acq #(
+    .Cfg          (Cfg),
+    .band_status_t(band_status_t),
+    .sbuf_rd_req_t(sbuf_rd_req_t),
+    .sbuf_rd_rsp_t(sbuf_rd_rsp_t),
+    .dma_rd_req_t (dma_rd_req_t),
+    .dma_rd_rsp_t (dma_rd_rsp_t),
+    .rec_beat_t   (rec_beat_t),
+    .host_cmd_t   (host_cmd_t),
+    .chan_idx_t   (chan_idx_t),
+    .reg_req_t    (acg_pkg::reg_req_t),
+    .reg_rsp_t    (acg_pkg::reg_rsp_t)
+  ) u_acq (
+    .clk_i             (clk_core_i),
+    .rst_ni            (rst_core_n),
+    .band_status_i     (band_status),
+    .rd_req_valid_o    (acq_rd_req_valid),
+    .rd_req_ready_i    (acq_rd_req_ready),
+    .rd_req_o          (acq_rd_req),
+    .rd_rsp_valid_i    (acq_rd_rsp_valid),
+    .rd_rsp_ready_o    (acq_rd_rsp_ready),
+    .rd_rsp_i          (acq_rd_rsp),
+    .rd_abort_o        (acq_rd_abort),
+    .dma_rd_req_valid_o(dma_rd_req_valid),
+    .dma_rd_req_ready_i(dma_rd_req_ready),
+    .dma_rd_req_o      (dma_rd_req),
+    .dma_rd_rsp_valid_i(dma_rd_rsp_valid),
+    .dma_rd_rsp_ready_o(dma_rd_rsp_ready),
+    .dma_rd_rsp_i      (dma_rd_rsp),
+    .map_valid_o       (map_valid),
+    .map_ready_i       (map_ready),
+    .map_o             (map_beat),
+    .ho_cmd_valid_o    (ho_cmd_valid),
+    .ho_cmd_ready_i    (ho_cmd_ready),
+    .ho_cmd_o          (ho_cmd),
+    .ho_cmd_done_i     (ho_cmd_done),
+    .ho_cmd_refused_i  (ho_cmd_refused),
+    .chan_state_i      (chan_state),
+    .ho_pool_o         (ho_pool),
+    .grant_first_i     (grant_first),
+    .grant_chan_i      (grant_chan),
+    .reg_req_valid_i   (acq_reg_req_valid),
+    .reg_req_i         (acq_reg_req),
+    .reg_rsp_valid_o   (acq_reg_rsp_valid),
+    .reg_rsp_o         (acq_reg_rsp),
+    .evt_job_done_o    (evt_job_done),
+    .evt_error_o       (evt_acq_error),
+    .idle_o            (acq_idle)
+  );
 
   // ---- Q-Channel ------------------------------------------------------------------------------
   // The block is idle when no band runs, no channel is starting or running (a channel's slot in
   // flight or queued grant keeps it running), no lane computes or holds an epoch, the loop
-  // engine and the DMA (both clocks) have nothing in flight, and the register file has no
+  // engine, the acquisition unit (ACQ_STATUS idle) and the DMA (both clocks) have nothing in
+  // flight, and the register file has no
   // work-starting write pending or settling; only then is a quiesce accepted (the draining
   // quiesce comes with power control). The wide AND is registered once; the register file's
   // term is not, so that a write held in the cycle of the decision is seen.
@@ -770,9 +824,7 @@ module acg_top #(
   // The loop engine's update pops (upd_stored, upd_stored_chan) have no consumer: the
   // scheduler's loop gate takes the lane's stored pulse, which drops updates of earlier runs.
   logic unused_outputs;
-  assign unused_outputs = ^{map_ready, snap_ready, dma_rd_req_ready, dma_rd_rsp_valid,
-                            dma_rd_rsp, upd_stored, upd_stored_chan, acq_reg_req, ho_cmd_ready,
-                            ho_cmd_done, ho_cmd_refused, grant_first, grant_chan};
+  assign unused_outputs = ^{snap_ready, upd_stored, upd_stored_chan};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
