@@ -37,6 +37,7 @@ class AcqMemAgent(pyuvm.uvm_component):
         self.pending: collections.deque = collections.deque()  # [item, ready_cycle]
         self.served: list[AcqRdItem] = []
         self.generation = 0
+        self.armed = False  # set by the first reset (flush)
         self._wake = Event()
 
     def start_of_simulation_phase(self):
@@ -55,7 +56,10 @@ class AcqMemAgent(pyuvm.uvm_component):
         return bool(self.pending)
 
     def flush(self) -> None:
-        """A reset of the unit: requests in flight are forgotten."""
+        """A reset of the unit: requests in flight are forgotten. The first one also arms the
+        agent: under random initial state the unit's request valid may be 1 before the first
+        reset reaches its flops, and a request taken then would be answered after the reset."""
+        self.armed = True
         self.pending.clear()
         self.generation += 1
         self.dut.dma_rd_rsp_valid_i.value = 0
@@ -71,8 +75,8 @@ class AcqMemAgent(pyuvm.uvm_component):
                 dut.dma_rd_req_ready_i.value = 0
                 await RisingEdge(dut.dma_rd_req_valid_o)
                 continue
-            ready = len(self.pending) < self.max_outstanding and \
-                self.rng.random() >= self.req_stall
+            ready = self.armed and int(dut.rst_ni.value) == 1 and \
+                len(self.pending) < self.max_outstanding and self.rng.random() >= self.req_stall
             dut.dma_rd_req_ready_i.value = int(ready)
             await RisingEdge(dut.clk_o)
             if ready and int(dut.dma_rd_req_valid_o.value):
