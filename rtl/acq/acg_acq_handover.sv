@@ -8,13 +8,14 @@
 // pool AND free state AND NOT tried goes through a registered priority encoder (SearchLatency
 // cycles: the vector, groups of 16, the lowest group). The lowest candidate gets the command on
 // lane c mod NL, valid held until ready; a refusal marks the channel tried and the search runs
-// again on the updated vector; done answers HandedOver, or HoCfgError when the channel is in
-// ChanCfgError one cycle after the answer; no candidate left answers NoChannel.
+// again on the updated vector; no candidate left answers NoChannel. HandedOver or HoCfgError:
+// the scheduler answers a START one cycle after it took effect, so the channel's state in the
+// cycle of the done pulse is already the result (ChanStarting, or ChanCfgError for an illegal
+// configuration); it is sampled there, never later or earlier, and asserted to be one of two.
 // Latency: the command is offered CalcSteps + 1 cycles after the request at the earliest; a
 // refusal costs SearchLatency + 1 cycles. lat_valid_o pulses at the first grant of the
-// handed-over channel with the cycles since the request (the confirmation), saturating.
-// Handshakes: req valid/ready; cmd valid/ready per lane, one command outstanding; the answers
-// and grants are one-cycle pulses.
+// handed-over channel with the cycles since the request, saturating. Handshakes: req
+// valid/ready; cmd valid/ready per lane, one command outstanding; answers and grants pulses.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -72,6 +73,7 @@ module acg_acq_handover #(
   localparam int unsigned T = Cfg.gc_taps;
   localparam int unsigned B = Cfg.doppler_bins;
   localparam int unsigned ChanWidth = $clog2(NC);
+  localparam int unsigned LocalWidth = (NLoc > 1) ? $clog2(NLoc) : 1;
   localparam int unsigned LaneWidth = (NL > 1) ? $clog2(NL) : 1;
   localparam int unsigned GroupSize = (NC < 16) ? NC : 16;
   localparam int unsigned NumGroups = NC / GroupSize;
@@ -202,7 +204,6 @@ module acg_acq_handover #(
   // Candidate search: registered vector, groups of GroupSize, lowest group
   // ---------------------------------------------------------------------------------------------
   chan_vec_t                                        free_q;
-  chan_vec_t                                        cfg_err_q;
   chan_vec_t                                        cand_q;
   logic      [    NumGroups-1:0]                    grp_any_d;
   logic      [    NumGroups-1:0]                    grp_any_q;
@@ -217,7 +218,6 @@ module acg_acq_handover #(
     chan_state_e state;
     assign state = chan_state_i[c%NL][c/NL];
     `ACG_FF(free_q[c], state inside {ChanIdle, ChanOverrun, ChanCfgError}, 1'b0, clk_i, rst_ni)
-    `ACG_FF(cfg_err_q[c], state == ChanCfgError, 1'b0, clk_i, rst_ni)
   end
 
   `ACG_FF(cand_q, pool_i & free_q & ~tried_q, '0, clk_i, rst_ni)
@@ -260,25 +260,34 @@ module acg_acq_handover #(
   // ---------------------------------------------------------------------------------------------
   // Handover sequence
   // ---------------------------------------------------------------------------------------------
-  logic [LaneWidth-1:0] lane;
-  logic                 lane_ready;
-  logic                 lane_done;
-  logic                 lane_refused;
+  logic        [ LaneWidth-1:0] lane;
+  logic        [LocalWidth-1:0] local_idx;
+  logic                         lane_ready;
+  logic                         lane_done;
+  logic                         lane_refused;
+  chan_state_e                  done_state;
+  logic                         cfg_error_d;
+  logic                         cfg_error_q;
 
-  // NL is 1 or 2: the lane is the channel's low bit, or 0.
+  // NL is 1 or 2: the lane is the channel's low bit, or 0, and the local index the rest.
   assign lane         = LaneWidth'(chan_q) & LaneWidth'(NL - 1);
+  assign local_idx    = LocalWidth'(chan_q >> (NL - 1));
   assign lane_ready   = cmd_ready_i[lane];
   assign lane_done    = cmd_done_i[lane];
   assign lane_refused = cmd_refused_i[lane];
+  // The commanded channel's state: read in the cycle of the scheduler's done pulse, when it
+  // shows the START's result.
+  assign done_state   = chan_state_i[lane][local_idx];
 
   always_comb begin : sequence_next
-    state_d  = state_q;
-    step_d   = step_q;
-    settle_d = (settle_q != '0) ? settle_q - 1'b1 : '0;
-    tried_d  = tried_q;
-    chan_d   = chan_q;
-    done_d   = 1'b0;
-    status_d = AcqHandedOver;
+    state_d     = state_q;
+    step_d      = step_q;
+    settle_d    = (settle_q != '0) ? settle_q - 1'b1 : '0;
+    tried_d     = tried_q;
+    chan_d      = chan_q;
+    done_d      = 1'b0;
+    status_d    = AcqHandedOver;
+    cfg_error_d = cfg_error_q;
     case (state_q)
       HoIdle: begin
         if (accept) begin
@@ -318,13 +327,14 @@ module acg_acq_handover #(
           tried_d[chan_q] = 1'b1;
           settle_d        = 2'(SearchLatency);
         end else if (lane_done) begin
-          state_d = HoCheck;
+          state_d     = HoCheck;
+          cfg_error_d = (done_state == ChanCfgError);
         end
       end
       HoCheck: begin
         state_d  = HoIdle;
         done_d   = 1'b1;
-        status_d = cfg_err_q[chan_q] ? AcqHoCfgError : AcqHandedOver;
+        status_d = cfg_error_q ? AcqHoCfgError : AcqHandedOver;
       end
       default: state_d = HoIdle;
     endcase
@@ -335,6 +345,7 @@ module acg_acq_handover #(
   `ACG_FF(settle_q, settle_d, '0, clk_i, rst_ni)
   `ACG_FF(tried_q, tried_d, '0, clk_i, rst_ni)
   `ACG_FF(chan_q, chan_d, '0, clk_i, rst_ni)
+  `ACG_FF(cfg_error_q, cfg_error_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(done_o, done_d, 1'b0, clk_i, rst_ni)
   `ACG_FFL(status_o, status_d, done_d, AcqNoChannel, clk_i, rst_ni)
   `ACG_FFL(chan_o, (status_d == AcqNoChannel) ? NoChannel : 16'(chan_q), done_d, NoChannel, clk_i,
@@ -406,7 +417,7 @@ module acg_acq_handover #(
       armed_d     = 1'b0;
       lat_valid_d = 1'b1;
     end
-    if ((state_q == HoCheck) && !cfg_err_q[chan_q]) begin
+    if ((state_q == HoCheck) && !cfg_error_q) begin
       armed_d = 1'b1;
     end
     // A new confirmation restarts the measurement.
@@ -459,6 +470,12 @@ module acg_acq_handover #(
   logic calc_ok;
   assign calc_ok = (DiffWidth'(wrap_m_q) + DiffWidth'(T - 1) >= DiffWidth'(hyp_q));
   `ACG_ASSERT(calc_no_overflow, (state_q == HoCalc) && (step_q == '0) |-> calc_ok, clk_i, rst_ni)
+  // The scheduler's done pulse of a START comes with the channel's new state.
+  logic start_done;
+  assign start_done = (state_q == HoWait) && lane_done && !lane_refused;
+  `ACG_ASSERT(done_state_settled, start_done |-> done_state inside {ChanStarting, ChanCfgError},
+              clk_i, rst_ni)
+  `ACG_ASSERT(done_state_not_idle, start_done |-> done_state != ChanIdle, clk_i, rst_ni)
   `ACG_COVER(cover_refused, (state_q == HoWait) && lane_refused, clk_i, rst_ni)
   `ACG_COVER(cover_no_channel, done_o && (status_o == AcqNoChannel), clk_i, rst_ni)
   `ACG_COVER(cover_latency, lat_valid_o, clk_i, rst_ni)
