@@ -110,6 +110,7 @@ module acg_acq #(
   acq_desc_t                                                          disp_desc;
   logic                                                               disp_rd_err;
   logic                                                               qerr_valid;
+  logic                                                               qerr_stop;
   logic          [   AxiAddrWidth-1:0]                                qerr_addr;
   logic          [                1:0]                                qerr_resp;
   logic                                                               queue_idle;
@@ -221,6 +222,7 @@ module acg_acq #(
     .head_o         (head),
     .tail_i         (tail),
     .qerr_valid_i   (qerr_valid),
+    .qerr_stop_i    (qerr_stop),
     .qerr_addr_i    (qerr_addr),
     .qerr_resp_i    (qerr_resp),
     .lerr_valid_i   (lerr_valid),
@@ -274,6 +276,7 @@ module acg_acq #(
     .disp_desc_o   (disp_desc),
     .disp_rd_err_o (disp_rd_err),
     .err_valid_o   (qerr_valid),
+    .err_stop_o    (qerr_stop),
     .err_addr_o    (qerr_addr),
     .err_resp_o    (qerr_resp),
     .idle_o        (queue_idle)

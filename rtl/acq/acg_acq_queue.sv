@@ -5,10 +5,11 @@
 // beats of descriptor TAIL at base + (TAIL mod 2^size) 128 is requested; its beats fill the
 // entry as they come. At the last beat with every response OKAY the entry becomes valid and
 // TAIL increments. One read is in flight at a time. A read with a SLVERR or DECERR beat leaves
-// TAIL, pulses err_valid_o with the request address and the first error response, halts the
-// queue and offers one failed item (disp_rd_err_o) so that the job gets its ReadError record.
-// Stop: when run_i falls (disable or error stop) or a run starts, the valid entries are
-// dropped; a read in flight completes and its beats are dropped (an error is still reported).
+// TAIL and pulses err_valid_o with the request address and the first error response; a read
+// of the current run (err_stop_o) also halts the queue and offers one failed item
+// (disp_rd_err_o) so that the job gets its ReadError record. Stop: when run_i falls (disable or
+// error stop) or a run starts, the valid entries are dropped; a read in flight is stale: it
+// completes, its beats are dropped and its error is reported without err_stop_o.
 // Dispatch: disp_valid_o offers the failed item, else (while running) the valid entry of the
 // highest priority, the oldest among equal priorities (an age matrix); the choice may change
 // until it is taken with disp_ready_i in the same cycle (a take, not a held offer).
@@ -46,6 +47,7 @@ module acg_acq_queue #(
   output logic disp_rd_err_o,  // the offered item is a failed descriptor read
   // Read error (pulse) and status
   output logic err_valid_o,  // a descriptor read failed
+  output logic err_stop_o,  // with err_valid_o: the read belongs to the current run
   output logic [acg_pkg::AxiAddrWidth-1:0] err_addr_o,  // its request address
   output logic [1:0] err_resp_o,  // its first error response
   output logic idle_o  // no entry, no read, no failed item
@@ -199,10 +201,11 @@ module acg_acq_queue #(
     tail_d = tail_q + 32'(fill_ok);
     halt_d = halt_q;
     fail_d = fail_q;
-    // An error of a read dropped by a stop is reported, but the dropped descriptor is no job.
-    if (read_end && rd_err_d) begin
+    // An error of a read dropped by a stop is reported, but the dropped descriptor is no job
+    // and the error stops nothing: the run it belonged to has ended.
+    if (read_end && rd_err_d && !stale_q) begin
       halt_d = 1'b1;
-      fail_d = fail_q || !stale_q;
+      fail_d = 1'b1;
     end
     if (disp_valid_o && disp_ready_i && fail_q) begin
       fail_d = 1'b0;
@@ -216,7 +219,14 @@ module acg_acq_queue #(
   `ACG_FF(tail_q, tail_d, '0, clk_i, rst_ni)
   `ACG_FF(halt_q, halt_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(fail_q, fail_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(err_valid_o, read_end && rd_err_d, 1'b0, clk_i, rst_ni)
+  logic err_d;
+  logic err_stop_d;
+
+  assign err_d      = read_end && rd_err_d;
+  assign err_stop_d = err_d && !stale_q;
+
+  `ACG_FF(err_valid_o, err_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(err_stop_o, err_stop_d, 1'b0, clk_i, rst_ni)
   `ACG_FFL(err_addr_o, addr_q, read_end, '0, clk_i, rst_ni)
   `ACG_FFL(err_resp_o, rd_resp_d, read_end, '0, clk_i, rst_ni)
 
@@ -328,6 +338,11 @@ module acg_acq_queue #(
       end
     end
   end
+  // Errors: a stop only for a read of the current run; a stale read never halts the queue.
+  `ACG_ASSERT(stop_is_error, err_stop_o |-> err_valid_o, clk_i, rst_ni)
+  `ACG_ASSERT(stale_no_halt, read_end && stale_q |=> (halt_q == $past(halt_q)) || $past(start_i),
+              clk_i, rst_ni)
+  `ACG_COVER(cover_stale_error, read_end && rd_err_d && stale_q, clk_i, rst_ni)
   `ACG_COVER(cover_queue_full, valid_q == '1, clk_i, rst_ni)
   `ACG_COVER(cover_read_error, read_end && rd_err_d, clk_i, rst_ni)
   `ACG_COVER(cover_stale_read, read_end && stale_q, clk_i, rst_ni)

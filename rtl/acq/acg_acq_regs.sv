@@ -8,8 +8,9 @@
 // while the queue is stopped checks ACQ_BASE (4 KiB aligned, below 2^40) and ACQ_SIZE (1..12):
 // accepted, the queue runs with that base and size (start_o pulses, HEAD, TAIL and the cycle
 // counters clear); refused, ACQ_STATUS[2] is set. A write of 0 stops the queue. A read error
-// (from the queue or the code load) logs its address and response, sets ACQ_STATUS[1], stops
-// the queue and pulses evt_error_o.
+// logs its address and response; one of the current run (a descriptor read with qerr_stop_i, or
+// a memory-code read) also sets ACQ_STATUS[1] and stops the queue. evt_error_o pulses once per
+// stop, at the run's first error; a stale descriptor read's error is raised unless it stopped.
 // Latency: reg_rsp_valid_o one cycle after reg_req_valid_i; a write takes effect at the end of
 // its cycle; events and counters one cycle after their input pulses.
 // Handshakes: reg_req_valid_i is a pulse with one access outstanding; every other input is a
@@ -40,6 +41,7 @@ module acg_acq_regs #(
   input logic [31:0] tail_i,  // ACQ_TAIL
   // Read errors (pulses): descriptor fetch and code load
   input logic qerr_valid_i,  // a descriptor read failed
+  input logic qerr_stop_i,  // with qerr_valid_i: a read of the current run
   input logic [acg_pkg::AxiAddrWidth-1:0] qerr_addr_i,  // its request address
   input logic [1:0] qerr_resp_i,  // its response
   input logic lerr_valid_i,  // a memory-code read failed
@@ -125,6 +127,7 @@ module acg_acq_regs #(
   logic        wr_status;
   logic        enable_ok;
   logic        err_any;
+  logic        err_stop;
 
   always_comb begin : queue_control
     wr_ctrl = acc_wr && (off == RegCtrl);
@@ -132,6 +135,7 @@ module acg_acq_regs #(
     enable_ok = (base_lo_q[RingAlignBits-1:0] == '0) && (base_hi_q[31:AxiAddrWidth-32] == '0)
              && (size_q != '0) && (32'(size_q) <= RingSizeMax);
     err_any = qerr_valid_i || lerr_valid_i;
+    err_stop = (qerr_valid_i && qerr_stop_i) || lerr_valid_i;
     run_d = run_q;
     start = 1'b0;
     refused_d = refused_q;
@@ -152,8 +156,8 @@ module acg_acq_regs #(
         refused_d = 1'b1;
       end
     end
-    // A read error stops the queue whatever the write of the same cycle asked.
-    if (err_any) begin
+    // A read error of the run stops the queue whatever the write of the same cycle asked.
+    if (err_stop) begin
       run_d      = 1'b0;
       start      = 1'b0;
       err_stop_d = 1'b1;
@@ -185,15 +189,35 @@ module acg_acq_regs #(
   // ---------------------------------------------------------------------------------------------
   // Read-error log: the latest failing request (the queue's when both fail in one cycle)
   // ---------------------------------------------------------------------------------------------
+  logic [AxiAddrWidth-1:0] err_addr_d;
   logic [AxiAddrWidth-1:0] err_addr_q;
+  logic [             1:0] err_resp_d;
   logic [             1:0] err_resp_q;
   logic                    err_valid_q;
+  logic                    evt_error_d;
   logic                    evt_error_q;
+  logic                    run_errored_d;
+  logic                    run_errored_q;
 
-  `ACG_FFL(err_addr_q, qerr_valid_i ? qerr_addr_i : lerr_addr_i, err_any, '0, clk_i, rst_ni)
-  `ACG_FFL(err_resp_q, qerr_valid_i ? qerr_resp_i : lerr_resp_i, err_any, '0, clk_i, rst_ni)
+  always_comb begin : error_log
+    err_addr_d    = qerr_valid_i ? qerr_addr_i : lerr_addr_i;
+    err_resp_d    = qerr_valid_i ? qerr_resp_i : lerr_resp_i;
+    // One event per stop: the run's first error raises it, later ones of the run do not.
+    evt_error_d   = err_any && !run_errored_q;
+    run_errored_d = run_errored_q;
+    if (start) begin
+      run_errored_d = 1'b0;
+    end
+    if (err_stop) begin
+      run_errored_d = 1'b1;
+    end
+  end
+
+  `ACG_FFL(err_addr_q, err_addr_d, err_any, '0, clk_i, rst_ni)
+  `ACG_FFL(err_resp_q, err_resp_d, err_any, '0, clk_i, rst_ni)
   `ACG_FFL(err_valid_q, 1'b1, err_any, 1'b0, clk_i, rst_ni)
-  `ACG_FF(evt_error_q, err_any, 1'b0, clk_i, rst_ni)
+  `ACG_FF(evt_error_q, evt_error_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(run_errored_q, run_errored_d, 1'b0, clk_i, rst_ni)
 
   assign evt_error_o = evt_error_q;
 
@@ -378,7 +402,17 @@ module acg_acq_regs #(
   `ACG_ASSERT(rsp_known, reg_rsp_valid_o |-> !$isunknown(reg_rsp_o), clk_i, rst_ni)
   // A refused write changes nothing: the enable starts a run only from the stopped state.
   `ACG_ASSERT(start_from_stop, start |-> !run_q, clk_i, rst_ni)
-  `ACG_ASSERT(error_stops, err_any |=> !run_q, clk_i, rst_ni)
+  `ACG_ASSERT(error_stops, err_stop |=> !run_q, clk_i, rst_ni)
+  // The error event: raised by the run's first stop; a stale descriptor read's error alone
+  // leaves a running queue running and its status without the stop bit.
+  `ACG_ASSERT(stop_raised, err_stop && !run_errored_q |=> evt_error_q, clk_i, rst_ni)
+  `ACG_ASSERT(no_event_after_stop, run_errored_q |-> !evt_error_d, clk_i, rst_ni)
+  logic stale_alone;
+  assign stale_alone = qerr_valid_i && !qerr_stop_i && !lerr_valid_i;
+  `ACG_ASSERT(stale_no_stop, stale_alone && run_q && !wr_ctrl |=> run_q, clk_i, rst_ni)
+  `ACG_ASSERT(stale_no_stop_bit, stale_alone && !err_stop_q && !wr_status |=> !err_stop_q, clk_i,
+              rst_ni)
+  `ACG_COVER(cover_stale_error, stale_alone, clk_i, rst_ni)
   `ACG_COVER(cover_enable_refused, wr_ctrl && reg_req_i.wdata[0] && !run_q && !enable_ok, clk_i,
              rst_ni)
 `endif
