@@ -178,6 +178,7 @@ module acg_acq #(
   logic          [               31:0]                                ho_dopp_step;
   logic                                                               ho_band;
   code_desc_t                                                         ho_code;
+  logic          [               31:0]                                ho_conf_age;
   logic                                                               ho_done;
   acq_status_e                                                        ho_status;
   logic          [               15:0]                                ho_chan;
@@ -491,6 +492,7 @@ module acg_acq #(
     .ho_dopp_step_o  (ho_dopp_step),
     .ho_band_o       (ho_band),
     .ho_code_o       (ho_code),
+    .ho_conf_age_o   (ho_conf_age),
     .ho_done_i       (ho_done),
     .ho_status_i     (ho_status),
     .ho_chan_i       (ho_chan),
@@ -535,6 +537,7 @@ module acg_acq #(
     .req_dopp_step_i  (ho_dopp_step),
     .req_band_i       (ho_band),
     .req_code_i       (ho_code),
+    .req_conf_age_i   (ho_conf_age),
     .templates_i      (templates),
     .done_o           (ho_done),
     .status_o         (ho_status),

@@ -84,6 +84,7 @@ module acg_acq_ctrl #(
   output logic [31:0] ho_dopp_step_o,
   output logic ho_band_o,
   output acg_acq_pkg::code_desc_t ho_code_o,  // the peak's code description
+  output logic [31:0] ho_conf_age_o,  // cycles since the job was confirmed
   input logic ho_done_i,  // the handover ended (pulse)
   input acg_acq_pkg::acq_status_e ho_status_i,
   input logic [15:0] ho_chan_i,
@@ -147,6 +148,7 @@ module acg_acq_ctrl #(
   logic        [NumCtx-1:0][CodeChipWidth-1:0]               ho_wrap_chip;
   logic        [NumCtx-1:0][CodeFracWidth-1:0]               ho_wrap_frac;
   code_desc_t  [NumCtx-1:0]                                  ho_code;
+  logic        [NumCtx-1:0][             31:0]               ho_conf_age;
   ctx_vec_t                                                  rec_req;
   logic        [NumCtx-1:0][     RecBeats-1:0][BeatBits-1:0] rec_beats;
   logic        [NumCtx-1:0][              7:0]               job_tag;
@@ -183,8 +185,9 @@ module acg_acq_ctrl #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Dispatch into context next_ctx_q; the checks read that context's descriptor. Only next_ctx_q is ever
-  // checked or loading: it moves to the other context once its codes are loaded.
+  // Dispatch into context next_ctx_q; the checks read that context's descriptor. Only
+  // next_ctx_q is ever checked or loading: it moves to the other context once its codes are
+  // loaded.
   // ---------------------------------------------------------------------------------------------
   logic        next_ctx_d;
   logic        next_ctx_q;
@@ -584,6 +587,7 @@ module acg_acq_ctrl #(
       .ho_wrap_chip_o  (ho_wrap_chip[c]),
       .ho_wrap_frac_o  (ho_wrap_frac[c]),
       .ho_code_o       (ho_code[c]),
+      .ho_conf_age_o   (ho_conf_age[c]),
       .rec_req_o       (rec_req[c]),
       .rec_done_i      (ev_rec[c]),
       .rec_beats_o     (rec_beats[c]),
@@ -619,6 +623,7 @@ module acg_acq_ctrl #(
   assign ho_dopp_step_o = desc[ho_ctx].b1.dopp_step;
   assign ho_band_o = desc[ho_ctx].b0.band;
   assign ho_code_o = ho_code[ho_ctx];
+  assign ho_conf_age_o = ho_conf_age[ho_ctx];
 
   always_comb begin : record_port
     rec_valid_o   = rec_busy_q;

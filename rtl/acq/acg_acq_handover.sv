@@ -14,7 +14,7 @@
 // configuration); it is sampled there, never later or earlier, and asserted to be one of two.
 // Latency: the command is offered CalcSteps + 1 cycles after the request at the earliest; a
 // refusal costs SearchLatency + 1 cycles. lat_valid_o pulses at the first grant of the
-// handed-over channel with the cycles since the request, saturating. Handshakes: req
+// handed-over channel with the cycles from the confirmation, saturating. Handshakes: req
 // valid/ready; cmd valid/ready per lane, one command outstanding; answers and grants pulses.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
@@ -44,6 +44,7 @@ module acg_acq_handover #(
   input logic [31:0] req_dopp_step_i,  // descriptor dopp_step
   input logic req_band_i,  // the job's band
   input acg_acq_pkg::code_desc_t req_code_i,  // code description g
+  input logic [31:0] req_conf_age_i,  // cycles since the job was confirmed, saturating
   input acg_acq_pkg::ho_template_t [acg_acq_pkg::NumTemplates-1:0] templates_i,
   // Answer to the job sequencer
   output logic done_o,  // the handover ended (pulse)
@@ -394,8 +395,11 @@ module acg_acq_handover #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Handover latency: from the confirmation to the first grant of the handed-over channel
+  // Handover latency: from the confirmation to the first grant of the handed-over channel. The
+  // request brings the cycles from the confirmation to the request's cycle, so the count at a
+  // cycle is that cycle's distance from the confirmation.
   // ---------------------------------------------------------------------------------------------
+  logic [31:0] lat_base;
   logic [31:0] lat_cnt_d;
   logic [31:0] lat_cnt_q;
   logic        armed_d;
@@ -410,7 +414,9 @@ module acg_acq_handover #(
         grant_hit = 1'b1;
       end
     end
-    lat_cnt_d   = (lat_cnt_q != '1) ? lat_cnt_q + 1'b1 : lat_cnt_q;
+    // A new confirmation restarts the measurement.
+    lat_base    = accept ? req_conf_age_i : lat_cnt_q;
+    lat_cnt_d   = (lat_base != '1) ? lat_base + 1'b1 : lat_base;
     armed_d     = armed_q;
     lat_valid_d = 1'b0;
     if (armed_q && grant_hit) begin
@@ -420,10 +426,8 @@ module acg_acq_handover #(
     if ((state_q == HoCheck) && !cfg_error_q) begin
       armed_d = 1'b1;
     end
-    // A new confirmation restarts the measurement.
     if (accept) begin
-      lat_cnt_d = '0;
-      armed_d   = 1'b0;
+      armed_d = 1'b0;
     end
   end
 

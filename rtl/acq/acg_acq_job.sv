@@ -11,7 +11,8 @@
 // for 16 N >= thr F (DetEval, ConfEval; both sides exact in 48 bits).
 // Cycles: job cycles count while owner_i (from the dispatch cycle when the correlator was
 // idle); MAC cycles count the job's Z items; corr_end_o marks the end of the job's use of the
-// correlator (the last Z item of its last dwell, or any way to Record).
+// correlator (the last Z item of its last dwell, or any way to Record). conf_age_o counts the
+// cycles since the job was confirmed, for ACQ_HO_LATENCY.
 // Latency: every event acts at the end of its cycle; rec_beats_o and the job_* outputs are
 // combinational from the context's registers. Handshakes: the *_req_o levels hold until their
 // *_ready_i / *_done_i; all event inputs are one-cycle pulses routed to this context.
@@ -90,6 +91,7 @@ module acg_acq_job #(
   output logic [acg_pkg::CodeChipWidth-1:0] ho_wrap_chip_o,
   output logic [acg_pkg::CodeFracWidth-1:0] ho_wrap_frac_o,
   output acg_acq_pkg::code_desc_t ho_code_o,
+  output logic [31:0] ho_conf_age_o,  // cycles since the confirmation, saturating
   // Job-done record
   output logic rec_req_o,  // the record waits
   input logic rec_done_i,  // it was sent (pulse)
@@ -183,6 +185,8 @@ module acg_acq_job #(
   logic                                                 conf_ok_q;
   logic                                                 conf_has_q;
   logic                                                 conf_match_q;
+  logic          [             31:0]                    conf_age_d;
+  logic          [             31:0]                    conf_age_q;
   logic                                                 confirmed_d;
   logic                                                 confirmed_q;
   peak_t                                                conf_peak_q;
@@ -375,6 +379,16 @@ module acg_acq_job #(
   `ACG_FFL(ho_ok_q, ho_done_i && (ho_status_i inside {AcqHandedOver, AcqHoCfgError}),
            take_i || (ho_done_i && (state_q == CtxHoWait)), 1'b0, clk_i, rst_ni)
 
+  // Cycles since the confirmation: 1 in the cycle after it, counting while the request waits.
+  always_comb begin : confirmation_age
+    conf_age_d = (conf_age_q != '1) ? conf_age_q + 1'b1 : conf_age_q;
+    if (state_q == CtxConfEval) begin
+      conf_age_d = 32'd1;
+    end
+  end
+
+  `ACG_FFL(conf_age_q, conf_age_d, (state_q inside {CtxConfEval, CtxHoReq}), '0, clk_i, rst_ni)
+
   // ---------------------------------------------------------------------------------------------
   // Datapath registers: descriptor, start indices, dwell values, results, handover answer
   // ---------------------------------------------------------------------------------------------
@@ -486,6 +500,7 @@ module acg_acq_job #(
   assign ho_wrap_chip_o = wrap_chip_q;
   assign ho_wrap_frac_o = wrap_frac_q;
   assign ho_code_o      = desc_q.code[conf_peak_q.code[CodeIdxWidth-1:0]];
+  assign ho_conf_age_o  = conf_age_q;
 
   // ---------------------------------------------------------------------------------------------
   // Job-done record: results that do not exist read 0
@@ -585,6 +600,7 @@ module acg_acq_job #(
               ho_done_i |-> ho_status_i inside {AcqHandedOver, AcqHoCfgError, AcqNoChannel}, clk_i,
               rst_ni)
   `ACG_ASSERT(record_stable, rec_req_o && !rec_done_i |=> $stable(rec_beats_o), clk_i, rst_ni)
+  `ACG_ASSERT(age_from_confirmation, (state_q == CtxHoReq) |-> (conf_age_q != '0), clk_i, rst_ni)
   `ACG_COVER(cover_not_confirmed, (state_q == CtxConfEval) && (state_d == CtxRecord), clk_i, rst_ni)
   `ACG_COVER(cover_aborted, dwell_end && aborted_q, clk_i, rst_ni)
 `endif
