@@ -23,8 +23,8 @@ module acg_tb_acq
   import acg_pkg::*;
   import acg_tb_acq_pkg::*;
 #(
-  parameter int unsigned OutputDelayPs = 100,    // design outputs -> test
-  parameter int unsigned PlayDepth     = 16384,  // player words per band
+  parameter int unsigned OutputDelayPs = 100,  // design outputs -> test
+  parameter int unsigned PlayDepth = 16384,  // player words per band
   localparam int unsigned NB = Cfg.num_bands,
   localparam int unsigned NL = Cfg.num_lanes,
   localparam int unsigned NC = Cfg.num_channels,
@@ -35,73 +35,73 @@ module acg_tb_acq
   localparam int unsigned RegAw = RegAddrWidth
 ) (
   // ---- Clock, resets, configuration --------------------------------------------------------
-  output logic                                clk_o,                 // core clock
-  input  logic                                rst_ni,                // unit and stand-ins
-  input  logic                                rst_band_ni,           // buffers and players
-  output logic                                cfg_wearable_o,        // configuration built
-  output logic         [     15:0]            host_cmd_bits_o,       // $bits(host_cmd_t)
-  output logic         [     31:0]            cycle_o,               // core cycles from time 0
+  output logic                                  clk_o,                 // core clock
+  input  logic                                  rst_ni,                // unit and stand-ins
+  input  logic                                  rst_band_ni,           // buffers and players
+  output logic                                  cfg_wearable_o,        // configuration built
+  output logic         [            15:0]       host_cmd_bits_o,       // $bits(host_cmd_t)
+  output logic         [            31:0]       cycle_o,               // core cycles from time 0
   // ---- Band buffers and sample players -----------------------------------------------------
-  input  logic         [   NB-1:0]            band_run_i,            // band running
-  input  logic         [   NB-1:0]            play_load_i,           // toggle: load the file
-  input  logic         [   NB-1:0]            play_start_i,          // rising: restart
-  input  logic         [   NB-1:0][31:0]      play_limit_i,          // words released
-  input  logic         [   NB-1:0][15:0]      play_period_i,         // cycles per word
-  output logic         [   NB-1:0][31:0]      played_o,              // words written
-  output band_status_t [   NB-1:0]            band_status_o,
-  output logic         [   NB-1:0][31:0]      acq_bursts_o,          // read bursts of the unit
-  output logic         [   NB-1:0][31:0]      acq_aborts_o,          // its burst aborts
-  output logic         [   NB-1:0][31:0]      acq_groups_o,          // groups it took
-  output logic         [   NB-1:0][31:0]      acq_groups_bad_o,      // of them not SbufOk
+  input  logic         [          NB-1:0]       band_run_i,            // band running
+  input  logic         [          NB-1:0]       play_load_i,           // toggle: load the file
+  input  logic         [          NB-1:0]       play_start_i,          // rising: restart
+  input  logic         [          NB-1:0][31:0] play_limit_i,          // words released
+  input  logic         [          NB-1:0][15:0] play_period_i,         // cycles per word
+  output logic         [          NB-1:0][31:0] played_o,              // words written
+  output band_status_t [          NB-1:0]       band_status_o,
+  output logic         [          NB-1:0][31:0] acq_bursts_o,          // read bursts of the unit
+  output logic         [          NB-1:0][31:0] acq_aborts_o,          // its burst aborts
+  output logic         [          NB-1:0][31:0] acq_groups_o,          // groups it took
+  output logic         [          NB-1:0][31:0] acq_groups_bad_o,      // of them not SbufOk
   // ---- DMA read client (the test is the memory) --------------------------------------------
-  output logic                                dma_rd_req_valid_o,
-  input  logic                                dma_rd_req_ready_i,
-  output logic         [AxiAddrWidth-1:0]     dma_rd_req_addr_o,     // byte address
-  output logic         [      7:0]            dma_rd_req_beats_o,
-  input  logic                                dma_rd_rsp_valid_i,
-  output logic                                dma_rd_rsp_ready_o,
-  input  logic         [AxiDataWidth-1:0]     dma_rd_rsp_data_i,
-  input  logic         [      1:0]            dma_rd_rsp_resp_i,
-  input  logic                                dma_rd_rsp_last_i,
+  output logic                                  dma_rd_req_valid_o,
+  input  logic                                  dma_rd_req_ready_i,
+  output logic         [AxiAddrWidth-1:0]       dma_rd_req_addr_o,     // byte address
+  output logic         [             7:0]       dma_rd_req_beats_o,
+  input  logic                                  dma_rd_rsp_valid_i,
+  output logic                                  dma_rd_rsp_ready_o,
+  input  logic         [AxiDataWidth-1:0]       dma_rd_rsp_data_i,
+  input  logic         [             1:0]       dma_rd_rsp_resp_i,
+  input  logic                                  dma_rd_rsp_last_i,
   // ---- Map sink ----------------------------------------------------------------------------
-  input  logic         [      7:0]            map_stall_pct_i,       // ready low, percent
-  input  logic         [     31:0]            map_seed_i,            // taken in reset
-  output logic         [     31:0]            map_beat_count_o,      // beats taken
-  output logic         [     31:0]            map_rec_count_o,       // records (last beats)
-  output logic         [     31:0]            map_job_count_o,       // job-done records
-  output logic         [     31:0]            map_stall_count_o,     // cycles valid, not ready
+  input  logic         [             7:0]       map_stall_pct_i,       // ready low, percent
+  input  logic         [            31:0]       map_seed_i,            // taken in reset
+  output logic         [            31:0]       map_beat_count_o,      // beats taken
+  output logic         [            31:0]       map_rec_count_o,       // records (last beats)
+  output logic         [            31:0]       map_job_count_o,       // job-done records
+  output logic         [            31:0]       map_stall_count_o,     // cycles valid, not ready
   // ---- Handover stand-ins and channel states -----------------------------------------------
-  input  logic         [     15:0]            ho_ready_delay_i,
-  input  logic         [     15:0]            ho_answer_delay_i,
-  input  logic         [     15:0]            ho_grant_delay_i,
-  input  logic         [   NC-1:0]            ho_refuse_i,           // refuse this channel
-  input  logic         [   NC-1:0]            ho_cfg_error_i,        // its START is illegal
-  input  logic                                chan_state_load_i,     // toggle: load the states
-  input  chan_state_e  [   NC-1:0]            chan_state_set_i,
-  output chan_state_e  [   NC-1:0]            chan_state_o,
-  output logic         [   NC-1:0]            ho_pool_o,             // the unit's pool bits
-  output logic         [     31:0]            ho_cmd_count_o,        // commands taken
-  output logic         [     31:0]            ho_answer_count_o,     // answers of all lanes
-  output logic         [     31:0]            ho_grant_count_o,      // first grants sent
+  input  logic         [            15:0]       ho_ready_delay_i,
+  input  logic         [            15:0]       ho_answer_delay_i,
+  input  logic         [            15:0]       ho_grant_delay_i,
+  input  logic         [          NC-1:0]       ho_refuse_i,           // refuse this channel
+  input  logic         [          NC-1:0]       ho_cfg_error_i,        // its START is illegal
+  input  logic                                  chan_state_load_i,     // toggle: load the states
+  input  chan_state_e  [          NC-1:0]       chan_state_set_i,
+  output chan_state_e  [          NC-1:0]       chan_state_o,
+  output logic         [          NC-1:0]       ho_pool_o,             // the unit's pool bits
+  output logic         [            31:0]       ho_cmd_count_o,        // commands taken
+  output logic         [            31:0]       ho_answer_count_o,     // answers of all lanes
+  output logic         [            31:0]       ho_grant_count_o,      // first grants sent
   // ---- Register window ---------------------------------------------------------------------
-  input  logic                                reg_go_i,              // toggle: one access
-  input  logic         [RegAw-1:0]            reg_addr_i,
-  input  logic                                reg_write_i,
-  input  logic         [     31:0]            reg_wdata_i,
-  input  logic         [      3:0]            reg_wstrb_i,
-  output logic         [     31:0]            reg_done_count_o,      // accesses answered
-  output logic         [     31:0]            reg_rdata_o,
-  output logic                                reg_error_o,
+  input  logic                                  reg_go_i,              // toggle: one access
+  input  logic         [       RegAw-1:0]       reg_addr_i,
+  input  logic                                  reg_write_i,
+  input  logic         [            31:0]       reg_wdata_i,
+  input  logic         [             3:0]       reg_wstrb_i,
+  output logic         [            31:0]       reg_done_count_o,      // accesses answered
+  output logic         [            31:0]       reg_rdata_o,
+  output logic                                  reg_error_o,
   // ---- Events and status -------------------------------------------------------------------
-  output logic         [     31:0]            evt_job_done_count_o,
-  output logic         [     31:0]            evt_job_done_cycle_o,  // cycle of the last one
-  output logic         [     31:0]            evt_error_count_o,
-  output logic         [     31:0]            evt_error_cycle_o,
-  output logic                                idle_o,
+  output logic         [            31:0]       evt_job_done_count_o,
+  output logic         [            31:0]       evt_job_done_cycle_o,  // cycle of the last one
+  output logic         [            31:0]       evt_error_count_o,
+  output logic         [            31:0]       evt_error_cycle_o,
+  output logic                                  idle_o,
   // ---- Checker proof -----------------------------------------------------------------------
-  input  logic                                chk_plant_valid_i      // ORed into the checker's
-                                                                     // map valid (0 but in the
-                                                                     // checker-fires test)
+  input  logic                                  chk_plant_valid_i      // ORed into the checker's
+                                                                       // map valid (0 but in the
+                                                                       // checker-fires test)
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -134,7 +134,7 @@ module acg_tb_acq
     .rst_no     (rst_band_n)
   );
 
-  assign cfg_wearable_o = (Cfg.num_lanes == 1);
+  assign cfg_wearable_o  = (Cfg.num_lanes == 1);
   // The test decodes the handover commands itself and checks its layout against this width.
   assign host_cmd_bits_o = 16'($bits(host_cmd_t));
 
@@ -162,26 +162,26 @@ module acg_tb_acq
   // ---------------------------------------------------------------------------------------------
   // Band buffers with their sample players
   // ---------------------------------------------------------------------------------------------
-  band_status_t [NB-1:0]           band_status;
-  logic         [NB-1:0]           acq_rd_req_valid;
-  logic         [NB-1:0]           acq_rd_req_ready;
-  sbuf_rd_req_t                    acq_rd_req;
-  logic         [NB-1:0]           acq_rd_rsp_valid;
-  logic         [NB-1:0]           acq_rd_rsp_ready;
-  sbuf_rd_rsp_t [NB-1:0]           acq_rd_rsp;
-  logic         [NB-1:0]           acq_rd_abort;
+  band_status_t [NB-1:0] band_status;
+  logic         [NB-1:0] acq_rd_req_valid;
+  logic         [NB-1:0] acq_rd_req_ready;
+  sbuf_rd_req_t          acq_rd_req;
+  logic         [NB-1:0] acq_rd_rsp_valid;
+  logic         [NB-1:0] acq_rd_rsp_ready;
+  sbuf_rd_rsp_t [NB-1:0] acq_rd_rsp;
+  logic         [NB-1:0] acq_rd_abort;
 
   for (genvar b = 0; b < NB; b++) begin : gen_band
-    logic                         wr_valid;
-    logic                         wr_sos;
-    logic         [WordBits-1:0]  wr_word;
-    logic         [     NRP-1:0]  req_valid;
-    logic         [     NRP-1:0]  req_ready;
-    sbuf_rd_req_t [     NRP-1:0]  req;
-    logic         [     NRP-1:0]  rsp_valid;
-    logic         [     NRP-1:0]  rsp_ready;
-    sbuf_rd_rsp_t [     NRP-1:0]  rsp;
-    logic         [     NRP-1:0]  abort;
+    logic                        wr_valid;
+    logic                        wr_sos;
+    logic         [WordBits-1:0] wr_word;
+    logic         [     NRP-1:0] req_valid;
+    logic         [     NRP-1:0] req_ready;
+    sbuf_rd_req_t [     NRP-1:0] req;
+    logic         [     NRP-1:0] rsp_valid;
+    logic         [     NRP-1:0] rsp_ready;
+    sbuf_rd_rsp_t [     NRP-1:0] rsp;
+    logic         [     NRP-1:0] abort;
 
     acg_tb_acq_player #(
       .WordBits(WordBits),
@@ -259,21 +259,21 @@ module acg_tb_acq
   // ---------------------------------------------------------------------------------------------
   // Channel states and handover stand-ins
   // ---------------------------------------------------------------------------------------------
-  chan_state_e [NC-1:0]               chan_state_q;
-  logic                               state_load_q;
-  logic        [NL-1:0]               ho_cmd_valid;
-  logic        [NL-1:0]               ho_cmd_ready;
-  host_cmd_t                          ho_cmd;
-  logic        [NL-1:0]               ho_cmd_done;
-  logic        [NL-1:0]               ho_cmd_refused;
-  logic        [NL-1:0]               grant_first;
-  chan_idx_t   [NL-1:0]               grant_chan;
-  logic        [NL-1:0][NLoc-1:0]     dut_pool;
-  chan_state_e [NL-1:0][NLoc-1:0]     dut_chan_state;
-  logic        [NC-1:0]               pool;
-  logic        [NL-1:0]               st_wr;
-  chan_idx_t   [NL-1:0]               st_wr_chan;
-  chan_state_e [NL-1:0]               st_wr_state;
+  chan_state_e [NC-1:0]           chan_state_q;
+  logic                           state_load_q;
+  logic        [NL-1:0]           ho_cmd_valid;
+  logic        [NL-1:0]           ho_cmd_ready;
+  host_cmd_t                      ho_cmd;
+  logic        [NL-1:0]           ho_cmd_done;
+  logic        [NL-1:0]           ho_cmd_refused;
+  logic        [NL-1:0]           grant_first;
+  chan_idx_t   [NL-1:0]           grant_chan;
+  logic        [NL-1:0][NLoc-1:0] dut_pool;
+  chan_state_e [NL-1:0][NLoc-1:0] dut_chan_state;
+  logic        [NC-1:0]           pool;
+  logic        [NL-1:0]           st_wr;
+  chan_idx_t   [NL-1:0]           st_wr_chan;
+  chan_state_e [NL-1:0]           st_wr_state;
 
   // Local channel k of lane l is channel k NL + l.
   always_comb begin : chan_maps
@@ -362,9 +362,13 @@ module acg_tb_acq
       reg_req_valid <= 1'b0;
       if (reg_go_i != go_q) begin
         reg_req_valid <= 1'b1;
-        reg_busy_q    <= 1'b1;
-        reg_req       <= '{addr: reg_addr_i, write: reg_write_i, wdata: reg_wdata_i,
-                           wstrb: reg_wstrb_i};
+        reg_busy_q <= 1'b1;
+        reg_req <= '{
+          addr: reg_addr_i,
+          write: reg_write_i,
+          wdata: reg_wdata_i,
+          wstrb: reg_wstrb_i
+        };
       end else if (reg_rsp_valid) begin
         reg_busy_q <= 1'b0;
       end
@@ -393,8 +397,11 @@ module acg_tb_acq
   logic        evt_error;
   logic        idle;
 
-  assign dma_rd_rsp = '{data: dma_rd_rsp_data_i, resp: dma_rd_rsp_resp_i,
-                        last: dma_rd_rsp_last_i};
+  assign dma_rd_rsp = '{
+      data: dma_rd_rsp_data_i,
+      resp: dma_rd_rsp_resp_i,
+      last: dma_rd_rsp_last_i
+    };
 
   acg_acq #(
     .Cfg          (Cfg),
@@ -475,7 +482,7 @@ module acg_tb_acq
   logic [31:0] rand_q;
   logic [31:0] rand_d;
   logic        rec_first_q;  // the next beat opens a record
-  logic        rec_job_q;    // the open record is a job-done record
+  logic        rec_job_q;  // the open record is a job-done record
   int          map_fd;
 
   initial begin : open_map_log
@@ -541,13 +548,13 @@ module acg_tb_acq
   // Design outputs towards the test, delayed (see the header)
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                    dma_rd_req_valid;
-    dma_rd_req_t             dma_rd_req;
-    logic                    dma_rd_rsp_ready;
-    logic                    idle;
-    logic [NC-1:0]           pool;
-    chan_state_e [NC-1:0]    chan_state;
-    band_status_t [NB-1:0]   band_status;
+    logic                  dma_rd_req_valid;
+    dma_rd_req_t           dma_rd_req;
+    logic                  dma_rd_rsp_ready;
+    logic                  idle;
+    logic [NC-1:0]         pool;
+    chan_state_e [NC-1:0]  chan_state;
+    band_status_t [NB-1:0] band_status;
   } dut_out_t;
 
   dut_out_t dut_out;
@@ -566,13 +573,13 @@ module acg_tb_acq
   assign #(OutputDelayPs * 1ps) dut_out_dly = dut_out;
 
   assign dma_rd_req_valid_o = dut_out_dly.dma_rd_req_valid;
-  assign dma_rd_req_addr_o  = dut_out_dly.dma_rd_req.addr;
+  assign dma_rd_req_addr_o = dut_out_dly.dma_rd_req.addr;
   assign dma_rd_req_beats_o = dut_out_dly.dma_rd_req.beats;
   assign dma_rd_rsp_ready_o = dut_out_dly.dma_rd_rsp_ready;
-  assign idle_o             = dut_out_dly.idle;
-  assign ho_pool_o          = dut_out_dly.pool;
-  assign chan_state_o       = dut_out_dly.chan_state;
-  assign band_status_o      = dut_out_dly.band_status;
+  assign idle_o = dut_out_dly.idle;
+  assign ho_pool_o = dut_out_dly.pool;
+  assign chan_state_o = dut_out_dly.chan_state;
+  assign band_status_o = dut_out_dly.band_status;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks

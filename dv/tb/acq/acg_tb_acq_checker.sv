@@ -16,21 +16,21 @@ module acg_tb_acq_checker #(
   parameter int unsigned CmdBits  = 8,    // host_cmd_t
   parameter int unsigned NumLanes = 1
 ) (
-  input logic                               clk_i,
-  input logic                               rst_ni,
-  input logic                               map_valid_i,
-  input logic                               map_ready_i,
-  input logic [        MapBits-1:0]         map_i,
-  input logic                               dma_req_valid_i,
-  input logic                               dma_req_ready_i,
-  input logic [        DmaBits-1:0]         dma_req_i,        // {addr[39:0], beats[7:0]}
-  input logic [       NumLanes-1:0]         ho_valid_i,
-  input logic [       NumLanes-1:0]         ho_ready_i,
-  input logic [        CmdBits-1:0]         ho_cmd_i,
-  input logic [       NumLanes-1:0]         ho_done_i,
-  input logic [       NumLanes-1:0]         ho_refused_i,
-  input logic                               reg_req_valid_i,
-  input logic                               reg_rsp_valid_i
+  input logic                clk_i,
+  input logic                rst_ni,
+  input logic                map_valid_i,
+  input logic                map_ready_i,
+  input logic [ MapBits-1:0] map_i,
+  input logic                dma_req_valid_i,
+  input logic                dma_req_ready_i,
+  input logic [ DmaBits-1:0] dma_req_i,        // {addr[39:0], beats[7:0]}
+  input logic [NumLanes-1:0] ho_valid_i,
+  input logic [NumLanes-1:0] ho_ready_i,
+  input logic [ CmdBits-1:0] ho_cmd_i,
+  input logic [NumLanes-1:0] ho_done_i,
+  input logic [NumLanes-1:0] ho_refused_i,
+  input logic                reg_req_valid_i,
+  input logic                reg_rsp_valid_i
 );
 
   // Handover commands taken and not yet answered, over all lanes.
@@ -40,8 +40,8 @@ module acg_tb_acq_checker #(
   logic       reg_open_q;
 
   always_comb begin : count_open
-    ho_open_d = ho_open_q + 2'($countones(ho_valid_i & ho_ready_i))
-                - 2'($countones(ho_done_i | ho_refused_i));
+    ho_open_d = ho_open_q + 2'($countones(ho_valid_i & ho_ready_i)) -
+      2'($countones(ho_done_i | ho_refused_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : track
@@ -64,19 +64,17 @@ module acg_tb_acq_checker #(
 
 `ifdef ACG_ASSERTIONS_ENABLED
   `ACG_ASSERT(acq_map_valid_held, map_valid_i && !map_ready_i |=> map_valid_i, clk_i, rst_ni)
-  `ACG_ASSERT(acq_map_payload_stable, map_valid_i && !map_ready_i |=> $stable(map_i), clk_i,
+  `ACG_ASSERT(acq_map_payload_stable, map_valid_i && !map_ready_i |=> $stable(map_i), clk_i, rst_ni)
+  `ACG_ASSERT(acq_dma_valid_held, dma_req_valid_i && !dma_req_ready_i |=> dma_req_valid_i, clk_i,
               rst_ni)
-  `ACG_ASSERT(acq_dma_valid_held, dma_req_valid_i && !dma_req_ready_i |=> dma_req_valid_i,
-              clk_i, rst_ni)
   `ACG_ASSERT(acq_dma_payload_stable, dma_req_valid_i && !dma_req_ready_i |=> $stable(dma_req_i),
               clk_i, rst_ni)
   `ACG_ASSERT(acq_dma_beats_legal, dma_req_valid_i |-> (dma_req_i[7:0] != '0), clk_i, rst_ni)
   `ACG_ASSERT(acq_dma_addr_aligned, dma_req_valid_i |-> (dma_req_i[11:8] == '0), clk_i, rst_ni)
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
-    `ACG_ASSERT(acq_ho_valid_held, ho_valid_i[l] && !ho_ready_i[l] |=> ho_valid_i[l], clk_i,
+    `ACG_ASSERT(acq_ho_valid_held, ho_valid_i[l] && !ho_ready_i[l] |=> ho_valid_i[l], clk_i, rst_ni)
+    `ACG_ASSERT(acq_ho_payload_stable, ho_valid_i[l] && !ho_ready_i[l] |=> $stable(ho_cmd_i), clk_i,
                 rst_ni)
-    `ACG_ASSERT(acq_ho_payload_stable, ho_valid_i[l] && !ho_ready_i[l] |=> $stable(ho_cmd_i),
-                clk_i, rst_ni)
   end
   `ACG_ASSERT(acq_ho_one_valid, $onehot0(ho_valid_i), clk_i, rst_ni)
   `ACG_ASSERT(acq_ho_one_outstanding,
@@ -87,8 +85,7 @@ module acg_tb_acq_checker #(
   `ACG_ASSERT(acq_reg_rsp_expected, reg_rsp_valid_i |-> reg_open_q && !reg_req_valid_i, clk_i,
               rst_ni)
   `ACG_ASSERT(acq_reg_rsp_timely, reg_open_q |-> (reg_age_q < 3'd2), clk_i, rst_ni)
-  `ACG_ASSERT(acq_reg_one_open, reg_req_valid_i |-> !reg_open_q || reg_rsp_valid_i, clk_i,
-              rst_ni)
+  `ACG_ASSERT(acq_reg_one_open, reg_req_valid_i |-> !reg_open_q || reg_rsp_valid_i, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -18,34 +18,34 @@
 module acg_tb_acq_sched_stub
   import acg_pkg::*;
 #(
-  parameter type         host_cmd_t  = logic,
-  parameter int unsigned NumChannels = 8,
-  parameter int unsigned NumLanes    = 1,
-  parameter int unsigned Lane        = 0,
-  localparam int unsigned ChanWidth  = $clog2(NumChannels)
+  parameter  type         host_cmd_t  = logic,
+  parameter  int unsigned NumChannels = 8,
+  parameter  int unsigned NumLanes    = 1,
+  parameter  int unsigned Lane        = 0,
+  localparam int unsigned ChanWidth   = $clog2(NumChannels)
 ) (
-  input  logic                                     clk_i,            // core clock
-  input  logic                                     rst_ni,           // asynchronous, active low
-  input  logic             [                 31:0] cycle_i,          // harness cycle count
+  input  logic                          clk_i,           // core clock
+  input  logic                          rst_ni,          // asynchronous, active low
+  input  logic        [           31:0] cycle_i,         // harness cycle count
   // Command port
-  input  logic                                     cmd_valid_i,
-  output logic                                     cmd_ready_o,
-  input  host_cmd_t                                cmd_i,
-  output logic                                     done_o,           // pulse: executed
-  output logic                                     refused_o,        // pulse: refused
-  output logic                                     grant_first_o,    // pulse: first slot grant
-  output logic             [        ChanWidth-1:0] grant_chan_o,
+  input  logic                          cmd_valid_i,
+  output logic                          cmd_ready_o,
+  input  host_cmd_t                     cmd_i,
+  output logic                          done_o,          // pulse: executed
+  output logic                          refused_o,       // pulse: refused
+  output logic                          grant_first_o,   // pulse: first slot grant
+  output logic        [  ChanWidth-1:0] grant_chan_o,
   // Rules (test) and channel state (harness)
-  input  logic             [                 15:0] ready_delay_i,
-  input  logic             [                 15:0] answer_delay_i,
-  input  logic             [                 15:0] grant_delay_i,
-  input  logic             [      NumChannels-1:0] refuse_i,
-  input  logic             [      NumChannels-1:0] cfg_error_i,
-  input  logic             [      NumChannels-1:0] pool_i,           // pool bits of the unit
-  input  chan_state_e      [      NumChannels-1:0] state_i,
-  output logic                                     st_wr_o,          // channel state update
-  output logic             [        ChanWidth-1:0] st_wr_chan_o,      // (taken at the edge that
-  output chan_state_e                              st_wr_state_o     // raises done or grant)
+  input  logic        [           15:0] ready_delay_i,
+  input  logic        [           15:0] answer_delay_i,
+  input  logic        [           15:0] grant_delay_i,
+  input  logic        [NumChannels-1:0] refuse_i,
+  input  logic        [NumChannels-1:0] cfg_error_i,
+  input  logic        [NumChannels-1:0] pool_i,          // pool bits of the unit
+  input  chan_state_e [NumChannels-1:0] state_i,
+  output logic                          st_wr_o,         // channel state update
+  output logic        [  ChanWidth-1:0] st_wr_chan_o,    // (taken at the edge that
+  output chan_state_e                   st_wr_state_o    // raises done or grant)
 );
 
   typedef enum logic [1:0] {
@@ -77,8 +77,8 @@ module acg_tb_acq_sched_stub
   end
 
   always_comb begin : check_command
-    chan      = cmd_q.chan;
-    own_lane  = (int'(chan) % NumLanes) == Lane;
+    chan = cmd_q.chan;
+    own_lane = (int'(chan) % NumLanes) == Lane;
     state_ok  = (state_i[chan] == ChanIdle) || (state_i[chan] == ChanOverrun)
                 || (state_i[chan] == ChanCfgError);
     refuse    = (cmd_q.op != ChanCmdHandover) || !own_lane || !state_ok || !pool_i[chan]
