@@ -491,11 +491,13 @@ Integrator to control
 
 Integrator pipelines
    Accumulation (``acg_acq_coh`` with ``acg_acq_mixer``): S0 takes the item and its bin
-   sectors; S0 -> S1 reads address d of the interval's copy (not in a first block); S2 -> S3
-   adds the held old value and the mixer's shift-and-sign terms in one carry-save sum with
-   ``sat_24``; S3 writes address d (L = 3), four cycles after the item was taken. ``z_ready_i``
-   is low for the copy interlock, for the four-cycle drain after a dwell's last item, and,
-   behind aborted dwells only, while the two dump commands the dump holds are taken.
+   sectors; S0 -> S1 reads address d of the interval's copy (not in a first block); S1 -> S2
+   registers the read word of the item's copy and bank (0 in a first block), so that the RAM
+   output path ends at that select; S2 -> S3 adds the registered word and the mixer's
+   shift-and-sign terms in one carry-save sum with ``sat_24``; S3 writes address d (L = 3), four
+   cycles after the item was taken. ``z_ready_i`` is low for the copy interlock, for the
+   four-cycle drain after a dwell's last item, and, behind aborted dwells only, while the two
+   dump commands the dump holds are taken.
    Dump (``acg_acq_dump``): steps (d, p) in dump order, the read of address d at p = 0; D0 -> D1
    selects the step from the held word and takes the magnitudes (in bypass the values, which
    go to the map from D1); D1 -> D2 max, min and the read of entry ``d P + p``; D2 -> D3 the

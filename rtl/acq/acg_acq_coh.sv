@@ -4,10 +4,10 @@
 // the low 24 bits). S0 is the input register (item, bin sectors, flags); z_ready_o depends on
 // registers only (S0 empty, or its item moving on). S1 .. S3 advance in lockstep, one stage per
 // item that leaves S0: S0 -> S1 issues the read of address d (not in an interval's first block);
-// S1 -> S2 carries the item; S2 -> S3 forms sat_24(C + M) from the held read data and the mixer
-// terms in one carry-save sum (M in a first block); S3 -> out writes address d. The narrow item
-// waits in S1, S2 instead of a wide M register. Read and write of one advance are
-// L = 3 items apart, hence in different parity banks. A stall freezes S1 .. S3: the front end
+// S1 -> S2 registers the copy and bank's read word (0 in a first block); S2 -> S3 forms
+// sat_24(C + M) from that register and the mixer terms in one carry-save sum; S3 -> out writes
+// address d. Read and write of one advance are L = 3 items apart, hence in different parity
+// banks. A stall freezes S1 .. S3: the front end
 // may pause between items; after a dwell's last item S1 .. S3 drain with bubbles and S0 holds the
 // next item until they are empty, so the item sequence in S1 .. S3 is always contiguous.
 // Copies: an interval uses the copy that the previous interval did not; its first item leaves
@@ -148,7 +148,8 @@ module acg_acq_coh #(
   logic       [    NumBins-1:0][SectorWidth-1:0]                              sector2_q;
   logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0][MWidth-1:0] term2;
   logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0]             term_neg2;
-  word_t                                                                      acc_rdata;
+  word_t                                                                      old_word_d;
+  word_t                                                                      old_word_q;
   word_t                                                                      sum_d;
   word_t                                                                      sum_q;
   logic                                                                       exit_item;
@@ -344,23 +345,26 @@ module acg_acq_coh #(
   );
 
   // -------------------------------------------------------------------------------------------
-  // Accumulation: the word read at S0 -> S1 is held by the RAM until S2 -> S3 (the next read of
-  // that bank is issued in the same cycle and changes the output only after the edge)
+  // Accumulation: the word read at S0 -> S1 is on its bank's output while the item is in S1 (the
+  // next read of that bank is issued when the item leaves S1) and is registered at S1 -> S2, so
+  // the RAM output path ends at the copy and bank select; S2 -> S3 is the carry-save sum alone
   // -------------------------------------------------------------------------------------------
-  assign acc_rdata = ram_rdata[ctl_q[2].copy][ctl_q[2].addr[0]];
+  always_comb begin : old_word_select
+    // In a first block the old value is 0: sat_24(M) = M, since |M| <= 9 T.
+    old_word_d = ctl_q[1].reads ? ram_rdata[ctl_q[1].copy][ctl_q[1].addr[0]] : '0;
+  end
+
+  `ACG_FFLNR(old_word_q, old_word_d, adv && valid_q[1], clk_i)
 
   always_comb begin : accumulate
     coh_word_t old_word;
     coh_word_t new_word;
-    old_word = coh_word_t'(acc_rdata);
+    old_word = coh_word_t'(old_word_q);
     for (int unsigned s = 0; s < NumSections; s++) begin
       for (int unsigned b = 0; b < NumBins; b++) begin
         for (int unsigned c = 0; c < 2; c++) begin
-          coh_sum_t old_val;
           coh_sum_t sum;
-          // In a first block the old value is 0: sat_24(M) = M, since |M| <= 9 T.
-          old_val = ctl_q[2].reads ? coh_sum_t'($signed(old_word[s][b][c])) : '0;
-          sum = old_val + coh_sum_t'($signed(term2[s][b][c][0])) +
+          sum = coh_sum_t'($signed(old_word[s][b][c])) + coh_sum_t'($signed(term2[s][b][c][0])) +
             coh_sum_t'($signed(term2[s][b][c][1])) + coh_sum_t'(term_neg2[s][b][c][0]) +
             coh_sum_t'(term_neg2[s][b][c][1]);
           new_word[s][b][c] = sat_coh(sum);
