@@ -499,14 +499,15 @@ Integrator pipelines
    four-cycle drain after a dwell's last item, and, behind aborted dwells only, while the two
    dump commands the dump holds are taken.
    Dump (``acg_acq_dump``): steps (d, p) in dump order, the read of address d at p = 0; D0 -> D1
-   selects the step from the held word and takes the magnitudes (in bypass the values, which
-   go to the map from D1); D1 -> D2 max, min and the read of entry ``d P + p``; D2 -> D3 the
-   norm; D3 -> D4 the non-coherent sum; D4 writes the entry (L2 = 3) or, in the last interval,
-   goes to the peak list, the floor sum and the map. The copy is released once its last step
-   has left the held word. An interval's dump takes about ``T P + 6`` cycles when nothing stalls it.
+   selects the step's values from the held word (the copy and bank select and the step select
+   only; in bypass the values go to the map from D1); D1 -> D2 the magnitudes; D2 -> D3 max,
+   min and the read of entry ``d P + p``; D3 -> D4 the norm; D4 -> D5 the non-coherent sum; D5
+   writes the entry (L2 = 3) or, in the last interval, goes to the peak list, the floor sum and
+   the map. The copy is released once its last step has left the held word. An interval's dump
+   takes about ``T P + 7`` cycles when nothing stalls it.
    The peak list and the map records read the step that the dump holds at its output: a step
    costs the peak list one cycle plus one per surviving candidate after the first, the map
-   one cycle per beat (and one per record header). ``res_valid_o`` comes 6 cycles after the
+   one cycle per beat (and one per record header). ``res_valid_o`` comes 7 cycles after the
    final dump's last step at the earliest.
 
 Control to the rest of the block

@@ -5,8 +5,8 @@
 // Every dwell's parameters travel with its dump commands, so a dwell's last dumps may run while
 // the next dwell's items arrive; commands, map records and results keep the dwell order.
 // Latency: Z item to its coherent write 4 cycles; an interval's dump takes T P cycles plus
-// about 10 (longer while the map or the peak list back-pressure); the final dump's last step
-// to res_valid_o about 8 cycles (peak insertion, floor tree, last map beats).
+// about 11 (longer while the map or the peak list back-pressure); the final dump's last step
+// to res_valid_o about 9 cycles (peak insertion, floor tree, last map beats).
 // Handshakes: z_valid_i / z_ready_o (low for the copy interlock, a dwell's drain or a full
 // command queue; the front end holds the item); mapb_* valid/ready; res_valid_o a one-cycle
 // pulse with the result fields valid in that cycle, after the dwell's last map beat has left.

@@ -4,17 +4,17 @@
 // every consumer, so map records and results follow the dwell order.
 // Pipeline, advanced in lockstep (a stall freezes every stage): step (d, p) enters D0, and at
 // p = 0 the read of address d is issued; D0 -> D1 selects the step's U values from the held
-// read data (the copy is released when the last step leaves D0) and takes |I|, |Q| (bypass:
-// the values themselves); D1 -> D2 max and min, and the read of non-coherent entry k = d P + p;
-// D2 -> D3 the norm max + min/4 + min/8; D3 -> D4 N = usat_32(N_old + a) (N = a in the first
-// interval); D4 -> out writes entry k. Read and write are L2 = 3 entries apart, in different
-// parity banks (two one-port RAMs of T P / 2 words x 32 U bits, entry k in bank k mod 2).
-// On the last interval N is not written back: the step goes to the peak list and the floor
-// sum (and to the map with map_dump). In bypass, D1 goes to the map and nothing is written.
+// read data (the copy is released when the last step leaves D0); D1 -> D2 |I|, |Q|; D2 -> D3
+// max and min, and the read of non-coherent entry k = d P + p; D3 -> D4 the norm max + min/4 +
+// min/8; D4 -> D5 N = usat_32(N_old + a) (N = a in the first interval); D5 -> out writes entry
+// k. Read and write are L2 = 3 entries apart, in different parity banks (two one-port RAMs of
+// T P / 2 words x 32 U bits, entry k in bank k mod 2). On the last interval N is not written
+// back: the step goes to the peak list and the floor sum (and to the map with map_dump). In
+// bypass, D1 (the values) goes to the map and nothing is written.
 // Output: a step waits at the output tap (out_valid_o, held) until out_fire_o takes it into every
 // consumer named by out_peaks_o / out_map_o, once peaks_ready_i / map_ready_i (the stall).
 // done_o pulses when a dump has ended and its consumers are idle; an abort gives it at once.
-// Latency: command to first step out 5 cycles (D1 in bypass: 2); T P steps per dump.
+// Latency: command to first step out 6 cycles (D1 in bypass: 2); T P steps per dump.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -75,7 +75,10 @@ module acg_acq_dump #(
   localparam int unsigned NcIdxWidth = AddrWidth + StepShift;
   localparam int unsigned NcAddrWidth = NcIdxWidth - 1;
   localparam int unsigned NcBits = NcohWidth * NumUnits;
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 6;
+  // The non-coherent entry is read by the step in D2 and written by the step in D5.
+  localparam int unsigned NcReadStage = 2;
+  localparam int unsigned NcDistance = Stages - 1 - NcReadStage;
   localparam logic [AddrWidth-1:0] AddrLast = '1;
   localparam logic [StepWidth-1:0] StepLast = StepWidth'(NumSteps - 1);
 
@@ -127,14 +130,17 @@ module acg_acq_dump #(
   logic        [            Stages-1:0]                                valid_q;
   step_t       [            Stages-1:0]                                step_q;
   logic        [          StepBits-1:0]                                sel_word;
-  logic        [          NumUnits-1:0][            1:0][CohWidth-1:0] val1_d;
-  logic        [          NumUnits-1:0][            1:0][CohWidth-1:0] val1_q;
-  logic        [          NumUnits-1:0][            1:0][MagWidth-1:0] mm2_d;
-  logic        [          NumUnits-1:0][            1:0][MagWidth-1:0] mm2_q;
-  amp_t        [          NumUnits-1:0]                                amp3_d;
-  amp_t        [          NumUnits-1:0]                                amp3_q;
-  ncoh_t       [          NumUnits-1:0]                                n4_d;
-  ncoh_t       [          NumUnits-1:0]                                n4_q;
+  logic        [          NumUnits-1:0][            1:0][CohWidth-1:0] step_values_d;  // D1
+  logic        [          NumUnits-1:0][            1:0][CohWidth-1:0] step_values_q;
+  logic        [          NumUnits-1:0][            1:0][MagWidth-1:0] magnitude_d;  // D2
+  logic        [          NumUnits-1:0][            1:0][MagWidth-1:0] magnitude_q;
+  logic        [          NumUnits-1:0][            1:0][MagWidth-1:0] max_min_d;  // D3
+  logic        [          NumUnits-1:0][            1:0][MagWidth-1:0] max_min_q;
+  amp_t        [          NumUnits-1:0]                                amplitude_d;  // D4
+  amp_t        [          NumUnits-1:0]                                amplitude_q;
+  ncoh_t       [          NumUnits-1:0]                                ncoh_sum_d;  // D5
+  ncoh_t       [          NumUnits-1:0]                                ncoh_sum_q;
+  logic        [            Stages-1:0]                                stage_load;
   // Non-coherent RAMs [bank]
   logic        [                   1:0]                                nc_rd_sel;
   logic        [                   1:0]                                nc_wr_sel;
@@ -243,13 +249,13 @@ module acg_acq_dump #(
   always_comb begin : output_stall
     out_peaks_o = !dump_q.bypass && dump_q.last;
     out_map_o   = dump_q.bypass || (dump_q.last && dump_q.map_dump);
-    out_pending = dump_q.bypass ? valid_q[1] : (dump_q.last && valid_q[4]);
+    out_pending = dump_q.bypass ? valid_q[1] : (dump_q.last && valid_q[Stages-1]);
     out_ready   = (!out_peaks_o || peaks_ready_i) && (!out_map_o || map_ready_i);
     adv         = !(out_pending && !out_ready);
     out_valid_o = out_pending;
     out_fire_o  = out_pending && out_ready;
-    out_addr_o  = dump_q.bypass ? step_q[1].addr : step_q[4].addr;
-    out_step_o  = dump_q.bypass ? step_q[1].step : step_q[4].step;
+    out_addr_o  = dump_q.bypass ? step_q[1].addr : step_q[Stages-1].addr;
+    out_step_o  = dump_q.bypass ? step_q[1].step : step_q[Stages-1].step;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -261,13 +267,22 @@ module acg_acq_dump #(
     valid_d[2] = valid_q[1] && !dump_q.bypass;
   end
 
-  `ACG_FFL(valid_q, valid_d, adv, '0, clk_i, rst_ni)
-  `ACG_FFLNR(step_q[0], gen_step, gen, clk_i)
-  for (genvar k = 1; k < Stages; k++) begin : gen_stage_step
-    `ACG_FFLNR(step_q[k], step_q[k-1], adv && valid_q[k-1], clk_i)
+  // Stage k loads the step of stage k - 1 on an advance; D0 loads a new step.
+  always_comb begin : stage_enable
+    stage_load[0] = gen;
+    for (int unsigned k = 1; k < Stages; k++) begin
+      stage_load[k] = adv && valid_q[k-1];
+    end
   end
 
-  // D0 -> D1: the step's U values of the held word; magnitudes, or the values in bypass.
+  `ACG_FFL(valid_q, valid_d, adv, '0, clk_i, rst_ni)
+  `ACG_FFLNR(step_q[0], gen_step, stage_load[0], clk_i)
+  for (genvar k = 1; k < Stages; k++) begin : gen_stage_step
+    `ACG_FFLNR(step_q[k], step_q[k-1], stage_load[k], clk_i)
+  end
+
+  // D0 -> D1: the step's U values of the held word (the copy and bank select of acg_acq_coh and
+  // the step select are the only logic after the RAM output in this stage).
   always_comb begin : select_step
     sel_word = coh_rd_data_i[StepBits-1:0];
     for (int unsigned p = 1; p < NumSteps; p++) begin
@@ -275,46 +290,51 @@ module acg_acq_dump #(
         sel_word = coh_rd_data_i[p*StepBits+:StepBits];
       end
     end
+    step_values_d = sel_word;
+  end
+
+  `ACG_FFLNR(step_values_q, step_values_d, stage_load[1], clk_i)
+
+  // D1 -> D2: magnitudes; |C| < 2^23 for a symmetric sat_24 value.
+  always_comb begin : magnitudes
     for (int unsigned u = 0; u < NumUnits; u++) begin
       for (int unsigned c = 0; c < 2; c++) begin
         coh_t value;
-        value = coh_t'(sel_word[(2*u+c)*CohWidth+:CohWidth]);
-        if (dump_q.bypass) begin
-          val1_d[u][c] = value;
-        end else begin
-          val1_d[u][c] = value[CohWidth-1] ? -value : value;
-        end
+        value             = coh_t'(step_values_q[u][c]);
+        magnitude_d[u][c] = mag_t'(value[CohWidth-1] ? -value : value);
       end
     end
   end
 
-  `ACG_FFLNR(val1_q, val1_d, adv && valid_q[0], clk_i)
+  `ACG_FFLNR(magnitude_q, magnitude_d, stage_load[2], clk_i)
 
-  // D1 -> D2: max, min.
+  // D2 -> D3: max, min.
   always_comb begin : max_min
     for (int unsigned u = 0; u < NumUnits; u++) begin
       mag_t mag_i;
       mag_t mag_q;
-      mag_i = mag_t'(val1_q[u][0]);
-      mag_q = mag_t'(val1_q[u][1]);
-      mm2_d[u][0] = (mag_i >= mag_q) ? mag_i : mag_q;
-      mm2_d[u][1] = (mag_i >= mag_q) ? mag_q : mag_i;
+      mag_i = magnitude_q[u][0];
+      mag_q = magnitude_q[u][1];
+      max_min_d[u][0] = (mag_i >= mag_q) ? mag_i : mag_q;
+      max_min_d[u][1] = (mag_i >= mag_q) ? mag_q : mag_i;
     end
   end
 
-  `ACG_FFLNR(mm2_q, mm2_d, adv && valid_q[1], clk_i)
+  `ACG_FFLNR(max_min_q, max_min_d, stage_load[3], clk_i)
 
-  // D2 -> D3: a = max + floor(min / 4) + floor(min / 8).
+  // D3 -> D4: a = max + floor(min / 4) + floor(min / 8).
   always_comb begin : norm
     for (int unsigned u = 0; u < NumUnits; u++) begin
-      amp3_d[u] = amp_t'(mm2_q[u][0]) + (amp_t'(mm2_q[u][1]) >> 2) + (amp_t'(mm2_q[u][1]) >> 3);
+      amplitude_d[u] = amp_t'(max_min_q[u][0]) + (amp_t'(max_min_q[u][1]) >> 2) +
+        (amp_t'(max_min_q[u][1]) >> 3);
     end
   end
 
-  `ACG_FFLNR(amp3_q, amp3_d, adv && valid_q[2], clk_i)
+  `ACG_FFLNR(amplitude_q, amplitude_d, stage_load[4], clk_i)
 
-  // D3 -> D4: non-coherent sum; the entry read at D1 -> D2 is held until this edge.
-  assign old_idx = nc_index(step_q[3].addr, step_q[3].step);
+  // D4 -> D5: non-coherent sum; the entry read at D2 -> D3 is held until this edge, at which
+  // the step two entries on issues the next read of that bank.
+  assign old_idx = nc_index(step_q[NcReadStage+2].addr, step_q[NcReadStage+2].step);
   assign nc_old = nc_rdata[old_idx[0]];
   // Only the bank of the held entry matters here.
   assign unused_old_idx = old_idx[NcIdxWidth-1:1];
@@ -322,34 +342,34 @@ module acg_acq_dump #(
   always_comb begin : ncoh_sum
     for (int unsigned u = 0; u < NumUnits; u++) begin
       logic [NcohWidth:0] sum;
-      sum = {1'b0, nc_old[u*NcohWidth+:NcohWidth]} + (NcohWidth + 1)'(amp3_q[u]);
+      sum = {1'b0, nc_old[u*NcohWidth+:NcohWidth]} + (NcohWidth + 1)'(amplitude_q[u]);
       if (dump_q.first) begin
-        n4_d[u] = ncoh_t'(amp3_q[u]);
+        ncoh_sum_d[u] = ncoh_t'(amplitude_q[u]);
       end else begin
-        n4_d[u] = sum[NcohWidth] ? '1 : sum[NcohWidth-1:0];
+        ncoh_sum_d[u] = sum[NcohWidth] ? '1 : sum[NcohWidth-1:0];
       end
     end
   end
 
-  `ACG_FFLNR(n4_q, n4_d, adv && valid_q[3], clk_i)
+  `ACG_FFLNR(ncoh_sum_q, ncoh_sum_d, stage_load[5], clk_i)
 
-  assign out_amp_o = n4_q;
-  assign out_coh_o = val1_q;
+  assign out_amp_o = ncoh_sum_q;
+  assign out_coh_o = step_values_q;
 
   // -------------------------------------------------------------------------------------------
-  // Non-coherent RAMs: read at D1 -> D2 (not in the first interval), write at D4 -> out (not
+  // Non-coherent RAMs: read at D2 -> D3 (not in the first interval), write at D5 -> out (not
   // in the last); amplitude dumps only
   // -------------------------------------------------------------------------------------------
   assign nc_used = !dump_q.bypass && !dump_q.aborted;
-  assign rd_idx = nc_index(step_q[1].addr, step_q[1].step);
-  assign wr_idx = nc_index(step_q[4].addr, step_q[4].step);
+  assign rd_idx = nc_index(step_q[NcReadStage].addr, step_q[NcReadStage].step);
+  assign wr_idx = nc_index(step_q[Stages-1].addr, step_q[Stages-1].step);
 
   always_comb begin : nc_access
     for (int unsigned e = 0; e < 2; e++) begin
-      nc_rd_sel[e] = adv && valid_q[1] && nc_used && !dump_q.first && (rd_idx[0] == e[0]);
-      nc_wr_sel[e] = adv && valid_q[4] && nc_used && !dump_q.last && (wr_idx[0] == e[0]);
-      nc_req[e]    = nc_rd_sel[e] || nc_wr_sel[e];
-      nc_addr[e]   = nc_wr_sel[e] ? wr_idx[NcIdxWidth-1:1] : rd_idx[NcIdxWidth-1:1];
+      nc_rd_sel[e] = adv && valid_q[NcReadStage] && nc_used && !dump_q.first && (rd_idx[0] == e[0]);
+      nc_wr_sel[e] = adv && valid_q[Stages-1] && nc_used && !dump_q.last && (wr_idx[0] == e[0]);
+      nc_req[e] = nc_rd_sel[e] || nc_wr_sel[e];
+      nc_addr[e] = nc_wr_sel[e] ? wr_idx[NcIdxWidth-1:1] : rd_idx[NcIdxWidth-1:1];
     end
   end
 
@@ -364,7 +384,7 @@ module acg_acq_dump #(
       .req_i  (nc_req[e]),
       .we_i   (nc_wr_sel[e]),
       .addr_i (nc_addr[e]),
-      .wdata_i(n4_q),
+      .wdata_i(ncoh_sum_q),
       .wmask_i(1'b1),
       .rdata_o(nc_rdata[e])
     );
@@ -377,6 +397,8 @@ module acg_acq_dump #(
   `ACG_ASSERT_INIT(check_steps, NumSteps * NumUnits == Cfg.gc_sections * Cfg.doppler_bins)
   `ACG_ASSERT_INIT(check_nc_words, NcWords == (1 << NcAddrWidth))
   `ACG_ASSERT_INIT(check_amp_width, AmpWidth <= NcohWidth)
+  // Odd read-to-write distance L2: read and write of one advance in different parity banks.
+  `ACG_ASSERT_INIT(check_nc_distance, (NcDistance % 2) == 1)
 
   // -------------------------------------------------------------------------------------------
   // Assertions
@@ -398,9 +420,12 @@ module acg_acq_dump #(
   `ACG_ASSERT(parity_banks_distinct, (|nc_rd_sel) && (|nc_wr_sel) |-> rd_idx[0] != wr_idx[0],
               clk_i, rst_ni)
   // Steps in the pipeline are consecutive entries (the lockstep rule).
-  `ACG_ASSERT(steps_contiguous,
-              valid_q[1] && valid_q[4] && nc_used |-> rd_idx == wr_idx + NcIdxWidth'(3), clk_i,
-              rst_ni)
+  logic steps_in_flight;
+
+  assign steps_in_flight = valid_q[NcReadStage] && valid_q[Stages-1] && nc_used;
+
+  `ACG_ASSERT(steps_contiguous, steps_in_flight |-> rd_idx == wr_idx + NcIdxWidth'(NcDistance),
+              clk_i, rst_ni)
   // A dump starts on an empty pipeline.
   `ACG_ASSERT(start_on_empty, pop |-> !(|valid_q), clk_i, rst_ni)
   `ACG_ASSERT(steps_only_running, valid_q[0] |-> (state_q != DumpIdle), clk_i, rst_ni)
