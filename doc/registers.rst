@@ -66,7 +66,8 @@ Quiesced
    :doc:`integration`, "Q-Channel"), the writes that would give a unit work return SLVERR and
    change nothing (no status bit, not even CHAN_CMD_STATUS or LOOP_CMD_STATUS, moves):
    ``BAND_CTRL`` with [0] = 1, every ``CHAN_CMD``, ``MCODE_DATA``, ``RING_CTRL`` with [0] = 1,
-   every ``LOOP_CMD`` and ``ACQ_CTRL`` with [0] = 1. Reads and all other writes, disables included, are executed.
+   every ``LOOP_CMD``, ``ACQ_CTRL`` with [0] = 1 and every ``ACQ_HEAD`` write (it publishes
+   descriptors). Reads and all other writes, disables included, are executed.
 
 Identification and interrupts (0x00000)
 ---------------------------------------

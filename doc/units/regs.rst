@@ -111,8 +111,8 @@ Quiesced (Q_STOPPED)
    While ``quiesced_i`` is high (``acg_qch`` has accepted a quiesce), the writes that would give
    a unit work are refused with SLVERR and change nothing (no block or window sees them, no
    status bit moves): ``BAND_CTRL`` with bit 0 (enable) set, every ``CHAN_CMD``,
-   ``MCODE_DATA``, ``RING_CTRL`` with bit 0 (enable) set, every ``LOOP_CMD`` and ``ACQ_CTRL``
-   with bit 0 (enable) set (the register file decodes the window's address and data before it
+   ``MCODE_DATA``, ``RING_CTRL`` with bit 0 (enable) set, every ``LOOP_CMD``, ``ACQ_CTRL``
+   with bit 0 (enable) set and every ``ACQ_HEAD`` write (the register file decodes the window's address and data before it
    forwards the access; a refused one is not forwarded). Reads and
    all other writes (configuration, staging, interrupt status, disables) are executed as usual.
    ``idle_o`` (into the Q-Channel's idle term) is low while such a write is held here and not
@@ -349,3 +349,6 @@ that version: ``make lint-handset lint-wearable`` and ``make elab`` (Yosys, both
 configurations), and the top-level tests ``top_*_wearable`` (17 of 17), ``top_regs_map``,
 ``top_regs_irq``, ``top_regs_windows``, ``top_regs_qchannel_quiesced``, ``top_open_loop`` and
 ``top_reset_records`` on the handset and ``top_main_scenario``, all passing.
+
+``ACQ_HEAD`` writes were then added to the refused list (a HEAD write publishes descriptors to
+an enabled queue). No test writes ``ACQ_HEAD`` while quiesced yet.

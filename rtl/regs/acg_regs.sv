@@ -8,7 +8,7 @@
 // unchanged to acg_dma / acg_loop / acg_acq. Misaligned addresses, partial strobes on writes,
 // unmapped offsets and accesses a block refuses answer with error (SLVERR) and change nothing;
 // so do, while quiesced_i (Q_STOPPED), the writes that give a unit work: BAND_CTRL, RING_CTRL
-// and ACQ_CTRL with enable, CHAN_CMD, MCODE_DATA, LOOP_CMD. idle_o: no such write waiting or
+// and ACQ_CTRL with enable, ACQ_HEAD, CHAN_CMD, MCODE_DATA, LOOP_CMD. idle_o: no such write waiting or
 // executed in the last StartSettle cycles, no channel command busy, no memory-code transfer.
 // Latency: the access executes the cycle after reg_req_valid_i unless its block stalls it (a
 // staging write while a channel command is being handed to a scheduler, a memory-code write
@@ -142,6 +142,7 @@ module acg_regs #(
   localparam logic [RegionLsb-1:0] OffMcodeData = 12'h004;  // MCODE_DATA
   localparam logic [RegionLsb-1:0] OffLoopCmd = 12'h000;  // LOOP_CMD
   localparam logic [RegionLsb-1:0] OffAcqCtrl = 12'h000;  // ACQ_CTRL
+  localparam logic [RegionLsb-1:0] OffAcqHead = 12'h014;  // ACQ_HEAD: publishes descriptors
   localparam int unsigned EnableBit = 0;  // BAND_CTRL, RING_CTRL and ACQ_CTRL enable
   // Cycles after a work-starting write during which idle_o stays low: from the execution to
   // the unit's own busy or running indication reaching the Q-Channel's registered idle (band
@@ -246,7 +247,8 @@ module acg_regs #(
         starts_work = (req_q.addr[UnitStrideBits-1:0] == OffRingCtrl) && req_q.wdata[EnableBit];
         RegionLoop: starts_work = (req_q.addr[RegionLsb-1:0] == OffLoopCmd);
         RegionAcq:
-        starts_work = (req_q.addr[RegionLsb-1:0] == OffAcqCtrl) && req_q.wdata[EnableBit];
+        starts_work = ((req_q.addr[RegionLsb-1:0] == OffAcqCtrl) && req_q.wdata[EnableBit])
+                   || (req_q.addr[RegionLsb-1:0] == OffAcqHead);
         default: starts_work = 1'b0;
       endcase
     end
