@@ -335,6 +335,44 @@ Top level (``acg_top``)
 * ``top_main_scenario``: four closed-loop channels, 2-bit composite; every record equal to the
   model's, the epoch-ring interrupt raised; prints per channel the records, carrier error,
   phase-lock indication and a C/N0 estimate from the prompt sums.
+* ``top_acq_handover`` (``dv/env/top_acq_base.py``): four GPS L1 C/A satellites with 127-chip
+  codes (epochs of one period, about 124 us) on port 0 at the tracking tests' clocks; one acquisition job per satellite through the
+  descriptor ring in system memory (2x rate; four codes at once, the satellite's and three of
+  satellites not in the sky; 8 blocks coherent; eight 500 Hz bins; confirmation and
+  handover), published one after the other on samples already in the buffer. Each job-done
+  record on the correlation-map ring (read as RING_WR exposes it) equals
+  ``acg_model.acq.run_job`` with the pool and channel states the host set; its peak 0 has code
+  0 and lies within half a chip and one bin of the independent float search's best on the same
+  band samples and codes; ACQ_LAST, the job-done interrupt (raised, cleared) and ACQ_JOBS_DONE
+  follow. The lowest idle pool channels take the satellites in job order and track with the
+  template's closed loop: every epoch record equals the model chain's records started on the
+  model's handover values, with run generation 1 (``RunRecordScoreboard``), and the channels
+  read ChanRunning. Prints ``FIGURE acq_handover_latency`` (the worst ACQ_HO_LATENCY) against
+  one epoch of the test (508 band samples, 6,349 core cycles at its clocks) plus 200 cycles.
+* ``top_acq_race_directed``, ``top_acq_race_random``: a handover racing a host release of its
+  target channel c (the lowest idle pool channel; the next one c2). Directed: c's pool bit
+  cleared before the job (c2 is taken, no handover command to c); a host START of c before the
+  job (c runs the host's configuration, c2 the handover); the pool bit cleared after the
+  handover (c keeps its run); a host START of c after it (refused); a host STOP right after it
+  and a new host START at once (a new generation while the stopped closed-loop run's updates
+  may be in flight). At random, after two directed cases that measure the delays: three pool
+  clears and three host STARTs issued at random offsets within +-40 core cycles of the
+  predicted handover command (one from each third of the window); both outcomes of each kind
+  must occur. A passive probe of the lanes' command arbiters and of the pool bits at the
+  schedulers (``TopCmdProbe``) gives the order the scheduler saw, and the outcome must be the
+  acquisition page's ("Race with a host release"): a host START taken first wins and the
+  handover to c is refused (c2 is taken), a handover taken first wins and the host START is
+  refused, a pool bit clear in the cycle the handover command is taken refuses it, one cleared
+  after its answer does not. The job-done record equals the model with that outcome; every
+  record of every run (four per run, so that an update of the run stopped before would show)
+  carries its run's generation and equals the model's records of that run; no record of an
+  older run follows one of the newer run; a stopped run gives at most one more record.
+* ``top_acq_busy``: four satellites with whole 1,023-chip codes played fast (3 ns per sample,
+  nominal core and bus clocks) and then silent; four jobs of about 5 ms of samples each at the
+  three rates, one and two codes, published at once on samples already written. Job-done
+  records equal the model's; the records' cycle fields sum to ACQ_CYC_MAC and ACQ_CYC_JOB; the
+  running cycles are N T per dwell (the correlator forms S T products in every cycle it runs).
+  Prints ``FIGURE acq_busy`` (ACQ_CYC_MAC / ACQ_CYC_JOB) against the requirement's 90 %.
 
 Code generator (``acg_codegen``)
 --------------------------------

@@ -392,6 +392,20 @@ TESTS += [
              plusargs=[*RF_BAND_RATE, "+code_bits=2"], timeout=1200),
 ]
 
+# Acquisition through the top (dv/env/top_acq_base.py): descriptor ring and map ring in system
+# memory, handover to tracking channels; the handover and race tests at the tracking tests'
+# clocks, the busy-fraction test at the nominal clocks with the port at 3 ns per sample (its
+# jobs' samples written before they start).
+TESTS += [
+    top_test("top_acq_handover", "test_top_acq_handover.py", "handset", plusargs=RF_BAND_RATE,
+             timeout=1500),
+    *[top_test(f"top_acq_race_{kind}", "test_top_acq_race.py", "handset",
+               plusargs=[*RF_BAND_RATE, f"+race={kind}"], timeout=1500)
+      for kind in ("directed", "random")],
+    top_test("top_acq_busy", "test_top_acq_busy.py", "handset", plusargs=["+rf0_period_ps=3000"],
+             timeout=900),
+]
+
 # ==== Correlation path: code generator, correlator lane, channel state RAM, scheduler ==========
 # Unit harnesses in dv/tb/codegen/, dv/tb/lane/ and dv/tb/sched/; the harness package
 # dv/tb/lane/acg_tb_lane_pkg.sv expands ACG_TYPEDEF_CORE for the configuration of the file list.
