@@ -1,7 +1,8 @@
-// Group-correlator acquisition unit (doc/units/acq.rst): front end (input stage, code load,
-// code RAM, replica, group correlator), integrator (mixer bank, coherent and non-coherent
-// integration, peak list, map records) and control (job queue, job sequencer, handover,
-// record merge, register window 0x0C000), with the arbiter that shares the DMA read client.
+// Group-correlator acquisition unit (the acquisition unit's specification): front end (input
+// stage, code load, code RAM, replica, group correlator), integrator (mixer bank, coherent and
+// non-coherent integration, peak list, map records) and control (job queue, job sequencer,
+// handover, record merge, register window 0x0C000), with the arbiter that shares the DMA read
+// client.
 //
 // DMA read client: the job queue (descriptors) and the code load (memory codes) request reads
 // through a round-robin arbiter; each accepted request pushes its requester into a FIFO of
@@ -107,7 +108,7 @@ module acg_acq #(
   logic                                                               q_rd_rsp_ready;
   logic                                                               disp_valid;
   logic                                                               disp_ready;
-  acq_desc_t                                                          disp_desc;
+  job_desc_t                                                          disp_desc;
   logic                                                               disp_rd_err;
   logic                                                               qerr_valid;
   logic                                                               qerr_stop;
@@ -177,7 +178,7 @@ module acg_acq #(
   logic          [               31:0]                                ho_dopp_centre;
   logic          [               31:0]                                ho_dopp_step;
   logic                                                               ho_band;
-  code_desc_t                                                         ho_code;
+  job_code_t                                                          ho_code;
   logic          [               31:0]                                ho_conf_age;
   logic                                                               ho_done;
   acq_status_e                                                        ho_status;

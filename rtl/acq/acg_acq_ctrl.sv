@@ -9,7 +9,7 @@
 // confirmation dwell issues first. Dwell completions, results and Z items reach their context
 // through three 2-entry owner FIFOs in issue order. The handover port has a registered owner,
 // set at the handover's acceptance and held until its done pulse.
-// Decisions: 16 N >= thr F with a 16-cycle shift-add product (also N = ncoh ncnc for n1).
+// Decisions: 16 N >= thr F with a 16-step shift-add product (also N = ncoh ncnc for n1).
 // Cycles: a job owns the correlator from its dispatch (idle correlator) or from the cycle after
 // the previous owner's release, until the last Z item of its last dwell (a handover job without
 // confirmation: that decision); job cycles count while it owns it, MAC cycles its Z items.
@@ -34,7 +34,7 @@ module acg_acq_ctrl #(
   // Dispatch from the job queue
   input logic disp_valid_i,  // a descriptor (or a failed read) is offered
   output logic disp_ready_o,  // taken in this cycle
-  input acg_acq_pkg::acq_desc_t disp_desc_i,
+  input acg_acq_pkg::job_desc_t disp_desc_i,
   input logic disp_rd_err_i,  // the offered item is a failed descriptor read
   // Code load (front end)
   output logic load_valid_o,  // load the job's codes
@@ -83,7 +83,7 @@ module acg_acq_ctrl #(
   output logic [31:0] ho_dopp_centre_o,
   output logic [31:0] ho_dopp_step_o,
   output logic ho_band_o,
-  output acg_acq_pkg::code_desc_t ho_code_o,  // the peak's code description
+  output acg_acq_pkg::job_code_t ho_code_o,  // the peak's code description
   output logic [31:0] ho_conf_age_o,  // cycles since the job was confirmed
   input logic ho_done_i,  // the handover ended (pulse)
   input acg_acq_pkg::acq_status_e ho_status_i,
@@ -124,7 +124,7 @@ module acg_acq_ctrl #(
   typedef logic [NumCtx-1:0] ctx_vec_t;
 
   // Per-context outputs.
-  acq_desc_t   [NumCtx-1:0]                                  desc;
+  job_desc_t   [NumCtx-1:0]                                  desc;
   ctx_vec_t                                                  free;
   ctx_vec_t                                                  check;
   ctx_vec_t                                                  corr;
@@ -147,7 +147,7 @@ module acg_acq_ctrl #(
   logic        [NumCtx-1:0][             31:0]               ho_wrap_m;
   logic        [NumCtx-1:0][CodeChipWidth-1:0]               ho_wrap_chip;
   logic        [NumCtx-1:0][CodeFracWidth-1:0]               ho_wrap_frac;
-  code_desc_t  [NumCtx-1:0]                                  ho_code;
+  job_code_t   [NumCtx-1:0]                                  ho_code;
   logic        [NumCtx-1:0][             31:0]               ho_conf_age;
   ctx_vec_t                                                  rec_req;
   logic        [NumCtx-1:0][     RecBeats-1:0][BeatBits-1:0] rec_beats;
@@ -191,28 +191,28 @@ module acg_acq_ctrl #(
   // ---------------------------------------------------------------------------------------------
   logic        next_ctx_d;
   logic        next_ctx_q;
-  logic        chk_accept;
-  acq_status_e chk_status;
-  sample_idx_t chk_n0;
+  logic        check_accept;
+  acq_status_e check_status;
+  sample_idx_t check_n0;
 
   // A failed descriptor read needs no context: it is taken at once and gives its ReadError
   // record (tag 0) through the record port, before the records of the jobs running then.
-  logic        fail_d;
-  logic        fail_q;
+  logic        read_fail_d;
+  logic        read_fail_q;
   logic        rec_busy_q;
-  logic        rec_fail_q;
+  logic        rec_read_fail_q;
 
-  assign disp_ready_o = disp_rd_err_i ? !fail_q : free[next_ctx_q];
+  assign disp_ready_o = disp_rd_err_i ? !read_fail_q : free[next_ctx_q];
 
   always_comb begin : dispatch
     take             = '0;
     take[next_ctx_q] = disp_valid_i && disp_ready_o && !disp_rd_err_i;
-    fail_d           = fail_q;
+    read_fail_d      = read_fail_q;
     if (disp_valid_i && disp_ready_o && disp_rd_err_i) begin
-      fail_d = 1'b1;
+      read_fail_d = 1'b1;
     end
-    if (rec_busy_q && rec_fail_q && rec_done_i) begin
-      fail_d = 1'b0;
+    if (rec_busy_q && rec_read_fail_q && rec_done_i) begin
+      read_fail_d = 1'b0;
     end
     ev_load_ready             = '0;
     ev_load_ready[next_ctx_q] = load_ready_i && load_valid_o;
@@ -225,7 +225,7 @@ module acg_acq_ctrl #(
   end
 
   `ACG_FF(next_ctx_q, next_ctx_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(fail_q, fail_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(read_fail_q, read_fail_d, 1'b0, clk_i, rst_ni)
 
   acg_acq_check #(
     .Cfg(Cfg)
@@ -234,19 +234,23 @@ module acg_acq_ctrl #(
     .rst_ni  (rst_ni),
     .desc_i  (desc[next_ctx_q]),
     .wr_idx_i(wr_idx_q),
-    .accept_o(chk_accept),
-    .status_o(chk_status),
-    .n0_o    (chk_n0)
+    .accept_o(check_accept),
+    .status_o(check_status),
+    .n0_o    (check_n0)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Product unit: 16 x 32 shift-add, most significant multiplier bit first, one 48-bit add per
-  // cycle. A waiting context holds its request; the product is consumed in the cycle after the
-  // last step (mul_done_q), in which no new product starts.
+  // cycle; the start takes the first partial product, MulSteps - 1 steps follow. A waiting
+  // context holds its request; the product is on mul_p_q in the cycle after the last step
+  // (mul_done_q), in which no new product starts, and the context registers what it needs
+  // from it then.
   // ---------------------------------------------------------------------------------------------
   logic                   mul_busy_d;
   logic                   mul_busy_q;
+  logic                   mul_done_d;
   logic                   mul_done_q;
+  logic                   mul_start;
   logic                   mul_ctx_d;
   logic                   mul_ctx_q;
   logic [MulCntWidth-1:0] mul_cnt_d;
@@ -262,28 +266,31 @@ module acg_acq_ctrl #(
     mul_busy_d = mul_busy_q;
     mul_ctx_d  = mul_ctx_q;
     mul_cnt_d  = mul_cnt_q;
+    mul_start  = 1'b0;
     mul_a_d    = mul_a_q << 1;
     mul_b_d    = mul_b_q;
     mul_p_d    = (mul_p_q << 1) + (mul_a_q[15] ? ProdWidth'(mul_b_q) : '0);
     if (mul_busy_q) begin
       mul_cnt_d = mul_cnt_q + 1'b1;
-      if (mul_cnt_q == MulCntWidth'(MulSteps - 1)) begin
+      if (mul_cnt_q == MulCntWidth'(MulSteps - 2)) begin
         mul_busy_d = 1'b0;
       end
     end else if ((mul_req != '0) && !mul_done_q) begin
+      mul_start  = 1'b1;
       mul_ctx_d  = !mul_req[0];
       mul_busy_d = 1'b1;
       mul_cnt_d  = '0;
-      mul_a_d    = mul_a[mul_ctx_d];
+      mul_a_d    = mul_a[mul_ctx_d] << 1;
       mul_b_d    = mul_b[mul_ctx_d];
-      mul_p_d    = '0;
+      mul_p_d    = mul_a[mul_ctx_d][15] ? ProdWidth'(mul_b[mul_ctx_d]) : '0;
     end
+    mul_done_d        = mul_busy_q && !mul_busy_d;
     ev_mul            = '0;
     ev_mul[mul_ctx_q] = mul_done_q;
   end
 
   `ACG_FF(mul_busy_q, mul_busy_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(mul_done_q, mul_busy_q && !mul_busy_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(mul_done_q, mul_done_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(mul_ctx_q, mul_ctx_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(mul_cnt_q, mul_cnt_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(mul_a_q, mul_a_d, mul_busy_d || mul_busy_q, clk_i)
@@ -463,7 +470,7 @@ module acg_acq_ctrl #(
   logic rec_busy_d;
   logic rec_ctx_d;
   logic rec_ctx_q;
-  logic rec_fail_d;
+  logic rec_read_fail_d;
 
   always_comb begin : handover_port
     ho_ctx = ho_sel_q;
@@ -490,34 +497,34 @@ module acg_acq_ctrl #(
 
   always_comb begin : ports
     rec_busy_d = rec_busy_q;
-    rec_ctx_d  = rec_ctx_q;
-    rec_fail_d = rec_fail_q;
+    rec_ctx_d = rec_ctx_q;
+    rec_read_fail_d = rec_read_fail_q;
     if (rec_busy_q && rec_done_i) begin
       rec_busy_d = 1'b0;
-    end else if (!rec_busy_q && fail_q) begin
+    end else if (!rec_busy_q && read_fail_q) begin
       rec_busy_d = 1'b1;
-      rec_fail_d = 1'b1;
+      rec_read_fail_d = 1'b1;
     end else if (!rec_busy_q && (rec_req != '0)) begin
       rec_busy_d = 1'b1;
-      rec_fail_d = 1'b0;
-      rec_ctx_d  = !rec_req[0];
+      rec_read_fail_d = 1'b0;
+      rec_ctx_d = !rec_req[0];
     end
     ev_rec            = '0;
-    ev_rec[rec_ctx_q] = rec_busy_q && !rec_fail_q && rec_done_i;
+    ev_rec[rec_ctx_q] = rec_busy_q && !rec_read_fail_q && rec_done_i;
   end
 
   `ACG_FF(rec_busy_q, rec_busy_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(rec_ctx_q, rec_ctx_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(rec_fail_q, rec_fail_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(rec_read_fail_q, rec_read_fail_d, 1'b0, clk_i, rst_ni)
 
   // The record of a failed descriptor read: no descriptor, no job, only its status.
-  job_beat0_t fail_beat0;
+  job_beat0_t read_fail_beat0;
 
   always_comb begin : fail_record
-    fail_beat0          = '0;
-    fail_beat0.rec_type = RecJobDone;
-    fail_beat0.status   = AcqReadError;
-    fail_beat0.ho_chan  = NoChannel;
+    read_fail_beat0          = '0;
+    read_fail_beat0.rec_type = RecJobDone;
+    read_fail_beat0.status   = AcqReadError;
+    read_fail_beat0.ho_chan  = NoChannel;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -532,9 +539,9 @@ module acg_acq_ctrl #(
       .rst_ni          (rst_ni),
       .take_i          (take[c]),
       .desc_i          (disp_desc_i),
-      .chk_accept_i    (chk_accept),
-      .chk_status_i    (chk_status),
-      .chk_n0_i        (chk_n0),
+      .check_accept_i  (check_accept),
+      .check_status_i  (check_status),
+      .check_n0_i      (check_n0),
       .desc_o          (desc[c]),
       .free_o          (free[c]),
       .check_o         (check[c]),
@@ -604,7 +611,9 @@ module acg_acq_ctrl #(
   // Port payloads of the context that holds each port
   // ---------------------------------------------------------------------------------------------
   assign load_valid_o = load_req[next_ctx_q];
-  assign load_codes_o = desc[next_ctx_q].code;
+  for (genvar g = 0; g < NG; g++) begin : gen_load_code
+    assign load_codes_o[g] = code_desc(desc[next_ctx_q].code[g]);
+  end
   assign load_groups_o = desc[next_ctx_q].b0.groups;
   assign load_buf_o = next_ctx_q;
   assign lerr_valid_o = load_wait[next_ctx_q] && load_done_i && load_error_i;
@@ -635,9 +644,9 @@ module acg_acq_ctrl #(
     job_cycles_o  = job_cycles[rec_ctx_q];
     job_mac_o     = job_mac[rec_ctx_q];
     job_refused_o = job_refused[rec_ctx_q];
-    if (rec_fail_q) begin
+    if (rec_read_fail_q) begin
       rec_beats_o    = '0;
-      rec_beats_o[0] = fail_beat0;
+      rec_beats_o[0] = read_fail_beat0;
       job_tag_o      = '0;
       job_status_o   = AcqReadError;
       job_chan_o     = NoChannel;
@@ -647,7 +656,7 @@ module acg_acq_ctrl #(
     end
   end
 
-  assign idle_o = (free == '1) && !fail_q && !run_busy_q && !rec_busy_q && !mul_busy_q
+  assign idle_o = (free == '1) && !read_fail_q && !run_busy_q && !rec_busy_q && !mul_busy_q
                 && !mul_done_q;
 
   // Status of the owner FIFOs: checked below, not otherwise used.
@@ -709,12 +718,42 @@ module acg_acq_ctrl #(
   `ACG_ASSERT(corr_owned, (corr != '0) |-> owner_valid_q, clk_i, rst_ni)
   `ACG_ASSERT(mul_no_overlap, mul_done_q |-> !mul_busy_q, clk_i, rst_ni)
   // The shift-add product is the exact product of the operands taken at its start.
-  logic [15:0] chk_a_q;
-  logic [31:0] chk_b_q;
-  `ACG_FFLNR(chk_a_q, mul_a_d, !mul_busy_q && mul_busy_d, clk_i)
-  `ACG_FFLNR(chk_b_q, mul_b_d, !mul_busy_q && mul_busy_d, clk_i)
-  `ACG_ASSERT(mul_exact, mul_done_q |-> (mul_p_q == ProdWidth'(chk_a_q) * ProdWidth'(chk_b_q)),
+  logic [15:0] expect_a_q;
+  logic [31:0] expect_b_q;
+  `ACG_FFLNR(expect_a_q, mul_a[mul_ctx_d], mul_start, clk_i)
+  `ACG_FFLNR(expect_b_q, mul_b[mul_ctx_d], mul_start, clk_i)
+  `ACG_ASSERT(mul_exact,
+              mul_done_q |-> (mul_p_q == ProdWidth'(expect_a_q) * ProdWidth'(expect_b_q)), clk_i,
+              rst_ni)
+  // Issue order: detection dwells issue in the order their jobs became ready, which is the
+  // dispatch order of the accepted jobs (a model of two entries, oldest first).
+  logic     [1:0] order_cnt_d;
+  logic     [1:0] order_cnt_q;
+  ctx_vec_t       order_ctx_d;
+  ctx_vec_t       order_ctx_q;
+  logic           ready_push;
+  logic           issue_pop;
+  assign ready_push = load_wait[next_ctx_q] && load_done_i && !load_error_i;
+  assign issue_pop  = run_hs && !run_conf_q;
+  always_comb begin : issue_order_model
+    order_cnt_d = order_cnt_q;
+    order_ctx_d = order_ctx_q;
+    if (issue_pop) begin
+      order_ctx_d[0] = order_ctx_q[1];
+      order_cnt_d    = order_cnt_q - 1'b1;
+    end
+    if (ready_push) begin
+      order_ctx_d[order_cnt_d[0]] = next_ctx_q;
+      order_cnt_d                 = order_cnt_d + 1'b1;
+    end
+  end
+  `ACG_FF(order_cnt_q, order_cnt_d, '0, clk_i, rst_ni)
+  `ACG_FF(order_ctx_q, order_ctx_d, '0, clk_i, rst_ni)
+  `ACG_ASSERT(issue_in_order, issue_pop |-> (order_cnt_q != '0) && (run_ctx_q == order_ctx_q[0]),
               clk_i, rst_ni)
+  `ACG_ASSERT(issue_order_bound, order_cnt_q <= 2'(NumCtx), clk_i, rst_ni)
+  `ACG_ASSERT(issue_ptr_oldest, (order_cnt_q != '0) |-> (issue_ptr_q == order_ctx_q[0]), clk_i,
+              rst_ni)
   `ACG_COVER(cover_two_dwells, (fifo_level[1] == 2'd2), clk_i, rst_ni)
   `ACG_COVER(cover_conf_issue, run_hs && run_conf_q, clk_i, rst_ni)
 `endif

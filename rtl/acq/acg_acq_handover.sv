@@ -1,21 +1,21 @@
 // Acquisition handover: start values of a confirmed signal, channel allocation and the
-// ChanCmdHandover command to the channel's scheduler (doc/units/acq.rst, "Confirmation and
-// handover", "Channel allocation", "Race with a host release", "Handover latency").
-//
-// Function: a request carries the confirmation peak (g, h1, b1), n1, m_w, p_w and the job's
-// fields. The start values (start_idx = n1 + A (m_w - h1 + T - 1), carr_rate = dopp_centre +
-// (b1 - B/2) dopp_step) take CalcSteps cycles, one add each. Meanwhile the candidate vector
-// pool AND free state AND NOT tried goes through a registered priority encoder (SearchLatency
-// cycles: the vector, groups of 16, the lowest group). The lowest candidate gets the command on
-// lane c mod NL, valid held until ready; a refusal marks the channel tried and the search runs
-// again on the updated vector; no candidate left answers NoChannel. HandedOver or HoCfgError:
-// the scheduler answers a START one cycle after it took effect, so the channel's state in the
-// cycle of the done pulse is already the result (ChanStarting, or ChanCfgError for an illegal
-// configuration); it is sampled there, never later or earlier, and asserted to be one of two.
+// ChanCmdHandover command to the channel's scheduler (the acquisition unit's specification,
+// section Confirmation and handover: Channel allocation, Race with a host release, Handover
+// latency). A request carries the confirmation peak (g, h1, b1), n1, m_w, p_w, the job's fields
+// and the cycles since the job was confirmed. The start values (start_idx = n1 + A (m_w - h1 +
+// T - 1), carr_rate = dopp_centre + (b1 - B/2) dopp_step) take CalcSteps cycles, one add each.
+// Meanwhile the vector pool AND free state AND NOT tried goes through a registered priority
+// encoder (SearchLatency cycles: the vector, groups of 16, the lowest group). The lowest
+// candidate gets the command on lane c mod NL; a refusal marks it tried and the search runs
+// again; no candidate left answers NoChannel. HandedOver or HoCfgError: the scheduler answers
+// a START one cycle after it took effect, so the channel's state in the cycle of the done pulse
+// is already the result (ChanStarting, or ChanCfgError for an illegal configuration); that
+// state is sampled there, never later or earlier, and is asserted to be one of the two.
 // Latency: the command is offered CalcSteps + 1 cycles after the request at the earliest; a
-// refusal costs SearchLatency + 1 cycles. lat_valid_o pulses at the first grant of the
-// handed-over channel with the cycles from the confirmation, saturating. Handshakes: req
-// valid/ready; cmd valid/ready per lane, one command outstanding; answers and grants pulses.
+// refusal costs SearchLatency + 1 cycles; done one cycle after the scheduler's done. lat_valid_o
+// pulses at the first grant of the handed-over channel with the cycles from the confirmation
+// to that grant, saturating. Handshakes: req valid/ready; cmd valid/ready per lane, valid held
+// until ready, one command outstanding; the answers and grants are one-cycle pulses.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -43,7 +43,7 @@ module acg_acq_handover #(
   input logic [31:0] req_dopp_centre_i,  // descriptor dopp_centre
   input logic [31:0] req_dopp_step_i,  // descriptor dopp_step
   input logic req_band_i,  // the job's band
-  input acg_acq_pkg::code_desc_t req_code_i,  // code description g
+  input acg_acq_pkg::job_code_t req_code_i,  // code description g
   input logic [31:0] req_conf_age_i,  // cycles since the job was confirmed, saturating
   input acg_acq_pkg::ho_template_t [acg_acq_pkg::NumTemplates-1:0] templates_i,
   // Answer to the job sequencer
@@ -124,14 +124,18 @@ module acg_acq_handover #(
   logic         [CodeChipWidth-1:0] wrap_chip_q;
   logic         [CodeFracWidth-1:0] wrap_frac_q;
   logic         [CodeRateWidth-1:0] code_rate_q;
-  logic         [             31:0] centre_q;
-  logic         [             31:0] dstep_q;
+  logic         [             31:0] dopp_centre_q;
+  logic         [             31:0] dopp_step_q;
   logic                             band_q;
-  code_desc_t                       code_q;
-  ho_template_t                     templ_q;
+  job_code_t                        code_q;
+  ho_template_t                     template_d;
+  ho_template_t                     template_q;
 
   assign req_ready_o = (state_q == HoIdle);
   assign accept      = req_valid_i && req_ready_o;
+  // The template is taken with the request, so that a template write cannot change a command
+  // on offer.
+  assign template_d  = templates_i[req_code_i.templ];
 
   `ACG_FFLNR(n1_q, req_n1_i, accept, clk_i)
   `ACG_FFLNR(rate_q, req_rate_i, accept, clk_i)
@@ -141,16 +145,15 @@ module acg_acq_handover #(
   `ACG_FFLNR(wrap_chip_q, req_wrap_chip_i, accept, clk_i)
   `ACG_FFLNR(wrap_frac_q, req_wrap_frac_i, accept, clk_i)
   `ACG_FFLNR(code_rate_q, req_code_rate_i, accept, clk_i)
-  `ACG_FFLNR(centre_q, req_dopp_centre_i, accept, clk_i)
-  `ACG_FFLNR(dstep_q, req_dopp_step_i, accept, clk_i)
+  `ACG_FFLNR(dopp_centre_q, req_dopp_centre_i, accept, clk_i)
+  `ACG_FFLNR(dopp_step_q, req_dopp_step_i, accept, clk_i)
   `ACG_FFLNR(band_q, req_band_i, accept, clk_i)
   `ACG_FFLNR(code_q, req_code_i, accept, clk_i)
-  // The template is taken with the request, so that a template write cannot change a command
-  // on offer.
-  `ACG_FFLNR(templ_q, templates_i[req_code_i.templ], accept, clk_i)
+  `ACG_FFLNR(template_q, template_d, accept, clk_i)
 
-  logic unused_code_rsvd;
-  assign unused_code_rsvd = ^{code_q.rsvd_110, code_q.rsvd_30, code_q.rsvd_9, code_q.templ};
+  // The template index is used with the request.
+  logic unused_code_templ;
+  assign unused_code_templ = ^code_q.templ;
 
   // ---------------------------------------------------------------------------------------------
   // Start values: one add per step
@@ -159,8 +162,8 @@ module acg_acq_handover #(
   logic        [   DiffWidth-1:0] diff_q;
   sample_idx_t                    start_d;
   sample_idx_t                    start_q;
-  logic        [            31:0] acc_d;
-  logic        [            31:0] acc_q;
+  logic        [            31:0] carr_off_d;
+  logic        [            31:0] carr_off_q;
   logic        [            31:0] carr_d;
   logic        [            31:0] carr_q;
   logic        [     MagBits-1:0] bin_mag;
@@ -175,12 +178,12 @@ module acg_acq_handover #(
     bin_bits = (2 ** StepWidth)'(bin_mag);
     diff_d = diff_q;
     start_d = start_q;
-    acc_d = acc_q;
+    carr_off_d = carr_off_q;
     carr_d = carr_q;
     if (state_q == HoCalc) begin
       if (step_q == '0) begin
         diff_d = DiffWidth'(wrap_m_q) + DiffWidth'(T - 1) - DiffWidth'(hyp_q);
-        acc_d  = '0;
+        carr_off_d = '0;
       end
       if (step_q == StepWidth'(1)) begin
         // A diff: A = 4 >> rate band samples per correlator sample.
@@ -188,17 +191,18 @@ module acg_acq_handover #(
       end
       // |b1 - B/2| dopp_step, one shifted partial product per step.
       if (32'(step_q) < MagBits) begin
-        acc_d = ((step_q == '0) ? 32'd0 : acc_q) + (bin_bits[step_q] ? (dstep_q << step_q) : 32'd0);
+        carr_off_d = ((step_q == '0) ? 32'd0 : carr_off_q)
+                   + (bin_bits[step_q] ? (dopp_step_q << step_q) : 32'd0);
       end
       if (32'(step_q) == MagBits) begin
-        carr_d = bin_neg ? (centre_q - acc_q) : (centre_q + acc_q);
+        carr_d = bin_neg ? (dopp_centre_q - carr_off_q) : (dopp_centre_q + carr_off_q);
       end
     end
   end
 
   `ACG_FFLNR(diff_q, diff_d, state_q == HoCalc, clk_i)
   `ACG_FFLNR(start_q, start_d, state_q == HoCalc, clk_i)
-  `ACG_FFLNR(acc_q, acc_d, state_q == HoCalc, clk_i)
+  `ACG_FFLNR(carr_off_q, carr_off_d, state_q == HoCalc, clk_i)
   `ACG_FFLNR(carr_q, carr_d, state_q == HoCalc, clk_i)
 
   // ---------------------------------------------------------------------------------------------
@@ -206,22 +210,26 @@ module acg_acq_handover #(
   // ---------------------------------------------------------------------------------------------
   chan_vec_t                                        free_q;
   chan_vec_t                                        cand_q;
-  logic      [    NumGroups-1:0]                    grp_any_d;
-  logic      [    NumGroups-1:0]                    grp_any_q;
-  logic      [    NumGroups-1:0][GroupIdxWidth-1:0] grp_idx_d;
-  logic      [    NumGroups-1:0][GroupIdxWidth-1:0] grp_idx_q;
+  logic      [    NumGroups-1:0]                    group_any_d;
+  logic      [    NumGroups-1:0]                    group_any_q;
+  logic      [    NumGroups-1:0][GroupIdxWidth-1:0] group_idx_d;
+  logic      [    NumGroups-1:0][GroupIdxWidth-1:0] group_idx_q;
   logic                                             sel_any;
-  logic      [GroupSelWidth-1:0]                    sel_grp;
+  logic      [GroupSelWidth-1:0]                    sel_group;
   logic                                             sel_valid_q;
   chan_t                                            sel_chan_q;
 
+  chan_vec_t                                        free_d;
+  chan_vec_t                                        cand_d;
+
   for (genvar c = 0; c < NC; c++) begin : gen_chan_state
-    chan_state_e state;
-    assign state = chan_state_i[c%NL][c/NL];
-    `ACG_FF(free_q[c], state inside {ChanIdle, ChanOverrun, ChanCfgError}, 1'b0, clk_i, rst_ni)
+    assign free_d[c] = chan_state_i[c%NL][c/NL] inside {ChanIdle, ChanOverrun, ChanCfgError};
   end
 
-  `ACG_FF(cand_q, pool_i & free_q & ~tried_q, '0, clk_i, rst_ni)
+  assign cand_d = pool_i & free_q & ~tried_q;
+
+  `ACG_FF(free_q, free_d, '0, clk_i, rst_ni)
+  `ACG_FF(cand_q, cand_d, '0, clk_i, rst_ni)
 
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group
     logic [GroupSize-1:0] gnt;
@@ -230,33 +238,37 @@ module acg_acq_handover #(
     ) i_group (
       .req_i    (cand_q[g*GroupSize+:GroupSize]),
       .gnt_o    (gnt),
-      .gnt_idx_o(grp_idx_d[g]),
-      .valid_o  (grp_any_d[g])
+      .gnt_idx_o(group_idx_d[g]),
+      .valid_o  (group_any_d[g])
     );
     logic unused_gnt;
     assign unused_gnt = ^gnt;
   end
 
-  `ACG_FF(grp_any_q, grp_any_d, '0, clk_i, rst_ni)
-  `ACG_FF(grp_idx_q, grp_idx_d, '0, clk_i, rst_ni)
+  `ACG_FF(group_any_q, group_any_d, '0, clk_i, rst_ni)
+  `ACG_FF(group_idx_q, group_idx_d, '0, clk_i, rst_ni)
 
   logic [NumGroups-1:0] sel_gnt;
 
   acg_arb_fixed #(
     .N(NumGroups)
   ) i_group_sel (
-    .req_i    (grp_any_q),
+    .req_i    (group_any_q),
     .gnt_o    (sel_gnt),
-    .gnt_idx_o(sel_grp),
+    .gnt_idx_o(sel_group),
     .valid_o  (sel_any)
   );
 
   logic unused_sel_gnt;
   assign unused_sel_gnt = ^sel_gnt;
 
+  chan_t sel_chan_d;
+
+  // GroupSize is a power of two: the channel is the group number above the index in the group.
+  assign sel_chan_d = ChanWidth'(32'(sel_group) * GroupSize + 32'(group_idx_q[sel_group]));
+
   `ACG_FF(sel_valid_q, sel_any, 1'b0, clk_i, rst_ni)
-  `ACG_FF(sel_chan_q, ChanWidth'(32'(sel_grp) * GroupSize + 32'(grp_idx_q[sel_grp])), '0, clk_i,
-          rst_ni)
+  `ACG_FF(sel_chan_q, sel_chan_d, '0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
   // Handover sequence
@@ -347,11 +359,24 @@ module acg_acq_handover #(
   `ACG_FF(tried_q, tried_d, '0, clk_i, rst_ni)
   `ACG_FF(chan_q, chan_d, '0, clk_i, rst_ni)
   `ACG_FF(cfg_error_q, cfg_error_d, 1'b0, clk_i, rst_ni)
+
+  // The answer: channel and start index only when a channel took the command.
+  logic        [15:0] chan_ans_d;
+  sample_idx_t        start_ans_d;
+
+  always_comb begin : answer
+    chan_ans_d  = 16'(chan_q);
+    start_ans_d = start_q;
+    if (status_d == AcqNoChannel) begin
+      chan_ans_d  = NoChannel;
+      start_ans_d = '0;
+    end
+  end
+
   `ACG_FF(done_o, done_d, 1'b0, clk_i, rst_ni)
   `ACG_FFL(status_o, status_d, done_d, AcqNoChannel, clk_i, rst_ni)
-  `ACG_FFL(chan_o, (status_d == AcqNoChannel) ? NoChannel : 16'(chan_q), done_d, NoChannel, clk_i,
-           rst_ni)
-  `ACG_FFL(start_idx_o, (status_d == AcqNoChannel) ? '0 : start_q, done_d, '0, clk_i, rst_ni)
+  `ACG_FFL(chan_o, chan_ans_d, done_d, NoChannel, clk_i, rst_ni)
+  `ACG_FFL(start_idx_o, start_ans_d, done_d, '0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
   // Command: ChanCmdHandover with the description's configuration and the template's fields
@@ -374,10 +399,10 @@ module acg_acq_handover #(
     cmd_o.cfg.lfsr_b_taps = code_q.b_taps;
     cmd_o.cfg.lfsr_b_init = code_q.b_init;
     cmd_o.cfg.boc_en = code_q.boc_en;
-    cmd_o.cfg.sec_len = templ_q.sec_len;
-    cmd_o.cfg.sec_code = templ_q.sec_code;
-    cmd_o.cfg.epoch_periods = templ_q.epoch_periods;
-    cmd_o.cfg.loop_closed = templ_q.loop_closed;
+    cmd_o.cfg.sec_len = template_q.sec_len;
+    cmd_o.cfg.sec_code = template_q.sec_code;
+    cmd_o.cfg.epoch_periods = template_q.epoch_periods;
+    cmd_o.cfg.loop_closed = template_q.loop_closed;
     cmd_o.start.start_idx = start_q;
     cmd_o.start.code_chip = wrap_chip_q;
     cmd_o.start.code_frac = wrap_frac_q;
@@ -386,8 +411,8 @@ module acg_acq_handover #(
     cmd_o.start.carr_phase = '0;
     cmd_o.shadow.code_rate = code_rate_q;
     cmd_o.shadow.carr_rate = carr_q;
-    cmd_o.shadow.profile = templ_q.profile;
-    cmd_o.shadow.tap_spacing = templ_q.tap_spacing;
+    cmd_o.shadow.profile = template_q.profile;
+    cmd_o.shadow.tap_spacing = template_q.tap_spacing;
   end
 
   for (genvar l = 0; l < NL; l++) begin : gen_cmd_valid
@@ -480,6 +505,26 @@ module acg_acq_handover #(
   `ACG_ASSERT(done_state_settled, start_done |-> done_state inside {ChanStarting, ChanCfgError},
               clk_i, rst_ni)
   `ACG_ASSERT(done_state_not_idle, start_done |-> done_state != ChanIdle, clk_i, rst_ni)
+  // The settle counter: loaded with SearchLatency at a request or a refusal only, then down by
+  // one to 0, where it stays.
+  logic settle_legal;
+  assign settle_legal = (settle_d == 2'(SearchLatency)) || (settle_d == settle_q - 2'd1)
+                     || ((settle_d == '0) && (settle_q == '0));
+  `ACG_ASSERT(settle_bound, settle_legal, clk_i, rst_ni)
+  `ACG_ASSERT(settle_reload,
+              (settle_d > settle_q) |-> accept || ((state_q == HoWait) && lane_refused), clk_i,
+              rst_ni)
+  `ACG_ASSERT(settle_in_search, (settle_q != '0) |-> (state_q inside {HoCalc, HoSearch}), clk_i,
+              rst_ni)
+  // The tried vector: empty at the start of a handover, one channel more per refusal, and the
+  // commanded channel is never one tried before.
+  `ACG_ASSERT(tried_clear, accept |=> (tried_q == '0), clk_i, rst_ni)
+  `ACG_ASSERT(tried_one_more, $onehot0(tried_d & ~tried_q)
+              && ((tried_q & ~tried_d) == '0) || accept, clk_i, rst_ni)
+  `ACG_ASSERT(tried_not_offered, (state_q == HoCmd) |-> !tried_q[chan_q], clk_i, rst_ni)
+  `ACG_ASSERT(tried_only_refused,
+              (tried_d != tried_q) && !accept |-> (state_q == HoWait) && lane_refused, clk_i,
+              rst_ni)
   `ACG_COVER(cover_refused, (state_q == HoWait) && lane_refused, clk_i, rst_ni)
   `ACG_COVER(cover_no_channel, done_o && (status_o == AcqNoChannel), clk_i, rst_ni)
   `ACG_COVER(cover_latency, lat_valid_o, clk_i, rst_ni)

@@ -1,18 +1,18 @@
 // One job context of the acquisition job sequencer: the descriptor, the job's state from its
 // dispatch to its job-done record, the results of its dwells, its cycle counts and its record
-// beats (doc/units/acq.rst, "Confirmation and handover", "Job completion", "Statuses").
-//
+// beats (the acquisition unit's specification, sections Confirmation and handover, Job queue:
+// Job completion and Statuses).
 // States: Free -> Check -> Checked -> (handover: Size) -> Load -> LoadWait -> Ready -> Det ->
 // DetEval -> (handover and detected: ConfReady -> Conf -> ConfEval -> HoReq -> HoWait) ->
 // Record -> Free. A refused descriptor, an invalid start, a failed read, an aborted dwell, no
 // detection or no confirmation go to Record at once with their status. A dwell is complete
 // when both its completion (done_i) and its result (res_i) have come, in either order.
 // Decisions use the shared product unit: N = ncoh ncnc for n1 = n0 + A N T (Size), and thr F
-// for 16 N >= thr F (DetEval, ConfEval; both sides exact in 48 bits).
+// for 16 N >= thr F (DetEval, ConfEval). The product comes with mul_done_i; the 48-bit compare
+// and n1 are registered then, and the state acts in the next cycle.
 // Cycles: job cycles count while owner_i (from the dispatch cycle when the correlator was
 // idle); MAC cycles count the job's Z items; corr_end_o marks the end of the job's use of the
-// correlator (the last Z item of its last dwell, or any way to Record). conf_age_o counts the
-// cycles since the job was confirmed, for ACQ_HO_LATENCY.
+// correlator. conf_age_o counts the cycles since the job was confirmed (for ACQ_HO_LATENCY).
 // Latency: every event acts at the end of its cycle; rec_beats_o and the job_* outputs are
 // combinational from the context's registers. Handshakes: the *_req_o levels hold until their
 // *_ready_i / *_done_i; all event inputs are one-cycle pulses routed to this context.
@@ -30,11 +30,11 @@ module acg_acq_job #(
   input logic rst_ni,  // asynchronous reset, active low
   // Dispatch and checks
   input logic take_i,  // a descriptor is dispatched into this context
-  input acg_acq_pkg::acq_desc_t desc_i,  // the descriptor
-  input logic chk_accept_i,  // check result of this context's descriptor, valid in Checked
-  input acg_acq_pkg::acq_status_e chk_status_i,
-  input acg_pkg::sample_idx_t chk_n0_i,
-  output acg_acq_pkg::acq_desc_t desc_o,  // the descriptor held
+  input acg_acq_pkg::job_desc_t desc_i,  // the descriptor's fields
+  input logic check_accept_i,  // check result of this context's descriptor, valid in Checked
+  input acg_acq_pkg::acq_status_e check_status_i,
+  input acg_pkg::sample_idx_t check_n0_i,
+  output acg_acq_pkg::job_desc_t desc_o,  // the descriptor held
   output logic free_o,  // no job
   output logic check_o,  // the descriptor is at the checks (state Check)
   // Correlator ownership
@@ -46,7 +46,7 @@ module acg_acq_job #(
   output logic mul_req_o,  // a product is needed, held until mul_done_i
   output logic [15:0] mul_a_o,  // its operands
   output logic [31:0] mul_b_o,
-  input logic mul_done_i,  // the product for this context (pulse)
+  input logic mul_done_i,  // the product for this context is on mul_p_i (pulse)
   input logic [47:0] mul_p_i,  // a b
   // Code load
   output logic load_req_o,  // the code load is requested
@@ -90,7 +90,7 @@ module acg_acq_job #(
   output logic [31:0] ho_wrap_m_o,
   output logic [acg_pkg::CodeChipWidth-1:0] ho_wrap_chip_o,
   output logic [acg_pkg::CodeFracWidth-1:0] ho_wrap_frac_o,
-  output acg_acq_pkg::code_desc_t ho_code_o,
+  output acg_acq_pkg::job_code_t ho_code_o,
   output logic [31:0] ho_conf_age_o,  // cycles since the confirmation, saturating
   // Job-done record
   output logic rec_req_o,  // the record waits
@@ -142,21 +142,22 @@ module acg_acq_job #(
 
   // Confirmation peak against the detection peak: same code, hypothesis within HypTol, bin
   // within BinTol.
+  // |h1 - h0| <= HypTol as 0 <= h1 + HypTol - h0 <= 2 HypTol: one three-input add, no negation.
   function automatic logic conf_match(logic [7:0] code1, logic [15:0] h1, logic [7:0] b1,
                                       logic [7:0] code0, logic [15:0] h0, logic [7:0] b0);
-    logic [16:0] dh;
-    logic [ 8:0] db;
-    dh = {1'b0, h1} - {1'b0, h0};
-    db = {1'b0, b1} - {1'b0, b0};
-    return (code1 == code0) && ((dh[16] ? -dh : dh) <= 17'(HypTol))
-        && ((db[8] ? -db : db) <= 9'(BinTol));
+    logic [17:0] dh;
+    logic [ 9:0] db;
+    dh = {2'b0, h1} + 18'(HypTol) - {2'b0, h0};
+    db = {2'b0, b1} + 10'(BinTol) - {2'b0, b0};
+    return (code1 == code0) && !dh[17] && (dh <= 18'(2 * HypTol)) && !db[9]
+        && (db <= 10'(2 * BinTol));
   endfunction
 
   ctx_state_e                                           state_d;
   ctx_state_e                                           state_q;
   acq_status_e                                          status_d;
   acq_status_e                                          status_q;
-  acq_desc_t                                            desc_q;
+  job_desc_t                                            desc_q;
   sample_idx_t                                          n0_q;
   sample_idx_t                                          n1_q;
   logic                                                 n0_ok_d;
@@ -169,7 +170,7 @@ module acg_acq_job #(
   logic                                                 res_seen_q;
   logic                                                 aborted_d;
   logic                                                 aborted_q;
-  dwell_status_e                                        dwell_st_q;
+  dwell_status_e                                        dwell_status_q;
   logic                                                 peaks_ok_d;
   logic                                                 peaks_ok_q;
   logic                                                 det_ok_d;
@@ -177,6 +178,15 @@ module acg_acq_job #(
   logic                                                 det_hit_d;
   logic                                                 det_hit_q;
   logic          [              3:0]                    det_count_q;
+  logic                                                 prod_ready_q;
+  logic                                                 thr_hit_d;
+  logic                                                 thr_hit_q;
+  sample_idx_t                                          n1_d;
+  logic                                                 ho_ok_d;
+  logic                                                 conf_has_d;
+  logic                                                 conf_match_d;
+  logic          [             31:0]                    conf_age_d;
+  logic          [             31:0]                    conf_age_q;
   peak_t         [           NP-1:0]                    det_peaks_q;
   logic          [             31:0]                    det_floor_q;
   logic          [           NG-1:0][CodeChipWidth-1:0] rho_chip_q;
@@ -185,8 +195,6 @@ module acg_acq_job #(
   logic                                                 conf_ok_q;
   logic                                                 conf_has_q;
   logic                                                 conf_match_q;
-  logic          [             31:0]                    conf_age_d;
-  logic          [             31:0]                    conf_age_q;
   logic                                                 confirmed_d;
   logic                                                 confirmed_q;
   peak_t                                                conf_peak_q;
@@ -204,23 +212,22 @@ module acg_acq_job #(
   logic          [             31:0]                    job_cnt_q;
   logic          [             31:0]                    mac_cnt_d;
   logic          [             31:0]                    mac_cnt_q;
-  peak_t         [           NP-1:0]                    res_pk;
+  peak_t         [           NP-1:0]                    res_peaks;
   logic                                                 in_det;
   logic                                                 in_conf;
-  logic                                                 hit;
   logic                                                 dwell_end;
-  logic          [ CodeIdxWidth-1:0]                    g0;
+  logic          [ CodeIdxWidth-1:0]                    det_code;
 
-  assign in_det  = (state_q == CtxDet);
-  assign in_conf = (state_q == CtxConf);
-  assign g0      = det_peaks_q[0].code[CodeIdxWidth-1:0];
+  assign in_det   = (state_q == CtxDet);
+  assign in_conf  = (state_q == CtxConf);
+  assign det_code = det_peaks_q[0].code[CodeIdxWidth-1:0];
 
   always_comb begin : result_peaks
     for (int unsigned k = 0; k < NP; k++) begin
-      res_pk[k].amp  = res_peaks_i[k].amp;
-      res_pk[k].code = res_peaks_i[k].code;
-      res_pk[k].bin  = res_peaks_i[k].bin;
-      res_pk[k].hyp  = res_peaks_i[k].hyp;
+      res_peaks[k].amp  = res_peaks_i[k].amp;
+      res_peaks[k].code = res_peaks_i[k].code;
+      res_peaks[k].bin  = res_peaks_i[k].bin;
+      res_peaks[k].hyp  = res_peaks_i[k].hyp;
     end
   end
 
@@ -241,9 +248,6 @@ module acg_acq_job #(
     conf_ok_d = conf_ok_q;
     confirmed_d = confirmed_q;
     dwell_end = done_seen_q && res_seen_q;
-    // 16 N >= thr F on the peak 0 of the dwell being decided.
-    hit = ((ProdWidth'((state_q == CtxConfEval) ? conf_peak_q.amp : det_peaks_q[0].amp)
-            << ThrFracBits) >= mul_p_i);
     if (run_hs_i) begin
       done_seen_d = 1'b0;
       res_seen_d  = 1'b0;
@@ -265,16 +269,16 @@ module acg_acq_job #(
       end
       CtxCheck: state_d = CtxChecked;
       CtxChecked: begin
-        if (!chk_accept_i) begin
+        if (!check_accept_i) begin
           state_d  = CtxRecord;
-          status_d = chk_status_i;
+          status_d = check_status_i;
         end else begin
           state_d = desc_q.b0.handover ? CtxSize : CtxLoad;
           n0_ok_d = 1'b1;
         end
       end
       CtxSize: begin
-        if (mul_done_i) begin
+        if (prod_ready_q) begin
           state_d = CtxLoad;
         end
       end
@@ -299,7 +303,7 @@ module acg_acq_job #(
           if (aborted_q) begin
             // An aborted dwell, detection or confirmation, leaves the job without peaks.
             state_d    = CtxRecord;
-            status_d   = (dwell_st_q == DwellBandStopped) ? AcqBandStopped : AcqOverrun;
+            status_d   = (dwell_status_q == DwellBandStopped) ? AcqBandStopped : AcqOverrun;
             peaks_ok_d = 1'b0;
           end else if (in_det) begin
             det_ok_d = 1'b1;
@@ -313,9 +317,9 @@ module acg_acq_job #(
         end
       end
       CtxDetEval: begin
-        if (mul_done_i) begin
-          det_hit_d = hit;
-          if (!hit) begin
+        if (prod_ready_q) begin
+          det_hit_d = thr_hit_q;
+          if (!thr_hit_q) begin
             state_d = CtxRecord;
           end else if (!desc_q.b0.handover) begin
             state_d  = CtxRecord;
@@ -331,9 +335,9 @@ module acg_acq_job #(
         end
       end
       CtxConfEval: begin
-        if (mul_done_i) begin
-          confirmed_d = hit && conf_match_q;
-          if (!(hit && conf_match_q)) begin
+        if (prod_ready_q) begin
+          confirmed_d = thr_hit_q && conf_match_q;
+          if (!(thr_hit_q && conf_match_q)) begin
             state_d  = CtxRecord;
             status_d = AcqNotConfirmed;
           end else if (!wrap_found_q) begin
@@ -376,10 +380,29 @@ module acg_acq_job #(
   `ACG_FF(det_hit_q, det_hit_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(conf_ok_q, conf_ok_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(confirmed_q, confirmed_d, 1'b0, clk_i, rst_ni)
-  `ACG_FFL(ho_ok_q, ho_done_i && (ho_status_i inside {AcqHandedOver, AcqHoCfgError}),
-           take_i || (ho_done_i && (state_q == CtxHoWait)), 1'b0, clk_i, rst_ni)
 
-  // Cycles since the confirmation: 1 in the cycle after it, counting while the request waits.
+  // ---------------------------------------------------------------------------------------------
+  // Decision inputs: the product's compare and n1, the confirmation's match, the handover answer
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : decision_inputs
+    // 16 N >= thr F on the peak 0 of the dwell being decided, registered with the product.
+    thr_hit_d    = ((ProdWidth'((state_q == CtxConfEval) ? conf_peak_q.amp : det_peaks_q[0].amp)
+                    << ThrFracBits) >= mul_p_i);
+    // n1 = n0 + A N T with N = ncoh ncnc from the product unit, A = 4 >> rate.
+    n1_d = n0_q + (SampleIdxWidth'(mul_p_i[31:0]) << (LogT + 2 - 32'(desc_q.b0.rate)));
+    conf_has_d = (res_count_i != '0);
+    conf_match_d = conf_match(
+      res_peaks[0].code,
+      res_peaks[0].hyp,
+      res_peaks[0].bin,
+      det_peaks_q[0].code,
+      det_peaks_q[0].hyp,
+      det_peaks_q[0].bin
+    );
+    ho_ok_d = ho_done_i && (ho_status_i inside {AcqHandedOver, AcqHoCfgError});
+  end
+
+  // Cycles since the confirmation: 1 in the cycle after it, counting while the handover runs.
   always_comb begin : confirmation_age
     conf_age_d = (conf_age_q != '1) ? conf_age_q + 1'b1 : conf_age_q;
     if (state_q == CtxConfEval) begin
@@ -387,36 +410,51 @@ module acg_acq_job #(
     end
   end
 
+  // Load enables of the result registers.
+  logic det_done_load;
+  logic conf_done_load;
+  logic det_res_load;
+  logic conf_res_load;
+  logic ho_answer_load;
+  logic n1_load;
+
+  assign det_done_load  = done_i && in_det;
+  assign conf_done_load = done_i && in_conf;
+  assign det_res_load   = res_i && in_det;
+  assign conf_res_load  = res_i && in_conf;
+  assign ho_answer_load = ho_done_i && (state_q == CtxHoWait);
+  assign n1_load        = (state_q == CtxSize) && mul_done_i;
+
+  `ACG_FF(prod_ready_q, mul_done_i, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(thr_hit_q, thr_hit_d, mul_done_i, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(ho_ok_q, ho_ok_d, take_i || ho_answer_load, 1'b0, clk_i, rst_ni)
   `ACG_FFL(conf_age_q, conf_age_d, (state_q inside {CtxConfEval, CtxHoReq}), '0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
-  // Datapath registers: descriptor, start indices, dwell values, results, handover answer
+  // Datapath registers: descriptor, start indices, dwell values, results, handover answer. The
+  // registers that steer the state (dwell status, counts, match and boundary flags) are reset.
   // ---------------------------------------------------------------------------------------------
   `ACG_FFLNR(desc_q, desc_i, take_i, clk_i)
-  `ACG_FFLNR(n0_q, chk_n0_i, state_q == CtxChecked, clk_i)
-  // n1 = n0 + A N T with N = ncoh ncnc from the product unit, A = 4 >> rate.
-  `ACG_FFLNR(n1_q, n0_q + (SampleIdxWidth'(mul_p_i[31:0]) << (LogT + 2 - 32'(desc_q.b0.rate))),
-             (state_q == CtxSize) && mul_done_i, clk_i)
-  `ACG_FFLNR(dwell_st_q, run_status_i, done_i, clk_i)
+  `ACG_FFLNR(n0_q, check_n0_i, state_q == CtxChecked, clk_i)
+  `ACG_FFLNR(n1_q, n1_d, n1_load, clk_i)
+  `ACG_FFL(dwell_status_q, run_status_i, done_i, DwellOk, clk_i, rst_ni)
   // The detection dwell's replica end starts the confirmation's replica.
-  `ACG_FFLNR(rho_chip_q, run_rho_chip_i, done_i && in_det, clk_i)
-  `ACG_FFLNR(rho_frac_q, run_rho_frac_i, done_i && in_det, clk_i)
+  `ACG_FFLNR(rho_chip_q, run_rho_chip_i, det_done_load, clk_i)
+  `ACG_FFLNR(rho_frac_q, run_rho_frac_i, det_done_load, clk_i)
   // The confirmation's period start of the detection peak's code.
-  `ACG_FFLNR(wrap_found_q, run_wrap_found_i[g0], done_i && in_conf, clk_i)
-  `ACG_FFLNR(wrap_m_q, run_wrap_m_i[g0], done_i && in_conf, clk_i)
-  `ACG_FFLNR(wrap_chip_q, run_wrap_chip_i[g0], done_i && in_conf, clk_i)
-  `ACG_FFLNR(wrap_frac_q, run_wrap_frac_i[g0], done_i && in_conf, clk_i)
-  `ACG_FFLNR(det_peaks_q, res_pk, res_i && in_det, clk_i)
-  `ACG_FFLNR(det_count_q, res_count_i, res_i && in_det, clk_i)
-  `ACG_FFLNR(det_floor_q, res_floor_i, res_i && in_det, clk_i)
-  `ACG_FFLNR(conf_peak_q, res_pk[0], res_i && in_conf, clk_i)
-  `ACG_FFLNR(conf_floor_q, res_floor_i, res_i && in_conf, clk_i)
-  `ACG_FFLNR(conf_has_q, res_count_i != '0, res_i && in_conf, clk_i)
-  `ACG_FFLNR(conf_match_q, conf_match(res_pk[0].code, res_pk[0].hyp, res_pk[0].bin,
-                                      det_peaks_q[0].code, det_peaks_q[0].hyp, det_peaks_q[0].bin),
-             res_i && in_conf, clk_i)
-  `ACG_FFLNR(ho_chan_q, ho_chan_i, ho_done_i && (state_q == CtxHoWait), clk_i)
-  `ACG_FFLNR(ho_start_q, ho_start_idx_i, ho_done_i && (state_q == CtxHoWait), clk_i)
+  `ACG_FFL(wrap_found_q, run_wrap_found_i[det_code], conf_done_load, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(wrap_m_q, run_wrap_m_i[det_code], conf_done_load, clk_i)
+  `ACG_FFLNR(wrap_chip_q, run_wrap_chip_i[det_code], conf_done_load, clk_i)
+  `ACG_FFLNR(wrap_frac_q, run_wrap_frac_i[det_code], conf_done_load, clk_i)
+  `ACG_FFLNR(det_peaks_q, res_peaks, det_res_load, clk_i)
+  `ACG_FFL(det_count_q, res_count_i, det_res_load, '0, clk_i, rst_ni)
+  `ACG_FFLNR(det_floor_q, res_floor_i, det_res_load, clk_i)
+  `ACG_FFLNR(conf_peak_q, res_peaks[0], conf_res_load, clk_i)
+  `ACG_FFLNR(conf_floor_q, res_floor_i, conf_res_load, clk_i)
+  `ACG_FFL(conf_has_q, conf_has_d, conf_res_load, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(conf_match_q, conf_match_d, conf_res_load, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(ho_chan_q, ho_chan_i, ho_answer_load, clk_i)
+  `ACG_FFLNR(ho_start_q, ho_start_idx_i, ho_answer_load, clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // Correlator use and cycle counts
@@ -457,7 +495,8 @@ module acg_acq_job #(
     ho_req_o = (state_q == CtxHoReq);
     ho_wait_o = (state_q == CtxHoWait);
     rec_req_o = (state_q == CtxRecord);
-    mul_req_o = (state_q inside {CtxSize, CtxDetEval, CtxConfEval});
+    // Not in the cycle after the product: it is consumed then.
+    mul_req_o = (state_q inside {CtxSize, CtxDetEval, CtxConfEval}) && !prod_ready_q;
     mul_a_o = (state_q == CtxSize) ? desc_q.b0.ncnc : desc_q.b0.thr;
     mul_b_o      = (state_q == CtxSize) ? 32'(desc_q.b0.ncoh)
                  : (state_q == CtxConfEval) ? conf_floor_q : det_floor_q;
@@ -508,8 +547,8 @@ module acg_acq_job #(
   always_comb begin : record_beats
     job_beat0_t  b0;
     job_beat1_t  b1;
-    job_beat10_t b10;
-    peak_rec_t   pk;
+    job_beat10_t beat10;
+    peak_rec_t   peak;
     b0             = '0;
     b0.rec_type    = RecJobDone;
     b0.tag         = desc_q.b0.tag;
@@ -529,24 +568,24 @@ module acg_acq_job #(
     rec_beats_o[0] = b0;
     rec_beats_o[1] = b1;
     for (int unsigned k = 0; k < NP; k++) begin
-      pk = '0;
+      peak = '0;
       if (peaks_ok_q && (k < 32'(det_count_q))) begin
-        pk.amp  = det_peaks_q[k].amp;
-        pk.code = det_peaks_q[k].code;
-        pk.bin  = det_peaks_q[k].bin;
-        pk.hyp  = det_peaks_q[k].hyp;
+        peak.amp  = det_peaks_q[k].amp;
+        peak.code = det_peaks_q[k].code;
+        peak.bin  = det_peaks_q[k].bin;
+        peak.hyp  = det_peaks_q[k].hyp;
       end
-      rec_beats_o[2+k] = pk;
+      rec_beats_o[2+k] = peak;
     end
-    b10 = '0;
+    beat10 = '0;
     if (conf_ok_q && conf_has_q) begin
-      b10.amp  = conf_peak_q.amp;
-      b10.code = conf_peak_q.code;
-      b10.bin  = conf_peak_q.bin;
-      b10.hyp  = conf_peak_q.hyp;
+      beat10.amp  = conf_peak_q.amp;
+      beat10.code = conf_peak_q.code;
+      beat10.bin  = conf_peak_q.bin;
+      beat10.hyp  = conf_peak_q.hyp;
     end
-    b10.ho_start            = ho_ok_q ? ho_start_q : '0;
-    rec_beats_o[RecBeats-1] = b10;
+    beat10.ho_start         = ho_ok_q ? ho_start_q : '0;
+    rec_beats_o[RecBeats-1] = beat10;
     job_tag_o               = b0.tag;
     job_status_o            = status_q;
     job_chan_o              = b0.ho_chan;
@@ -600,7 +639,11 @@ module acg_acq_job #(
               ho_done_i |-> ho_status_i inside {AcqHandedOver, AcqHoCfgError, AcqNoChannel}, clk_i,
               rst_ni)
   `ACG_ASSERT(record_stable, rec_req_o && !rec_done_i |=> $stable(rec_beats_o), clk_i, rst_ni)
-  `ACG_ASSERT(age_from_confirmation, (state_q == CtxHoReq) |-> (conf_age_q != '0), clk_i, rst_ni)
+  // The product pulse comes only while one is asked, and the decision follows it.
+  `ACG_ASSERT(decide_after_product,
+              prod_ready_q |-> (state_q inside {CtxSize, CtxDetEval, CtxConfEval}), clk_i, rst_ni)
+  `ACG_ASSERT(age_from_confirmation,
+              (state_q == CtxHoReq) && (state_d == CtxHoWait) |-> (conf_age_q != '0), clk_i, rst_ni)
   `ACG_COVER(cover_not_confirmed, (state_q == CtxConfEval) && (state_d == CtxRecord), clk_i, rst_ni)
   `ACG_COVER(cover_aborted, dwell_end && aborted_q, clk_i, rst_ni)
 `endif

@@ -1,11 +1,13 @@
 // Group-correlator acquisition definitions: the job descriptor and record layouts in system
-// memory, job statuses, the register window offsets and the sizes that follow from the
-// configuration. The numbers are those of doc/units/acq.rst and doc/formats.rst.
+// memory, the compact descriptor the unit keeps, job statuses, the register window offsets and
+// the sizes that follow from the configuration. The numbers are those of the acquisition unit's
+// specification and of the data formats (sections Acquisition job descriptor, Correlation-map
+// record, Job-done record).
 //
 // Memory layouts are little-endian bit streams: beat k of a descriptor or record is bits
 // [128k +: 128], and a packed struct below lists its fields from the most significant bit down,
 // so that a beat struct cast from the 128-bit AXI data word has every field at the bit position
-// doc/formats.rst gives.
+// the data formats give.
 package acg_acq_pkg;
 
   // -------------------------------------------------------------------------------------------
@@ -66,8 +68,8 @@ package acg_acq_pkg;
   } acq_start_mode_e;
 
   typedef enum logic [7:0] {
-    AcqDone         = 8'd0,   // no detection, or a detection without handover
-    AcqDetected     = 8'd1,   // detected (handover not asked)
+    AcqDone         = 8'd0,   // no detection
+    AcqDetected     = 8'd1,   // a detection in a job without handover
     AcqHandedOver   = 8'd2,   // confirmed and handed over
     AcqNotConfirmed = 8'd3,
     AcqNoChannel    = 8'd4,
@@ -94,7 +96,7 @@ package acg_acq_pkg;
   localparam logic [15:0] NoChannel = 16'hFFFF;  // job-done record: no handover
 
   // -------------------------------------------------------------------------------------------
-  // Descriptor (doc/formats.rst, "Acquisition job descriptor")
+  // Descriptor (data formats, section Acquisition job descriptor)
   // -------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [QthrWidth-1:0]     qthr;         // [127:112] requantizer magnitude threshold
@@ -120,10 +122,10 @@ package acg_acq_pkg;
   } desc_beat0_t;
 
   typedef struct packed {
-    logic [31:0]              dopp_step;    // [127:96]  bin spacing, carrier-rate word
-    logic [31:0]              dopp_centre;  // [95:64]   centre carrier-rate word (with IF)
-    logic [15:0]              rsvd_48;      // [63:48]
-    acg_pkg::sample_idx_t     start_idx;    // [47:0]
+    logic [31:0]          dopp_step;    // [127:96]  bin spacing, carrier-rate word
+    logic [31:0]          dopp_centre;  // [95:64]   centre carrier-rate word (with IF)
+    logic [15:0]          rsvd_48;      // [63:48]
+    acg_pkg::sample_idx_t start_idx;    // [47:0]
   } desc_beat1_t;
 
   typedef struct packed {
@@ -136,21 +138,21 @@ package acg_acq_pkg;
 
   // Code description: LFSR fields, or the memory-code address in [103:64] for code_src = 1.
   typedef struct packed {
-    logic [17:0]                        rsvd_110;    // [127:110]
-    logic [acg_pkg::LfsrMaxStages-1:0]  b_init;      // [109:96]
-    logic [acg_pkg::LfsrMaxStages-1:0]  b_taps;      // [95:82]
-    logic [3:0]                         b_len;       // [81:78]
-    logic [acg_pkg::CodeChipWidth-1:0]  a_short;     // [77:64]
-    logic [acg_pkg::LfsrMaxStages-1:0]  a_init;      // [63:50]
-    logic [acg_pkg::LfsrMaxStages-1:0]  a_taps;      // [49:36]
-    logic [3:0]                         a_len;       // [35:32]
-    logic [1:0]                         rsvd_30;     // [31:30]
-    logic [acg_pkg::CodeChipWidth-1:0]  code_len;    // [29:16]
-    logic [6:0]                         rsvd_9;      // [15:9]
-    logic [4:0]                         mcode_slot;  // [8:4]   tracking slot (handover)
-    logic [1:0]                         templ;       // [3:2]   handover template
-    logic                               boc_en;      // [1]
-    acg_pkg::code_src_e                 code_src;    // [0]
+    logic [17:0]                       rsvd_110;    // [127:110]
+    logic [acg_pkg::LfsrMaxStages-1:0] b_init;      // [109:96]
+    logic [acg_pkg::LfsrMaxStages-1:0] b_taps;      // [95:82]
+    logic [3:0]                        b_len;       // [81:78]
+    logic [acg_pkg::CodeChipWidth-1:0] a_short;     // [77:64]
+    logic [acg_pkg::LfsrMaxStages-1:0] a_init;      // [63:50]
+    logic [acg_pkg::LfsrMaxStages-1:0] a_taps;      // [49:36]
+    logic [3:0]                        a_len;       // [35:32]
+    logic [1:0]                        rsvd_30;     // [31:30]
+    logic [acg_pkg::CodeChipWidth-1:0] code_len;    // [29:16]
+    logic [6:0]                        rsvd_9;      // [15:9]
+    logic [4:0]                        mcode_slot;  // [8:4]   tracking slot (handover)
+    logic [1:0]                        templ;       // [3:2]   handover template
+    logic                              boc_en;      // [1]
+    acg_pkg::code_src_e                code_src;    // [0]
   } code_desc_t;
 
   // The memory-code address overlays the LFSR fields of a code description.
@@ -161,40 +163,139 @@ package acg_acq_pkg;
   endfunction
 
   typedef struct packed {
-    logic [BeatBits-1:0]              rsvd_beat7;  // beat 7
-    code_desc_t [CodeDescMax-1:0]     code;        // beats 3..6: code[g] is beat 3 + g
-    desc_beat2_t                      b2;
-    desc_beat1_t                      b1;
-    desc_beat0_t                      b0;
+    logic [BeatBits-1:0]          rsvd_beat7;  // beat 7
+    code_desc_t [CodeDescMax-1:0] code;        // beats 3..6: code[g] is beat 3 + g
+    desc_beat2_t                  b2;
+    desc_beat1_t                  b1;
+    desc_beat0_t                  b0;
   } acq_desc_t;
 
   // -------------------------------------------------------------------------------------------
-  // One dwell as the control hands it to the correlator front end (and the front end passes it
-  // with the dwell's first partial correlation to the integrator): doc/units/acq.rst,
-  // "Microarchitecture". Arrays are indexed by code group g; groups beyond G are unused.
+  // The descriptor as the job queue and the job contexts keep it: every field that the checks,
+  // the dwells, the code load and the handover read, without the reserved fields and beat 7.
+  // The field names are those of the memory layout.
   // -------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                                             confirm;      // confirmation dwell
-    logic                                             code_buf;     // code-RAM buffer 0 or 1
-    acg_pkg::sample_idx_t                             n0;           // absolute start index
+    logic [QthrWidth-1:0]     qthr;
+    logic [ThrWidth-1:0]      thr;
+    logic [CountWidth-1:0]    phase_count;
+    logic [CountWidth-1:0]    ncnc;
+    logic [CountWidth-1:0]    ncoh;
+    logic [MapShiftWidth-1:0] map_shift;
+    acq_start_mode_e          start_mode;
+    logic                     handover;
+    logic                     bypass;
+    logic                     map_dump;
+    logic [1:0]               groups;
+    acq_rate_e                rate;
+    logic                     band;
+    logic [2:0]               prio;
+    logic [7:0]               tag;
+  } job_beat0_fields_t;
+
+  typedef struct packed {
+    logic [31:0]          dopp_step;
+    logic [31:0]          dopp_centre;
+    acg_pkg::sample_idx_t start_idx;
+  } job_beat1_fields_t;
+
+  typedef struct packed {
+    logic [acg_pkg::CodeFracWidth-1:0] rho_frac;
+    logic [acg_pkg::CodeChipWidth-1:0] rho_chip;
+    logic [acg_pkg::CodeRateWidth-1:0] code_rate;
+  } job_beat2_fields_t;
+
+  // A code description without its reserved fields; the memory-code address still overlays
+  // the LFSR fields.
+  typedef struct packed {
+    logic [acg_pkg::LfsrMaxStages-1:0] b_init;
+    logic [acg_pkg::LfsrMaxStages-1:0] b_taps;
+    logic [3:0]                        b_len;
+    logic [acg_pkg::CodeChipWidth-1:0] a_short;
+    logic [acg_pkg::LfsrMaxStages-1:0] a_init;
+    logic [acg_pkg::LfsrMaxStages-1:0] a_taps;
+    logic [3:0]                        a_len;
+    logic [acg_pkg::CodeChipWidth-1:0] code_len;
+    logic [4:0]                        mcode_slot;
+    logic [1:0]                        templ;
+    logic                              boc_en;
+    acg_pkg::code_src_e                code_src;
+  } job_code_t;
+
+  typedef struct packed {
+    job_code_t [CodeDescMax-1:0] code;
+    job_beat2_fields_t           b2;
+    job_beat1_fields_t           b1;
+    job_beat0_fields_t           b0;
+  } job_desc_t;
+
+  // The kept fields of beats 0 to 2 are in the order of the memory layout, so that each is the
+  // beat's runs of used bits (bit positions as in the beat structs above).
+  function automatic job_beat0_fields_t job_beat0_fields(desc_beat0_t b);
+    logic [BeatBits-1:0] bits;
+    bits = BeatBits'(b);
+    return job_beat0_fields_t'({
+      bits[127:48], bits[36:32], bits[24], bits[22:16], bits[12], bits[10:0]
+    });
+  endfunction
+
+  function automatic job_beat1_fields_t job_beat1_fields(desc_beat1_t b);
+    logic [BeatBits-1:0] bits;
+    bits = BeatBits'(b);
+    return job_beat1_fields_t'({bits[127:64], bits[47:0]});
+  endfunction
+
+  function automatic job_beat2_fields_t job_beat2_fields(desc_beat2_t b);
+    logic [BeatBits-1:0] bits;
+    bits = BeatBits'(b);
+    return job_beat2_fields_t'({bits[95:64], bits[45:0]});
+  endfunction
+
+  // job_code_t keeps the fields in the order of the memory layout, which holds them in three
+  // runs of bits: the LFSR fields [109:32], code_len [29:16] and mcode_slot .. code_src [8:0].
+  localparam int unsigned JobCodeBits = 101;
+
+  function automatic job_code_t job_code(code_desc_t c);
+    logic [BeatBits-1:0] bits;
+    bits = BeatBits'(c);
+    return job_code_t'({bits[109:32], bits[29:16], bits[8:0]});
+  endfunction
+
+  // The code description in its memory layout, reserved fields 0.
+  function automatic code_desc_t code_desc(job_code_t f);
+    logic [JobCodeBits-1:0] bits;
+    bits = JobCodeBits'(f);
+    return code_desc_t'({18'd0, bits[100:23], 2'd0, bits[22:9], 7'd0, bits[8:0]});
+  endfunction
+
+  // -------------------------------------------------------------------------------------------
+  // One dwell as the control hands it to the correlator front end (and the front end passes it
+  // with the dwell's first partial correlation to the integrator): the acquisition unit's
+  // specification, section Microarchitecture. Arrays are indexed by code group g; groups beyond
+  // G are unused.
+  // -------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                                               confirm;      // confirmation dwell
+    logic                                               code_buf;     // code-RAM buffer 0 or 1
+    acg_pkg::sample_idx_t                               n0;           // absolute start index
     logic [CodeDescMax-1:0][acg_pkg::CodeChipWidth-1:0] code_len;
-    logic [CodeDescMax-1:0]                           boc_en;
-    logic [CodeDescMax-1:0][acg_pkg::CodeChipWidth-1:0] rho_chip;   // replica phase, m = 0
+    logic [CodeDescMax-1:0]                             boc_en;
+    logic [CodeDescMax-1:0][acg_pkg::CodeChipWidth-1:0] rho_chip;     // replica phase, m = 0
     logic [CodeDescMax-1:0][acg_pkg::CodeFracWidth-1:0] rho_frac;
-    logic [acg_pkg::CodeRateWidth-1:0]                code_rate;    // per band sample
-    logic [31:0]                                      dopp_centre;  // per band sample
-    logic [31:0]                                      dopp_step;    // per band sample
-    logic [QthrWidth-1:0]                             qthr;
-    logic [CountWidth-1:0]                            phase_count;
-    logic [CountWidth-1:0]                            ncnc;
-    logic [CountWidth-1:0]                            ncoh;
-    logic [MapShiftWidth-1:0]                         map_shift;
-    logic                                             map_dump;
-    logic                                             bypass;
-    logic [1:0]                                       groups;       // log2 G
-    acq_rate_e                                        rate;
-    logic                                             band;
-    logic [7:0]                                       tag;
+    logic [acg_pkg::CodeRateWidth-1:0]                  code_rate;    // per band sample
+    logic [31:0]                                        dopp_centre;  // per band sample
+    logic [31:0]                                        dopp_step;    // per band sample
+    logic [QthrWidth-1:0]                               qthr;
+    logic [CountWidth-1:0]                              phase_count;
+    logic [CountWidth-1:0]                              ncnc;
+    logic [CountWidth-1:0]                              ncoh;
+    logic [MapShiftWidth-1:0]                           map_shift;
+    logic                                               map_dump;
+    logic                                               bypass;
+    logic [1:0]                                         groups;       // log2 G
+    acq_rate_e                                          rate;
+    logic                                               band;
+    logic [7:0]                                         tag;
   } acq_job_t;
 
   // Outcome of a dwell on the front end's side.
@@ -208,16 +309,17 @@ package acg_acq_pkg;
   // Handover template (registers ACQ_TEMPLATE[t])
   // -------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [acg_pkg::SecCodeMaxLen-1:0]   sec_code;
-    logic [acg_pkg::SecIdxWidth:0]       sec_len;
-    logic [1:0]                          tap_spacing;
-    logic [2:0]                          profile;
-    logic                                loop_closed;
+    logic [acg_pkg::SecCodeMaxLen-1:0]     sec_code;
+    logic [acg_pkg::SecIdxWidth:0]         sec_len;
+    logic [1:0]                            tap_spacing;
+    logic [2:0]                            profile;
+    logic                                  loop_closed;
     logic [acg_pkg::EpochPeriodsWidth-1:0] epoch_periods;
   } ho_template_t;
 
   // -------------------------------------------------------------------------------------------
-  // Records on the correlation-map ring (doc/formats.rst)
+  // Records on the correlation-map ring (data formats, sections Correlation-map record and
+  // Job-done record)
   // -------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [11:0]          rsvd_116;   // [127:116]
@@ -233,18 +335,18 @@ package acg_acq_pkg;
   } map_header_t;
 
   typedef struct packed {
-    logic [15:0]          rsvd_112;   // [127:112]
-    acg_pkg::sample_idx_t start_idx;  // [111:64]  n0 of the detection dwell
-    logic [7:0]           rsvd_56;    // [63:56]
-    logic [4:0]           rsvd_51;    // [55:51]
+    logic [15:0]          rsvd_112;     // [127:112]
+    acg_pkg::sample_idx_t start_idx;    // [111:64]  n0 of the detection dwell
+    logic [7:0]           rsvd_56;      // [63:56]
+    logic [4:0]           rsvd_51;      // [55:51]
     logic                 handed_over;  // [50]
-    logic                 confirmed;  // [49]
-    logic                 detected;   // [48]
-    logic [15:0]          ho_chan;    // [47:32]   handover channel or NoChannel
-    logic [7:0]           peaks;      // [31:24]   valid peak entries, 0..8
-    acq_status_e          status;     // [23:16]
-    logic [7:0]           tag;        // [15:8]
-    acg_pkg::rec_type_e   rec_type;   // [7:0]     RecJobDone
+    logic                 confirmed;    // [49]
+    logic                 detected;     // [48]
+    logic [15:0]          ho_chan;      // [47:32]   handover channel or NoChannel
+    logic [7:0]           peaks;        // [31:24]   valid peak entries, 0..8
+    acq_status_e          status;       // [23:16]
+    logic [7:0]           tag;          // [15:8]
+    acg_pkg::rec_type_e   rec_type;     // [7:0]     RecJobDone
   } job_beat0_t;
 
   typedef struct packed {
@@ -255,11 +357,11 @@ package acg_acq_pkg;
   } job_beat1_t;
 
   typedef struct packed {
-    logic [63:0]           rsvd_64;  // [127:64]
-    logic [NcohWidth-1:0]  amp;      // [63:32]   N
-    logic [7:0]            code;     // [31:24]   g
-    logic [7:0]            bin;      // [23:16]   b
-    logic [15:0]           hyp;      // [15:0]    h
+    logic [63:0]          rsvd_64;  // [127:64]
+    logic [NcohWidth-1:0] amp;      // [63:32]   N
+    logic [7:0]           code;     // [31:24]   g
+    logic [7:0]           bin;      // [23:16]   b
+    logic [15:0]          hyp;      // [15:0]    h
   } peak_rec_t;
 
   typedef struct packed {
@@ -272,7 +374,7 @@ package acg_acq_pkg;
   } job_beat10_t;
 
   // -------------------------------------------------------------------------------------------
-  // Register window 0x0C000 (doc/registers.rst, "Acquisition")
+  // Register window 0x0C000 (register map, section Acquisition)
   // -------------------------------------------------------------------------------------------
   localparam logic [19:0] WinBase = 20'h0C000;
   localparam logic [11:0] RegCtrl = 12'h000;

@@ -1,7 +1,6 @@
-// Register window of the acquisition unit (0x0C000 .. 0x0CFFF, doc/registers.rst,
-// "Acquisition"): queue control and status, ring base and size, HEAD, TAIL, the read-error log,
+// Register window of the acquisition unit (0x0C000 .. 0x0CFFF; the register map, section
+// Acquisition): queue control and status, ring base and size, HEAD, TAIL, the read-error log,
 // the job and cycle counters, ACQ_LAST, ACQ_HO_LATENCY, the handover pool and templates, ACQ_CFG.
-//
 // Function: an access is decoded from the low 12 address bits. Only whole 32-bit words are
 // accepted; a partial strobe, a misaligned or unmapped offset, a pool word beyond the channels
 // or a write to a read-only register answers SLVERR and changes nothing. An ACQ_CTRL write of 1
@@ -10,7 +9,8 @@
 // counters clear); refused, ACQ_STATUS[2] is set. A write of 0 stops the queue. A read error
 // logs its address and response; one of the current run (a descriptor read with qerr_stop_i, or
 // a memory-code read) also sets ACQ_STATUS[1] and stops the queue. evt_error_o pulses once per
-// stop, at the run's first error; a stale descriptor read's error is raised unless it stopped.
+// stop: at the first error of a run, whichever read it is and however many follow; a stale
+// descriptor read's error, which stops nothing, is raised unless the run already stopped.
 // Latency: reg_rsp_valid_o one cycle after reg_req_valid_i; a write takes effect at the end of
 // its cycle; events and counters one cycle after their input pulses.
 // Handshakes: reg_req_valid_i is a pulse with one access outstanding; every other input is a
@@ -69,8 +69,8 @@ module acg_acq_regs #(
   import acg_pkg::*;
   import acg_acq_pkg::*;
 
-  localparam int unsigned OffWidth = 12;
-  localparam int unsigned TemplWords = 5;  // T0 .. T4
+  localparam int unsigned OffsetWidth = 12;
+  localparam int unsigned TemplateWords = 5;  // T0 .. T4
   localparam int unsigned T0Width = 22;  // epoch_periods .. sec_len
   localparam int unsigned PoolBits = PoolWords * 32;
   localparam int unsigned RingAlignBits = 12;
@@ -82,30 +82,32 @@ module acg_acq_regs #(
   localparam int unsigned StIdle = 3;
 
   typedef logic [31:0] word_t;
-  typedef logic [OffWidth-1:0] off_t;
+  typedef logic [OffsetWidth-1:0] offset_t;
 
   // ---------------------------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------------------------
-  off_t                            off;
-  logic                            acc_whole;
-  logic                            acc_wr;
-  logic                            hit_pool;
-  logic                            hit_templ;
-  logic [$clog2(NumTemplates)-1:0] templ_idx;
-  logic [                     2:0] templ_word;
-  logic [                     3:0] pool_idx;
+  offset_t                            offset;
+  logic                               access_whole;
+  logic                               access_write;
+  logic                               hit_pool;
+  logic                               hit_template;
+  logic    [$clog2(NumTemplates)-1:0] template_idx;
+  logic    [                     2:0] template_word;
+  logic    [                     3:0] pool_idx;
 
   always_comb begin : decode
-    off        = reg_req_i.addr[OffWidth-1:0];
+    offset = reg_req_i.addr[OffsetWidth-1:0];
     // Reads carry no strobe; writes need all four byte lanes.
-    acc_whole  = (off[1:0] == 2'b00) && (!reg_req_i.write || (reg_req_i.wstrb == 4'hF));
-    acc_wr     = reg_req_valid_i && acc_whole && reg_req_i.write;
-    pool_idx   = off[5:2];
-    hit_pool   = (off[OffWidth-1:6] == RegHoPool[OffWidth-1:6]) && (32'(pool_idx) < PoolWords);
-    templ_idx  = off[6:5];
-    templ_word = off[4:2];
-    hit_templ  = (off[OffWidth-1:7] == RegTemplate[OffWidth-1:7]) && (32'(templ_word) < TemplWords);
+    access_whole = (offset[1:0] == 2'b00) && (!reg_req_i.write || (reg_req_i.wstrb == 4'hF));
+    access_write = reg_req_valid_i && access_whole && reg_req_i.write;
+    pool_idx = offset[5:2];
+    hit_pool = (offset[OffsetWidth-1:6] == RegHoPool[OffsetWidth-1:6])
+            && (32'(pool_idx) < PoolWords);
+    template_idx = offset[6:5];
+    template_word = offset[4:2];
+    hit_template = (offset[OffsetWidth-1:7] == RegTemplate[OffsetWidth-1:7])
+                && (32'(template_word) < TemplateWords);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -130,8 +132,8 @@ module acg_acq_regs #(
   logic        err_stop;
 
   always_comb begin : queue_control
-    wr_ctrl = acc_wr && (off == RegCtrl);
-    wr_status = acc_wr && (off == RegStatus);
+    wr_ctrl = access_write && (offset == RegCtrl);
+    wr_status = access_write && (offset == RegStatus);
     enable_ok = (base_lo_q[RingAlignBits-1:0] == '0) && (base_hi_q[31:AxiAddrWidth-32] == '0)
              && (size_q != '0) && (32'(size_q) <= RingSizeMax);
     err_any = qerr_valid_i || lerr_valid_i;
@@ -163,7 +165,7 @@ module acg_acq_regs #(
       err_stop_d = 1'b1;
     end
     head_d = head_q;
-    if (acc_wr && (off == RegHead)) begin
+    if (access_write && (offset == RegHead)) begin
       head_d = reg_req_i.wdata;
     end
     if (start) begin
@@ -175,10 +177,14 @@ module acg_acq_regs #(
   `ACG_FF(start_o, start, 1'b0, clk_i, rst_ni)
   `ACG_FF(refused_q, refused_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(err_stop_q, err_stop_d, 1'b0, clk_i, rst_ni)
-  `ACG_FFL(base_lo_q, reg_req_i.wdata, acc_wr && (off == RegBaseLo), '0, clk_i, rst_ni)
-  `ACG_FFL(base_hi_q, reg_req_i.wdata, acc_wr && (off == RegBaseHi), '0, clk_i, rst_ni)
-  `ACG_FFL(size_q, reg_req_i.wdata[3:0], acc_wr && (off == RegSize), '0, clk_i, rst_ni)
-  `ACG_FFL(base_o, {base_hi_q[AxiAddrWidth-33:0], base_lo_q}, start, '0, clk_i, rst_ni)
+  `ACG_FFL(base_lo_q, reg_req_i.wdata, access_write && (offset == RegBaseLo), '0, clk_i, rst_ni)
+  `ACG_FFL(base_hi_q, reg_req_i.wdata, access_write && (offset == RegBaseHi), '0, clk_i, rst_ni)
+  `ACG_FFL(size_q, reg_req_i.wdata[3:0], access_write && (offset == RegSize), '0, clk_i, rst_ni)
+  logic [AxiAddrWidth-1:0] base;
+
+  assign base = {base_hi_q[AxiAddrWidth-33:0], base_lo_q};
+
+  `ACG_FFL(base_o, base, start, '0, clk_i, rst_ni)
   `ACG_FFL(size_o, size_q, start, '0, clk_i, rst_ni)
   `ACG_FF(head_q, head_d, '0, clk_i, rst_ni)
 
@@ -224,8 +230,11 @@ module acg_acq_regs #(
   // ---------------------------------------------------------------------------------------------
   // Job counters, ACQ_LAST, ACQ_HO_LATENCY
   // ---------------------------------------------------------------------------------------------
+  word_t jobs_done_d;
   word_t jobs_done_q;
+  word_t jobs_refused_d;
   word_t jobs_refused_q;
+  word_t last_d;
   word_t cyc_job_d;
   word_t cyc_job_q;
   word_t cyc_mac_d;
@@ -233,6 +242,12 @@ module acg_acq_regs #(
   word_t last_q;
   word_t ho_lat_q;
   logic  evt_job_done_q;
+
+  always_comb begin : job_counters
+    jobs_done_d    = jobs_done_q + 32'(job_done_i);
+    jobs_refused_d = jobs_refused_q + 32'(job_done_i && job_refused_i);
+    last_d         = {job_chan_i, job_status_i, job_tag_i};
+  end
 
   always_comb begin : cycle_counters
     cyc_job_d = cyc_job_q;
@@ -247,11 +262,11 @@ module acg_acq_regs #(
     end
   end
 
-  `ACG_FFL(jobs_done_q, jobs_done_q + 1'b1, job_done_i, '0, clk_i, rst_ni)
-  `ACG_FFL(jobs_refused_q, jobs_refused_q + 1'b1, job_done_i && job_refused_i, '0, clk_i, rst_ni)
+  `ACG_FF(jobs_done_q, jobs_done_d, '0, clk_i, rst_ni)
+  `ACG_FF(jobs_refused_q, jobs_refused_d, '0, clk_i, rst_ni)
   `ACG_FF(cyc_job_q, cyc_job_d, '0, clk_i, rst_ni)
   `ACG_FF(cyc_mac_q, cyc_mac_d, '0, clk_i, rst_ni)
-  `ACG_FFL(last_q, {job_chan_i, job_status_i, job_tag_i}, job_done_i, LastReset, clk_i, rst_ni)
+  `ACG_FFL(last_q, last_d, job_done_i, LastReset, clk_i, rst_ni)
   `ACG_FFL(ho_lat_q, ho_lat_i, ho_lat_valid_i, '0, clk_i, rst_ni)
   `ACG_FF(evt_job_done_q, job_done_i, 1'b0, clk_i, rst_ni)
 
@@ -260,17 +275,19 @@ module acg_acq_regs #(
   // ---------------------------------------------------------------------------------------------
   // Handover pool and templates
   // ---------------------------------------------------------------------------------------------
-  word_t [   PoolWords-1:0]                 pool_q;
-  word_t [NumTemplates-1:0][TemplWords-1:0] templ_q;
-  logic  [    PoolBits-1:0]                 pool_bits;
+  word_t [   PoolWords-1:0]                    pool_q;
+  word_t [NumTemplates-1:0][TemplateWords-1:0] template_q;
+  logic  [    PoolBits-1:0]                    pool_bits;
 
   for (genvar w = 0; w < PoolWords; w++) begin : gen_pool
     // Bits of channels this configuration does not have are reserved: not stored.
     localparam int unsigned Bits = (NC - 32 * w >= 32) ? 32 : NC - 32 * w;
     localparam word_t Mask = (Bits == 32) ? '1 : word_t'((64'd1 << Bits) - 1);
-    logic write;
-    assign write = acc_wr && hit_pool && (32'(pool_idx) == w);
-    `ACG_FFL(pool_q[w], reg_req_i.wdata & Mask, write, '0, clk_i, rst_ni)
+    logic  write;
+    word_t pool_d;
+    assign write  = access_write && hit_pool && (32'(pool_idx) == w);
+    assign pool_d = reg_req_i.wdata & Mask;
+    `ACG_FFL(pool_q[w], pool_d, write, '0, clk_i, rst_ni)
   end
 
   assign pool_bits = pool_q;
@@ -281,16 +298,23 @@ module acg_acq_regs #(
     assign unused_pool_bits = ^pool_bits[PoolBits-1:NC];
   end
 
-  for (genvar t = 0; t < NumTemplates; t++) begin : gen_templ
-    for (genvar k = 0; k < TemplWords; k++) begin : gen_word
+  for (genvar t = 0; t < NumTemplates; t++) begin : gen_template
+    for (genvar k = 0; k < TemplateWords; k++) begin : gen_word
       localparam word_t Mask = (k == 0) ? word_t'((1 << T0Width) - 1) : '1;
-      logic write;
-      assign write = acc_wr && hit_templ && (32'(templ_idx) == t) && (32'(templ_word) == k);
-      `ACG_FFL(templ_q[t][k], reg_req_i.wdata & Mask, write, '0, clk_i, rst_ni)
+      logic  write;
+      word_t template_d;
+      assign write = access_write && hit_template && (32'(template_idx) == t)
+                  && (32'(template_word) == k);
+      assign template_d = reg_req_i.wdata & Mask;
+      `ACG_FFL(template_q[t][k], template_d, write, '0, clk_i, rst_ni)
     end
     // T0 holds the low fields, T1 .. T4 sec_code: the struct's packing from bit 0 up.
     assign templates_o[t] = ho_template_t'({
-      templ_q[t][4], templ_q[t][3], templ_q[t][2], templ_q[t][1], templ_q[t][0][T0Width-1:0]
+      template_q[t][4],
+      template_q[t][3],
+      template_q[t][2],
+      template_q[t][1],
+      template_q[t][0][T0Width-1:0]
     });
   end
 
@@ -313,12 +337,12 @@ module acg_acq_regs #(
         rdata     = pool_q[pool_idx];
         read_only = 1'b0;
       end
-      hit_templ: begin
-        rdata     = templ_q[templ_idx][templ_word];
+      hit_template: begin
+        rdata     = template_q[template_idx][template_word];
         read_only = 1'b0;
       end
       default: begin
-        case (off)
+        case (offset)
           RegCtrl: begin
             rdata     = {31'd0, run_q};
             read_only = 1'b0;
@@ -369,7 +393,7 @@ module acg_acq_regs #(
       end
     endcase
     rsp_d       = '0;
-    rsp_d.error = !acc_whole || !mapped || (reg_req_i.write && read_only);
+    rsp_d.error = !access_whole || !mapped || (reg_req_i.write && read_only);
     rsp_d.rdata = rsp_d.error ? '0 : rdata;
   end
 
@@ -395,7 +419,8 @@ module acg_acq_regs #(
   `ACG_ASSUME(one_outstanding, reg_req_valid_i |=> !reg_req_valid_i, clk_i, rst_ni)
   // The register file forwards the full address of window 0x0C000 only.
   logic in_window;
-  assign in_window = (reg_req_i.addr[RegAddrWidth-1:OffWidth] == WinBase[RegAddrWidth-1:OffWidth]);
+  assign in_window = (reg_req_i.addr[RegAddrWidth-1:OffsetWidth]
+                   == WinBase[RegAddrWidth-1:OffsetWidth]);
   `ACG_ASSUME(in_window_only, reg_req_valid_i |-> in_window, clk_i, rst_ni)
   `ACG_ASSERT(events_known, !$isunknown({qerr_valid_i, lerr_valid_i, job_done_i, ho_lat_valid_i}),
               clk_i, rst_ni)
