@@ -368,7 +368,9 @@ module acg_acq_input #(
       rd_rsp_ready_o[b] = !ours[b] || ((band == band_t'(b)) && g_free);
     end
     rsp_bad   = take && (g_rsp.status != SbufOk);
-    band_down = (state_q == InRun) && !band_status_i[band].running;
+    // A band stop counts until the dwell's last group has arrived; after that the samples are
+    // all read with SbufOk and wait only for the correlator.
+    band_down = (state_q == InRun) && (rsp_left_q != '0) && !band_status_i[band].running;
     err_set   = rsp_bad || band_down;
     if (rsp_bad && (g_rsp.status == SbufOverrun)) begin
       err_status = DwellOverrun;

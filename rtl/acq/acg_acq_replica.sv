@@ -3,8 +3,8 @@
 // eight samples for the code shift registers, and the dwell's code-phase results.
 //
 // Function: a start reduces rho_chip modulo code_len by up to ten conditional subtractions (one
-// per cycle; none when rho_chip < code_len), then the NCO steps eight samples per cycle while the chunk pipeline has room, for
-// (N + C - 1) T samples. Per step: the eight sample phases from the per-dwell constants k Rc
+// per cycle; none when rho_chip < code_len), then the NCO steps eight samples per cycle while
+// the chunk pipeline has room, for (N + C - 1) T samples. Per step: the eight sample phases from the per-dwell constants k Rc
 // (stage A), their chips relative to the step's first chip with the wrap at code_len (stage B),
 // the bits from a three-word cache of the code (stage C: the word of the step's first chip and
 // the next one, and word 0 for chips after a wrap), into the chunk register (stage D). The
