@@ -694,6 +694,18 @@ cycles with no overrun (wearable: 8 channels, 2.3 %); ``top_main_scenario`` (``m
 scenario``): four closed-loop channels, 76 epoch records each equal to the model's, prompt I/Q
 power ratio 14 to 99, carrier error within 20 Hz.
 
+The acquisition tests were run one at a time, on a machine loaded by other builds, with the
+acquisition unit instantiated in ``acg_top`` (not yet in a whole-suite run):
+``test_acq_sensitivity`` (pytest, 100 s unloaded, 250 s loaded) printed ``acq_pd`` 100.0 %
+(target 100.0), 100.0 % (92.8), 21.7 % (2.0) and 0.0 % (0.0) at 45, 40, 35 and 30 dB-Hz, the
+float search 100.0, 100.0, 33.3 and 0.0 % (targets 100.0, 98.7, 15.8, 0.0), ``acq_pfa`` and
+``acq_float_pfa`` 0.0 % (target 1.0) and ``acq_impl_loss`` 0.76 dB (target 1.20); ``acq_sens``
+passed (107 s, the unit's peaks on the float search's best in all six jobs);
+``top_acq_handover`` passed (171 s; ``acq_handover_latency`` 21 cycles, target 6,549);
+``top_acq_busy`` passed (218 s; ``acq_busy`` 97.7 %, target 90); ``top_acq_race_directed``
+and ``top_acq_race_random`` passed (538 s and 610 s; at random two pool clears refused the
+handover and one came after it, two host STARTs went first and one after).
+
 The end-to-end top-level tests run the core and bus clocks eight times slower than nominal (the
 test list says why); the sample-path, register, interrupt and Q-Channel tests at the top level
 run at the nominal clocks. Not run: coverage, formal, mutants, gate-level simulation and

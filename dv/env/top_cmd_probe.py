@@ -67,8 +67,8 @@ class TopCmdProbe(pyuvm.uvm_component):
                 await FallingEdge(clk)
                 if int(arb.cmd_valid_o.value) and int(arb.cmd_ready_i.value):
                     cmd = self.cmd_type.unpack(int(arb.cmd_o.value))
-                    event = CmdEvent(self.cycle(), lane, int(cmd["op"]),
-                                     int(cmd["chan"]) * self.nl + lane)
+                    # host_cmd_t carries the global channel index.
+                    event = CmdEvent(self.cycle(), lane, int(cmd["op"]), int(cmd["chan"]))
                     self.events.append(event)
                     open_events.append(event)
                     break
