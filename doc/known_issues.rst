@@ -87,10 +87,12 @@ Targets not yet measured
 ------------------------
 
 - Tracking capacity with 128 channels (64 at 20.46 Msps and 64 at 4.092 Msps, lanes busy at
-  most 50 %), acquisition throughput and handover latency: not measured (the scheduler's
-  ``sched_full_rate`` measures the grants of one handset lane's 64 channels against a lane
-  model in the unit harness: busy 26.5 % of the cycles, no overrun; acquisition is not
-  built).
+  most 50 %): not measured (the scheduler's ``sched_full_rate`` measures the grants of one
+  handset lane's 64 channels against a lane model in the unit harness: busy 26.5 % of the
+  cycles, no overrun).
+- Handover latency at the top level (``top_acq_handover``): measured only with lightly loaded
+  lanes (four channels started behind the writer, 21 cycles against one epoch plus 200); the
+  worst case with every channel running is not measured.
 - Epoch close to NCO write-back: measured in the loop engine's unit harness only
   (``make test TESTS=loop_latency``: all 128 channels closing together, worst 971 core cycles
   against the target of 1,500), not at the top level.
