@@ -9,12 +9,6 @@ Features not yet built
 
 - Lock, C/N0 and bit-sync unit: not yet built; the epoch-record fields it fills (``cn0``,
   ``lock``) read 0 and no lock-change interrupt is raised.
-- Top-level simulation time: with the acquisition unit instantiated in ``acg_top`` the
-  handset's top-level tests run 2.3 to 3.3 times longer, measured with eight tests in parallel:
-  ``top_open_loop_handset`` 416 to 515 s (180 s before), ``top_reset_records_handset`` 644 to
-  823 s of its 900 s timeout (284 s), ``top_closed_loop_4bit`` 832 s of 1,200 s (317 s),
-  ``top_main_scenario`` 1,019 s of 1,200 s (312 s); the timeouts and the CI time target are at
-  risk.
 - Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
   the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
   built and tested in the DMA's unit harness).
@@ -33,6 +27,39 @@ None at the time of writing (see :doc:`testplan`, "What was run").
 Limits of the implementation
 ----------------------------
 
+- Acquisition, busy fraction of short and handover jobs: the unit keeps two job contexts, so
+  job k + 2 is dispatched only once job k has sent its record, and a job with ``handover``
+  holds the correlator until its detection is decided (about one final dump, some 1,070 cycles
+  on the handset). Jobs of a few blocks and handover jobs therefore stay below the 90 % target
+  (measured in the wearable unit harness during bring-up: about 74 % for short jobs, 67 % for
+  handover jobs); long jobs reach it (``acq_busy``: 97.9 % wearable, 97.4 % handset;
+  ``top_acq_busy``: 97.7 %). A third job context and a speculative start of the next job
+  would remove the wait.
+- Acquisition, area: the figure of merit (gate equivalents per parallel search bin, target
+  below 21) is not measured by ``make synth`` (see "Targets not yet measured"); a synthesis of
+  the integrator alone outside the make target gave about 30 gate equivalents per bin of
+  logic on the handset, of which most flops are the ASAP7 one-port RAM wrapper's held read
+  words (about 25,600 of 38,600), which the coherent read-modify-write relies on.
+- Acquisition, timing: the unit's post-synthesis slack at 409.2 MHz is measured only for the
+  front end (``make synth`` on a unit copy: +320 ps handset, +427 ps wearable) and the
+  integrator of the wearable configuration (+632 ps); the paths a reading of the RTL found
+  deepest (the coherent memory's read word into the carry-save sum, the dump's step select and
+  magnitude) were cut by one pipeline stage each, not re-synthesized on the handset.
+- Acquisition, memory-code chips past ``code_len``: a memory code is written to the code RAM
+  as whole 128-bit beats, so the chips after ``code_len`` in the last beat are whatever system
+  memory holds; they are never used.
+- Acquisition, ``acq_pd_30dbhz``: the sensitivity test's 10 ms dwell (1 ms coherent x 10)
+  cannot reach 30 dB-Hz, so that figure is reported with a target of 0 and cannot fail; a
+  longer dwell for the 30 dB-Hz point is not yet in the test.
+- Run generation: a loop update of an earlier run is dropped by the channel state RAM, but no
+  test yet sends one (the top-level race tests check that records of a new run carry the new
+  generation, not the drop itself); dropped updates are not counted.
+- Top-level simulation time: with the acquisition unit instantiated in ``acg_top`` the
+  handset's top-level tests run 2.3 to 3.3 times longer, measured with eight tests in parallel:
+  ``top_open_loop_handset`` 416 to 515 s (180 s before), ``top_reset_records_handset`` 644 to
+  823 s of its 900 s timeout (284 s), ``top_closed_loop_4bit`` 832 s of 1,200 s (317 s),
+  ``top_main_scenario`` 1,019 s of 1,200 s (312 s); the timeouts and the CI time target are at
+  risk.
 - RAM mapping on ASAP7 (``rtl/tech/asap7``, :doc:`integration`, "Synthesis"): used by
   synthesis only; the platform macros have no simulation model in the repository yet, so a
   mapped netlist cannot be simulated (the gate-level check of ``make pnr`` needs one).
@@ -78,8 +105,10 @@ Verification gaps
   epochs); the sample-path and register tests run at the nominal clocks.
 - Not yet covered by a test: a band stop at the top level stopping its running channels, a
   start write racing a quiesce request, QACTIVE rising after a write refused while quiesced,
-  the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle, the job-done
-  and lock-change interrupts (units not built).
+  the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle, the
+  lock-change interrupt (unit not built), the acquisition error interrupt (IRQ_STATUS bit 5)
+  at the top level (it is tested in the unit harness), an ``ACQ_HEAD`` write refused while
+  quiesced.
 - The design-review items of the register decode (raw offsets and bit slices in
   ``acg_regs_chan``) are not yet reworked.
 
@@ -102,4 +131,5 @@ Targets not yet measured
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 - Acquisition area, gate equivalents per parallel search bin (target below 21): not measured;
   ``make synth CONFIG=handset UNIT=acg_acq`` was started and stopped before its ABC mapping
-  (486,120 generic gates) finished.
+  (486,120 generic gates) finished, and a hierarchical run (``SYNTH_HIERARCHICAL=1``) did not
+  finish within the time it had either.
