@@ -3,7 +3,8 @@
 Acadia-GNSS is a dual-band GNSS receiver baseband IP block in SystemVerilog for mobile
 application processors: GPS L1 C/A and Galileo E1 OS on the first band, GPS L5 and Galileo E5a
 on the second; tracking channels of up to eight correlator fingers on time-multiplexed
-correlator lanes; hardware tracking loops; an AXI4 results DMA; AXI4-Lite registers; an AMBA
+correlator lanes; a group-correlator acquisition engine with a job queue and hardware
+handover; hardware tracking loops; an AXI4 results DMA; AXI4-Lite registers; an AMBA
 Q-Channel. The specification is in `doc/` (reStructuredText, start at `doc/index.rst`); what is
 not yet built or not yet met is listed in `doc/known_issues.rst`.
 
@@ -13,15 +14,17 @@ not yet built or not yet met is listed in `doc/known_issues.rst`.
  rf_clk[p] (one per port)        core clock (409.2 MHz)                         bus clock (400 MHz)
 +------------------------+     +-----------------------------------------+    +-----------------+
 | port p: unpack, blank, | FIFO| band writer -> sample buffer (per band) |    |                 |
-| polyphase FIR/decimate,|====>|                 | read port per lane    |    |                 |
-| histograms, time tag   |     |                 v                       |    |                 |
-+------------------------+     | scheduler -> correlator lane <- code gen|    |                 |
-                               |   (EDF)        |   ^ channel state RAM  |    |                 |
-                               |                v   | (shadow, context)  |    |                 |
-                               |        tracking-loop engine             |    |                 |
-                               |                | epoch records          |FIFO| AXI4 manager    |
-                               |                v                        |===>| (results DMA)   |
-                               |        ring engine (epoch/map/snapshot) |    |                 |
+| polyphase FIR/decimate,|====>|        read port per lane |    | acq port|    |                 |
+| histograms, time tag   |     |                 v         |    v         |    |                 |
++------------------------+     | scheduler -> correlator   | group-corr. |    |                 |
+                               |   (EDF) ^      lane <- code gen  acquis.|    |                 |
+                               |         |      |   ^ channel state RAM  |    |                 |
+                               |  handover START|   | (shadow, context)  |    |                 |
+                               |   (from acq.)  v                        |    |                 |
+                               |        tracking-loop engine  descriptor |<===| AXI4 manager    |
+                               |                | epoch records   reads  |FIFO| (results DMA,   |
+                               |                v      maps, job records |===>|  descriptor     |
+                               |        ring engine (epoch/map/snapshot) |    |  reads)         |
                                |        register file, Q-Channel         |<==>| AXI4-Lite sub.  |
                                +-----------------------------------------+    +-----------------+
 ```
@@ -53,13 +56,29 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   INCR bursts without 4 KiB crossings, four AXI IDs, interrupt coalescing, record data
   acknowledged before the ring index moves, per-ring stop on SLVERR/DECERR with the address
   logged.
+- Group-correlator acquisition (`doc/units/acq.rst`): 16 sections of 128 taps on the handset
+  (2,048 tap products per core cycle; two of 64 on the wearable) with code holding chains, run
+  time one code over many phases or two or four codes over fewer; 1x, 2x and 4x correlator
+  rates; input from the band buffer's acquisition port at an absolute sample index with IF
+  removal and two-bit requantization, overwritten samples flagged, never used; replicas from
+  LFSR codes (generated with the code generator's LFSR step) and memory codes (read from
+  system memory), BOC(1,1); a shift-only Doppler mixer bank of eight bins (four); coherent and
+  non-coherent integration in 256 KiB of one-port RAM (8 KiB), alpha-max-plus-beta-min
+  amplitude, complex bypass dumps; top-eight peak list and noise floor kept while streaming;
+  correlation maps and job-done records on the DMA's correlation-map ring.
+- Acquisition job queue and handover: a descriptor ring in system memory read through the AXI4
+  read channel, priority then age among the fetched jobs, descriptor checks with a refusal
+  record, read errors stop the queue with the address logged; confirmation by a second dwell,
+  then a hardware START of the lowest free channel of a host pool at a code-period start (no
+  long LFSR seek), with a per-channel run generation so that no loop update of an earlier run
+  reaches the new owner; the handover-versus-host race decided by the scheduler's command
+  order.
 - Registers over AXI4-Lite with the crossing to the core clock, level interrupts, AMBA
   Q-Channel device interface (accepts only when the block is idle).
 
-Not yet built (listed with reasons in `doc/known_issues.rst`): the group-correlator
-acquisition engine with its job queue and handover, the lock / C/N0 / bit-sync unit, snapshot
-capture, the power-control features (clock-gate enables, duty-cycled idle, draining quiesce),
-and the register header and driver in `sw/`.
+Not yet built (listed with reasons in `doc/known_issues.rst`): the lock / C/N0 / bit-sync unit,
+snapshot capture, the power-control features (clock-gate enables, duty-cycled idle, draining
+quiesce), and the register header and driver in `sw/`.
 
 ## Configurations
 
@@ -93,5 +112,9 @@ in `doc/known_issues.rst`.
 | epoch close to NCO write-back, 128 channels closing together (loop-engine harness) | worst 971, median 467 core cycles | at most 1,500 | `make test TESTS=loop_latency` |
 | epoch-record DMA write-data utilization, coalesced (DMA harness) | 96.3 % handset, 86.7 % wearable | at least 80 % | `make test TESTS='dma_utilization*'` |
 | main scenario: four channels, 76 epoch records, all bit-exact with the model; prompt I/Q power ratio 14 to 99, carrier error within 20 Hz | pass | | `make scenario` |
+| acquisition detection against an independent floating-point search (model Monte-Carlo, handset, GPS L1 C/A, 1 ms x 10, eight 500 Hz bins) | 100 % at 45 and 40 dB-Hz, 21.7 % at 35 dB-Hz (float search 33.3 %), 0 % at 30 dB-Hz; false alarms 0 %; implementation loss 0.76 dB | targets in `doc/testplan.rst`, "Acquisition sensitivity" | `make test` (pytest `test_acq_sensitivity`) |
+| acquisition on the RTL: peak 0 against the float search's best at 45 and 35 dB-Hz | within half a chip and one bin, records bit-exact with the model | | `make test TESTS=acq_sens` |
+| acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
+| handover, confirmation to first slot grant, at `acg_top` (lightly loaded lanes) | 21 core cycles | one epoch plus 200 | `make test TESTS=top_acq_handover` |
 | post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
 | post-synthesis timing, handset configuration unit by unit, slow corner | every unit of the tracking path, DMA and registers meets timing except the sample buffer as synthesized (-445.6 ps on unbuffered RAM-macro nets, +975.4 ps after pre-placement buffering); acquisition engine not finished; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
