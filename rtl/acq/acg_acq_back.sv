@@ -85,8 +85,8 @@ module acg_acq_back #(
   logic                                                   coh_sel_copy;
   logic                                                   coh_sel_bank;
   logic      [ WordBits-1:0]                              coh_rd_data;
-  logic                                                   release_copy;
-  logic                                                   release_which;
+  logic                                                   copy_release;
+  logic                                                   copy_release_idx;
   // Dump outputs
   dump_cmd_t                                              dump;
   logic                                                   dump_start;
@@ -107,6 +107,13 @@ module acg_acq_back #(
   logic                                                   peaks_idle;
   logic                                                   map_idle;
   logic      [          2:0]                              unused_dump;
+  // Consumer handshakes of the dump's output step
+  logic                                                   peaks_clear;
+  logic                                                   peaks_valid;
+  logic                                                   peaks_fire;
+  logic                                                   map_valid;
+  logic                                                   map_fire;
+  logic      [         15:0]                              map_interval;
 
   // -------------------------------------------------------------------------------------------
   // Mixer bank and coherent integration
@@ -137,8 +144,8 @@ module acg_acq_back #(
     .dump_sel_copy_i(coh_sel_copy),
     .dump_sel_bank_i(coh_sel_bank),
     .dump_rd_data_o (coh_rd_data),
-    .release_i      (release_copy),
-    .release_copy_i (release_which),
+    .release_i      (copy_release),
+    .release_copy_i (copy_release_idx),
     .idle_o         (coh_idle)
   );
 
@@ -161,8 +168,8 @@ module acg_acq_back #(
     .coh_sel_copy_o(coh_sel_copy),
     .coh_sel_bank_o(coh_sel_bank),
     .coh_rd_data_i (coh_rd_data),
-    .release_o     (release_copy),
-    .release_copy_o(release_which),
+    .release_o     (copy_release),
+    .release_copy_o(copy_release_idx),
     .dump_o        (dump),
     .start_o       (dump_start),
     .out_valid_o   (out_valid),
@@ -182,18 +189,31 @@ module acg_acq_back #(
   );
 
   // -------------------------------------------------------------------------------------------
-  // Peak list and noise floor of the final map; cleared when a dwell's last dump starts
+  // Consumers of the dump's output step: the peak list is cleared when a dwell's last dump
+  // starts; a bypass map record carries its interval, an amplitude map the final one
+  // -------------------------------------------------------------------------------------------
+  always_comb begin : consumer_handshake
+    peaks_clear  = dump_start && dump.last;
+    peaks_valid  = out_valid && out_peaks;
+    peaks_fire   = out_fire && out_peaks;
+    map_valid    = out_valid && out_map;
+    map_fire     = out_fire && out_map;
+    map_interval = dump.bypass ? dump.interval : MapIntervalFinal;
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Peak list and noise floor of the final map
   // -------------------------------------------------------------------------------------------
   acg_acq_peaks #(
     .Cfg(Cfg)
   ) u_peaks (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .clear_i      (dump_start && dump.last),
+    .clear_i      (peaks_clear),
     .phase_count_i(dump.phase_count),
     .groups_i     (dump.groups),
-    .in_valid_i   (out_valid && out_peaks),
-    .in_fire_i    (out_fire && out_peaks),
+    .in_valid_i   (peaks_valid),
+    .in_fire_i    (peaks_fire),
     .in_ready_o   (peaks_ready),
     .in_addr_i    (out_addr),
     .in_step_i    (out_step),
@@ -216,12 +236,12 @@ module acg_acq_back #(
     .complex_i   (dump.bypass),
     .map_shift_i (dump.map_shift),
     .tag_i       (dump.tag),
-    .interval_i  (dump.bypass ? dump.interval : MapIntervalFinal),
+    .interval_i  (map_interval),
     .n0_i        (dump.n0),
     .groups_i    (dump.groups),
     .rate_i      (dump.rate),
-    .in_valid_i  (out_valid && out_map),
-    .in_fire_i   (out_fire && out_map),
+    .in_valid_i  (map_valid),
+    .in_fire_i   (map_fire),
     .in_ready_o  (map_ready),
     .in_addr_i   (out_addr),
     .in_step_i   (out_step),

@@ -104,54 +104,60 @@ module acg_acq_coh #(
     return coh_t'(value);
   endfunction
 
-  // Input and interlock
-  logic                                                                       int_start;
-  logic                                                                       int_end;
+  // Input and interlock (in_copy: the copy of the item in S0)
+  logic                                                                       interval_start;
+  logic                                                                       interval_end;
   logic                                                                       next_copy;
   logic                                                                       interlock;
   logic                                                                       no_credit;
   logic                                                                       take;
   logic                                                                       move;
   logic                                                                       adv;
-  logic                                                                       copy0;
-  item_ctl_t                                                                  ctl_in;
+  logic                                                                       in_copy;
+  item_ctl_t                                                                  new_ctl;
   // Copy and dwell state
   logic                                                                       acc_copy_d;
   logic                                                                       acc_copy_q;
   logic       [            1:0]                                               busy_d;
   logic       [            1:0]                                               busy_q;
-  logic                                                                       int_open_d;
-  logic                                                                       int_open_q;
+  logic                                                                       interval_open_d;
+  logic                                                                       interval_open_q;
   logic                                                                       dwell_open_d;
   logic                                                                       dwell_open_q;
   logic                                                                       drain_d;
   logic                                                                       drain_q;
   credit_t                                                                    credit_d;
   credit_t                                                                    credit_q;
-  logic       [ CountWidth-1:0]                                               int_cnt_d;
-  logic       [ CountWidth-1:0]                                               int_cnt_q;
-  dump_cmd_t                                                                  job0_q;
-  dump_cmd_t                                                                  job_q;
-  dump_cmd_t                                                                  job_d;
-  item_ctl_t                                                                  ctl1_in;
+  logic       [ CountWidth-1:0]                                               interval_cnt_d;
+  logic       [ CountWidth-1:0]                                               interval_cnt_q;
+  dump_cmd_t                                                                  in_job_q;  // S0
+  dump_cmd_t                                                                  pipe_job_q;  // S1-S3
+  dump_cmd_t                                                                  new_job;
+  item_ctl_t                                                                  resolved_ctl;
+  logic                                                                       in_job_load;
+  logic                                                                       pipe_job_load;
   logic                                                                       unused_job;
-  // Pipeline
+  // Pipeline; ctl_q, valid_q and stage_load are indexed by stage. S0: in_* (the item taken);
+  // S1: rd_* (its old word being read); S2: sum_* and old_word_q (the inputs of the sum); S3:
+  // wr_word_q (the word written)
   logic       [     Stages-1:0]                                               valid_d;
   logic       [     Stages-1:0]                                               valid_q;
+  logic       [     Stages-1:0]                                               stage_load;
+  logic                                                                       mixer_take;
   item_ctl_t  [     Stages-1:0]                                               ctl_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  z0_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  z1_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector_in;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector0_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector1_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  z2_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              sector2_q;
-  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0][MWidth-1:0] term2;
-  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0]             term_neg2;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  in_z_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  rd_z_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              new_sector;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              in_sector_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              rd_sector_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  sum_z_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]                              sum_sector_q;
+  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0][MWidth-1:0] sum_term;
+  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0]             sum_term_neg;
   word_t                                                                      old_word_d;
   word_t                                                                      old_word_q;
-  word_t                                                                      sum_d;
-  word_t                                                                      sum_q;
+  word_t                                                                      wr_word_d;
+  word_t                                                                      wr_word_q;
   logic                                                                       exit_item;
   // RAMs [copy][bank]
   logic       [            1:0][            1:0]                              acc_rd_sel;
@@ -167,20 +173,20 @@ module acg_acq_coh #(
   // missing command credit holds it. z_ready_o and the lockstep advance depend on registers only.
   // -------------------------------------------------------------------------------------------
   always_comb begin : input_flags
-    int_start = !z_abort_i && z_int_first_i && (z_addr_i == '0);
-    int_end   = z_last_i || (z_int_last_i && (z_addr_i == AddrLast));
+    interval_start = !z_abort_i && z_int_first_i && (z_addr_i == '0);
+    interval_end   = z_last_i || (z_int_last_i && (z_addr_i == AddrLast));
   end
 
   always_comb begin : item_control
-    ctl_in         = '0;
-    ctl_in.data    = !z_abort_i;
-    ctl_in.reads   = !z_abort_i && !z_int_first_i;
-    ctl_in.addr    = z_addr_i;
-    ctl_in.first   = z_first_i;
-    ctl_in.start   = int_start;
-    ctl_in.push    = int_end;
-    ctl_in.last    = z_last_i;
-    ctl_in.aborted = z_abort_i;
+    new_ctl         = '0;
+    new_ctl.data    = !z_abort_i;
+    new_ctl.reads   = !z_abort_i && !z_int_first_i;
+    new_ctl.addr    = z_addr_i;
+    new_ctl.first   = z_first_i;
+    new_ctl.start   = interval_start;
+    new_ctl.push    = interval_end;
+    new_ctl.last    = z_last_i;
+    new_ctl.aborted = z_abort_i;
   end
 
   always_comb begin : advance
@@ -195,10 +201,10 @@ module acg_acq_coh #(
 
   // The copy and the discard of the item that leaves S0, resolved with the state at that time.
   always_comb begin : item_resolve
-    copy0           = ctl_q[0].start ? next_copy : acc_copy_q;
-    ctl1_in         = ctl_q[0];
-    ctl1_in.copy    = copy0;
-    ctl1_in.discard = ctl_q[0].aborted && int_open_q;
+    in_copy              = ctl_q[0].start ? next_copy : acc_copy_q;
+    resolved_ctl         = ctl_q[0];
+    resolved_ctl.copy    = in_copy;
+    resolved_ctl.discard = ctl_q[0].aborted && interval_open_q;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -208,16 +214,16 @@ module acg_acq_coh #(
   assign exit_item = adv && valid_q[Stages-1];
 
   always_comb begin : copy_state
-    acc_copy_d = acc_copy_q;
-    busy_d     = busy_q;
-    int_open_d = int_open_q;
+    acc_copy_d      = acc_copy_q;
+    busy_d          = busy_q;
+    interval_open_d = interval_open_q;
     if (move && ctl_q[0].start) begin
       acc_copy_d        = next_copy;
       busy_d[next_copy] = 1'b1;
-      int_open_d        = 1'b1;
+      interval_open_d   = 1'b1;
     end
     if (move && (ctl_q[0].push || ctl_q[0].aborted)) begin
-      int_open_d = 1'b0;
+      interval_open_d = 1'b0;
     end
     if (release_i) begin
       busy_d[release_copy_i] = 1'b0;
@@ -255,7 +261,7 @@ module acg_acq_coh #(
 
   `ACG_FF(acc_copy_q, acc_copy_d, 1'b1, clk_i, rst_ni)
   `ACG_FF(busy_q, busy_d, 2'b00, clk_i, rst_ni)
-  `ACG_FF(int_open_q, int_open_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(interval_open_q, interval_open_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(dwell_open_q, dwell_open_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(drain_q, drain_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(credit_q, credit_d, credit_t'(CmdDepth), clk_i, rst_ni)
@@ -266,39 +272,44 @@ module acg_acq_coh #(
   // a dwell is built from its own values
   // -------------------------------------------------------------------------------------------
   always_comb begin : job_fields
-    job_d             = '0;
-    job_d.n0          = z_job_i.n0;
-    job_d.tag         = z_job_i.tag;
-    job_d.phase_count = z_job_i.phase_count;
-    job_d.map_shift   = z_job_i.map_shift;
-    job_d.map_dump    = z_job_i.map_dump;
-    job_d.bypass      = z_job_i.bypass;
-    job_d.groups      = z_job_i.groups;
-    job_d.rate        = z_job_i.rate;
+    new_job             = '0;
+    new_job.n0          = z_job_i.n0;
+    new_job.tag         = z_job_i.tag;
+    new_job.phase_count = z_job_i.phase_count;
+    new_job.map_shift   = z_job_i.map_shift;
+    new_job.map_dump    = z_job_i.map_dump;
+    new_job.bypass      = z_job_i.bypass;
+    new_job.groups      = z_job_i.groups;
+    new_job.rate        = z_job_i.rate;
   end
 
   // The code, carrier and count fields belong to the front end and the control.
   assign unused_job = ^z_job_i;
 
-  `ACG_FFLNR(job0_q, job_d, take && z_first_i, clk_i)
-  `ACG_FFLNR(job_q, job0_q, move && ctl_q[0].first, clk_i)
+  always_comb begin : job_enable
+    in_job_load   = take && z_first_i;
+    pipe_job_load = move && ctl_q[0].first;
+  end
+
+  `ACG_FFLNR(in_job_q, new_job, in_job_load, clk_i)
+  `ACG_FFLNR(pipe_job_q, in_job_q, pipe_job_load, clk_i)
 
   // Interval index, counted where the commands leave, in stream order.
   always_comb begin : interval_count
-    int_cnt_d = int_cnt_q;
+    interval_cnt_d = interval_cnt_q;
     if (exit_item && ctl_q[Stages-1].push) begin
-      int_cnt_d = ctl_q[Stages-1].last ? '0 : int_cnt_q + 1'b1;
+      interval_cnt_d = ctl_q[Stages-1].last ? '0 : interval_cnt_q + 1'b1;
     end
   end
 
-  `ACG_FF(int_cnt_q, int_cnt_d, '0, clk_i, rst_ni)
+  `ACG_FF(interval_cnt_q, interval_cnt_d, '0, clk_i, rst_ni)
 
   always_comb begin : command
     cmd_valid_o    = exit_item && ctl_q[Stages-1].push;
-    cmd_o          = job_q;
+    cmd_o          = pipe_job_q;
     cmd_o.copy     = ctl_q[Stages-1].copy;
-    cmd_o.interval = int_cnt_q;
-    cmd_o.first    = (int_cnt_q == '0);
+    cmd_o.interval = interval_cnt_q;
+    cmd_o.first    = (interval_cnt_q == '0);
     cmd_o.last     = ctl_q[Stages-1].last;
     cmd_o.aborted  = ctl_q[Stages-1].aborted;
   end
@@ -315,33 +326,46 @@ module acg_acq_coh #(
     end
   end
 
-  `ACG_FF(valid_q, valid_d, '0, clk_i, rst_ni)
-  `ACG_FFLNR(ctl_q[0], ctl_in, take, clk_i)
-  `ACG_FFLNR(ctl_q[1], ctl1_in, move, clk_i)
-  for (genvar k = 2; k < Stages; k++) begin : gen_stage_ctl
-    `ACG_FFLNR(ctl_q[k], ctl_q[k-1], adv && valid_q[k-1], clk_i)
+  // Stage k loads the item of stage k - 1: S0 on a take, S1 when S0's item moves, S2 and S3 on
+  // an advance that carries an item.
+  always_comb begin : stage_enable
+    stage_load[0] = take;
+    stage_load[1] = move;
+    for (int unsigned k = 2; k < Stages; k++) begin
+      stage_load[k] = adv && valid_q[k-1];
+    end
   end
-  `ACG_FFLNR(z0_q, z_i, take, clk_i)
-  `ACG_FFLNR(sector0_q, sector_in, take, clk_i)
-  `ACG_FFLNR(z1_q, z0_q, move, clk_i)
-  `ACG_FFLNR(sector1_q, sector0_q, move, clk_i)
-  `ACG_FFLNR(z2_q, z1_q, adv && valid_q[1], clk_i)
-  `ACG_FFLNR(sector2_q, sector1_q, adv && valid_q[1], clk_i)
+
+  `ACG_FF(valid_q, valid_d, '0, clk_i, rst_ni)
+  `ACG_FFLNR(ctl_q[0], new_ctl, stage_load[0], clk_i)
+  `ACG_FFLNR(ctl_q[1], resolved_ctl, stage_load[1], clk_i)
+  for (genvar k = 2; k < Stages; k++) begin : gen_stage_ctl
+    `ACG_FFLNR(ctl_q[k], ctl_q[k-1], stage_load[k], clk_i)
+  end
+  `ACG_FFLNR(in_z_q, z_i, stage_load[0], clk_i)
+  `ACG_FFLNR(in_sector_q, new_sector, stage_load[0], clk_i)
+  `ACG_FFLNR(rd_z_q, in_z_q, stage_load[1], clk_i)
+  `ACG_FFLNR(rd_sector_q, in_sector_q, stage_load[1], clk_i)
+  `ACG_FFLNR(sum_z_q, rd_z_q, stage_load[2], clk_i)
+  `ACG_FFLNR(sum_sector_q, rd_sector_q, stage_load[2], clk_i)
+
+  // The mixer's phases advance on every data item taken.
+  assign mixer_take = take && !z_abort_i;
 
   acg_acq_mixer #(
     .Cfg(Cfg)
   ) u_mixer (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .take_i      (take && !z_abort_i),
+    .take_i      (mixer_take),
     .first_i     (z_first_i),
     .dopp_step_i (z_job_i.dopp_step),
     .rate_i      (z_job_i.rate),
-    .sector_o    (sector_in),
-    .rot_z_i     (z2_q),
-    .rot_sector_i(sector2_q),
-    .term_o      (term2),
-    .term_neg_o  (term_neg2)
+    .sector_o    (new_sector),
+    .rot_z_i     (sum_z_q),
+    .rot_sector_i(sum_sector_q),
+    .term_o      (sum_term),
+    .term_neg_o  (sum_term_neg)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -354,7 +378,7 @@ module acg_acq_coh #(
     old_word_d = ctl_q[1].reads ? ram_rdata[ctl_q[1].copy][ctl_q[1].addr[0]] : '0;
   end
 
-  `ACG_FFLNR(old_word_q, old_word_d, adv && valid_q[1], clk_i)
+  `ACG_FFLNR(old_word_q, old_word_d, stage_load[2], clk_i)
 
   always_comb begin : accumulate
     coh_word_t old_word;
@@ -364,17 +388,17 @@ module acg_acq_coh #(
       for (int unsigned b = 0; b < NumBins; b++) begin
         for (int unsigned c = 0; c < 2; c++) begin
           coh_sum_t sum;
-          sum = coh_sum_t'($signed(old_word[s][b][c])) + coh_sum_t'($signed(term2[s][b][c][0])) +
-            coh_sum_t'($signed(term2[s][b][c][1])) + coh_sum_t'(term_neg2[s][b][c][0]) +
-            coh_sum_t'(term_neg2[s][b][c][1]);
+          sum = coh_sum_t'($signed(old_word[s][b][c])) + coh_sum_t'($signed(sum_term[s][b][c][0])) +
+            coh_sum_t'($signed(sum_term[s][b][c][1])) + coh_sum_t'(sum_term_neg[s][b][c][0]) +
+            coh_sum_t'(sum_term_neg[s][b][c][1]);
           new_word[s][b][c] = sat_coh(sum);
         end
       end
     end
-    sum_d = word_t'(new_word);
+    wr_word_d = word_t'(new_word);
   end
 
-  `ACG_FFLNR(sum_q, sum_d, adv && valid_q[2], clk_i)
+  `ACG_FFLNR(wr_word_q, wr_word_d, stage_load[3], clk_i)
 
   // -------------------------------------------------------------------------------------------
   // RAM accesses: accumulation read (S0 -> S1) and write (S3) in advance cycles, dump reads any
@@ -383,7 +407,8 @@ module acg_acq_coh #(
   always_comb begin : ram_access
     for (int unsigned x = 0; x < 2; x++) begin
       for (int unsigned e = 0; e < 2; e++) begin
-        acc_rd_sel[x][e] = move && ctl_q[0].reads && (copy0 == x[0]) && (ctl_q[0].addr[0] == e[0]);
+        acc_rd_sel[x][e] = move && ctl_q[0].reads && (in_copy == x[0])
+                           && (ctl_q[0].addr[0] == e[0]);
         acc_wr_sel[x][e] = adv && valid_q[Stages-1] && ctl_q[Stages-1].data
                            && (ctl_q[Stages-1].copy == x[0])
                            && (ctl_q[Stages-1].addr[0] == e[0]);
@@ -409,7 +434,7 @@ module acg_acq_coh #(
         .req_i  (ram_req[x][e]),
         .we_i   (ram_we[x][e]),
         .addr_i (ram_addr[x][e]),
-        .wdata_i(sum_q),
+        .wdata_i(wr_word_q),
         .wmask_i(1'b1),
         .rdata_o(ram_rdata[x][e])
       );
@@ -479,7 +504,7 @@ module acg_acq_coh #(
 
   assign acc_rd_any    = |acc_rd_sel;
   assign acc_wr_any    = |acc_wr_sel;
-  assign acc_same_copy = copy0 == ctl_q[Stages-1].copy;
+  assign acc_same_copy = in_copy == ctl_q[Stages-1].copy;
   assign acc_same_bank = ctl_q[0].addr[0] == ctl_q[Stages-1].addr[0];
 
   `ACG_ASSERT(parity_banks_distinct, acc_rd_any && acc_wr_any && acc_same_copy |-> !acc_same_bank,
@@ -491,7 +516,7 @@ module acg_acq_coh #(
   `ACG_ASSERT(no_move_in_drain, drain_q |-> !move, clk_i, rst_ni)
   `ACG_ASSERT(ready_known, !$isunknown(z_ready_o), clk_i, rst_ni)
   `ACG_ASSERT(interval_count_no_wrap,
-              exit_item && ctl_q[Stages-1].push && !ctl_q[Stages-1].last |-> int_cnt_q != '1,
+              exit_item && ctl_q[Stages-1].push && !ctl_q[Stages-1].last |-> interval_cnt_q != '1,
               clk_i, rst_ni)
   // Consecutive data items in S0 and S1 have consecutive addresses.
   logic pair_data;

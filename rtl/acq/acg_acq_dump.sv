@@ -115,12 +115,12 @@ module acg_acq_dump #(
   dump_cmd_t                                                           dump_q;
   dump_state_e                                                         state_d;
   dump_state_e                                                         state_q;
-  logic        [         AddrWidth-1:0]                                d_cnt_d;
-  logic        [         AddrWidth-1:0]                                d_cnt_q;
-  logic        [         StepWidth-1:0]                                p_cnt_d;
-  logic        [         StepWidth-1:0]                                p_cnt_q;
-  logic                                                                gen;
-  step_t                                                               gen_step;
+  logic        [         AddrWidth-1:0]                                addr_cnt_d;
+  logic        [         AddrWidth-1:0]                                addr_cnt_q;
+  logic        [         StepWidth-1:0]                                step_cnt_d;
+  logic        [         StepWidth-1:0]                                step_cnt_q;
+  logic                                                                step_issue;
+  step_t                                                               new_step;
   // Pipeline
   logic                                                                adv;
   logic                                                                out_pending;
@@ -129,7 +129,7 @@ module acg_acq_dump #(
   logic        [            Stages-1:0]                                valid_d;
   logic        [            Stages-1:0]                                valid_q;
   step_t       [            Stages-1:0]                                step_q;
-  logic        [          StepBits-1:0]                                sel_word;
+  logic        [          StepBits-1:0]                                step_word;
   logic        [          NumUnits-1:0][            1:0][CohWidth-1:0] step_values_d;  // D1
   logic        [          NumUnits-1:0][            1:0][CohWidth-1:0] step_values_q;
   logic        [          NumUnits-1:0][            1:0][MagWidth-1:0] magnitude_d;  // D2
@@ -149,8 +149,8 @@ module acg_acq_dump #(
   logic        [                   1:0][     NcBits-1:0]               nc_rdata;
   logic        [            NcBits-1:0]                                nc_old;
   nc_idx_t                                                             rd_idx;
-  nc_idx_t                                                             old_idx;
-  logic        [        NcIdxWidth-2:0]                                unused_old_idx;
+  nc_idx_t                                                             held_idx;
+  logic        [        NcIdxWidth-2:0]                                unused_held_idx;
   nc_idx_t                                                             wr_idx;
 
   // -------------------------------------------------------------------------------------------
@@ -185,26 +185,26 @@ module acg_acq_dump #(
   // -------------------------------------------------------------------------------------------
   // Sequencer and step counters
   // -------------------------------------------------------------------------------------------
-  assign gen = (state_q == DumpRun) && adv;
+  assign step_issue = (state_q == DumpRun) && adv;
 
   always_comb begin : sequencer
     state_d = state_q;
-    d_cnt_d = d_cnt_q;
-    p_cnt_d = p_cnt_q;
+    addr_cnt_d = addr_cnt_q;
+    step_cnt_d = step_cnt_q;
     case (state_q)
       DumpIdle: begin
-        d_cnt_d = '0;
-        p_cnt_d = '0;
+        addr_cnt_d = '0;
+        step_cnt_d = '0;
         if (pop) begin
           state_d = fifo_cmd.aborted ? DumpFinish : DumpRun;
         end
       end
       DumpRun: begin
-        if (gen) begin
-          p_cnt_d = (p_cnt_q == StepLast) ? '0 : p_cnt_q + 1'b1;
-          if (p_cnt_q == StepLast) begin
-            d_cnt_d = d_cnt_q + 1'b1;
-            if (d_cnt_q == AddrLast) begin
+        if (step_issue) begin
+          step_cnt_d = (step_cnt_q == StepLast) ? '0 : step_cnt_q + 1'b1;
+          if (step_cnt_q == StepLast) begin
+            addr_cnt_d = addr_cnt_q + 1'b1;
+            if (addr_cnt_q == AddrLast) begin
               state_d = DumpFinish;
             end
           end
@@ -221,23 +221,23 @@ module acg_acq_dump #(
   end
 
   `ACG_FF(state_q, state_d, DumpIdle, clk_i, rst_ni)
-  `ACG_FF(d_cnt_q, d_cnt_d, '0, clk_i, rst_ni)
-  `ACG_FF(p_cnt_q, p_cnt_d, '0, clk_i, rst_ni)
+  `ACG_FF(addr_cnt_q, addr_cnt_d, '0, clk_i, rst_ni)
+  `ACG_FF(step_cnt_q, step_cnt_d, '0, clk_i, rst_ni)
 
   assign done_o = (state_q == DumpFinish) && (state_d == DumpIdle);
   assign idle_o = (state_q == DumpIdle) && !fifo_valid;
   assign dump_o = dump_q;
 
   always_comb begin : step_generate
-    gen_step.addr = d_cnt_q;
-    gen_step.step = p_cnt_q;
-    gen_step.last = (d_cnt_q == AddrLast) && (p_cnt_q == StepLast);
+    new_step.addr = addr_cnt_q;
+    new_step.step = step_cnt_q;
+    new_step.last = (addr_cnt_q == AddrLast) && (step_cnt_q == StepLast);
   end
 
   // The coherent word of address d is read with its first step and held for all P steps.
-  assign coh_rd_req_o   = gen && (p_cnt_q == '0);
+  assign coh_rd_req_o   = step_issue && (step_cnt_q == '0);
   assign coh_rd_copy_o  = dump_q.copy;
-  assign coh_rd_addr_o  = d_cnt_q;
+  assign coh_rd_addr_o  = addr_cnt_q;
   assign coh_sel_copy_o = dump_q.copy;
   assign coh_sel_bank_o = step_q[0].addr[0];
   assign release_o      = adv && valid_q[0] && step_q[0].last;
@@ -262,21 +262,21 @@ module acg_acq_dump #(
   // Pipeline registers
   // -------------------------------------------------------------------------------------------
   always_comb begin : stage_valid
-    valid_d    = {valid_q[Stages-2:0], gen};
+    valid_d    = {valid_q[Stages-2:0], step_issue};
     // In bypass the step leaves at D1.
     valid_d[2] = valid_q[1] && !dump_q.bypass;
   end
 
   // Stage k loads the step of stage k - 1 on an advance; D0 loads a new step.
   always_comb begin : stage_enable
-    stage_load[0] = gen;
+    stage_load[0] = step_issue;
     for (int unsigned k = 1; k < Stages; k++) begin
       stage_load[k] = adv && valid_q[k-1];
     end
   end
 
   `ACG_FFL(valid_q, valid_d, adv, '0, clk_i, rst_ni)
-  `ACG_FFLNR(step_q[0], gen_step, stage_load[0], clk_i)
+  `ACG_FFLNR(step_q[0], new_step, stage_load[0], clk_i)
   for (genvar k = 1; k < Stages; k++) begin : gen_stage_step
     `ACG_FFLNR(step_q[k], step_q[k-1], stage_load[k], clk_i)
   end
@@ -284,13 +284,13 @@ module acg_acq_dump #(
   // D0 -> D1: the step's U values of the held word (the copy and bank select of acg_acq_coh and
   // the step select are the only logic after the RAM output in this stage).
   always_comb begin : select_step
-    sel_word = coh_rd_data_i[StepBits-1:0];
+    step_word = coh_rd_data_i[StepBits-1:0];
     for (int unsigned p = 1; p < NumSteps; p++) begin
       if (32'(step_q[0].step) == p) begin
-        sel_word = coh_rd_data_i[p*StepBits+:StepBits];
+        step_word = coh_rd_data_i[p*StepBits+:StepBits];
       end
     end
-    step_values_d = sel_word;
+    step_values_d = step_word;
   end
 
   `ACG_FFLNR(step_values_q, step_values_d, stage_load[1], clk_i)
@@ -311,12 +311,12 @@ module acg_acq_dump #(
   // D2 -> D3: max, min.
   always_comb begin : max_min
     for (int unsigned u = 0; u < NumUnits; u++) begin
-      mag_t mag_i;
-      mag_t mag_q;
-      mag_i = magnitude_q[u][0];
-      mag_q = magnitude_q[u][1];
-      max_min_d[u][0] = (mag_i >= mag_q) ? mag_i : mag_q;
-      max_min_d[u][1] = (mag_i >= mag_q) ? mag_q : mag_i;
+      mag_t mag_in_phase;
+      mag_t mag_quadrature;
+      mag_in_phase = magnitude_q[u][0];
+      mag_quadrature = magnitude_q[u][1];
+      max_min_d[u][0] = (mag_in_phase >= mag_quadrature) ? mag_in_phase : mag_quadrature;
+      max_min_d[u][1] = (mag_in_phase >= mag_quadrature) ? mag_quadrature : mag_in_phase;
     end
   end
 
@@ -334,10 +334,10 @@ module acg_acq_dump #(
 
   // D4 -> D5: non-coherent sum; the entry read at D2 -> D3 is held until this edge, at which
   // the step two entries on issues the next read of that bank.
-  assign old_idx = nc_index(step_q[NcReadStage+2].addr, step_q[NcReadStage+2].step);
-  assign nc_old = nc_rdata[old_idx[0]];
+  assign held_idx = nc_index(step_q[NcReadStage+2].addr, step_q[NcReadStage+2].step);
+  assign nc_old = nc_rdata[held_idx[0]];
   // Only the bank of the held entry matters here.
-  assign unused_old_idx = old_idx[NcIdxWidth-1:1];
+  assign unused_held_idx = held_idx[NcIdxWidth-1:1];
 
   always_comb begin : ncoh_sum
     for (int unsigned u = 0; u < NumUnits; u++) begin
@@ -410,7 +410,7 @@ module acg_acq_dump #(
   `ACG_ASSERT(state_known, !$isunknown(state_q), clk_i, rst_ni)
   // The step counter has exactly P values where P is a power of two above 1; check it otherwise.
   if ((NumSteps != (1 << StepWidth)) && (NumSteps > 1)) begin : gen_step_range_check
-    `ACG_ASSERT(step_in_range, p_cnt_q <= StepLast, clk_i, rst_ni)
+    `ACG_ASSERT(step_in_range, step_cnt_q <= StepLast, clk_i, rst_ni)
   end
   `ACG_ASSERT(release_once, release_o |-> (state_q != DumpIdle) && !dump_q.aborted, clk_i, rst_ni)
   // One access per RAM per cycle; read and write in distinct parity banks.

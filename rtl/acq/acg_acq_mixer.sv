@@ -44,7 +44,8 @@ module acg_acq_mixer #(
   typedef logic [PhaseWidth-1:0] phase_t;
   typedef logic signed [MWidth-1:0] mval_t;
 
-  // A bin word is (b - B/2) step_a written as t1 + t2, each term a signed shift of step_a.
+  // A bin word is (b - B/2) sample_step (A dopp_step) written as t1 + t2, each term a signed
+  // shift of sample_step.
   typedef struct packed {
     logic                  used;
     logic                  neg;
@@ -101,12 +102,13 @@ module acg_acq_mixer #(
     return neg ? ~shifted : shifted;
   endfunction
 
-  phase_t               step_a;
+  phase_t               sample_step;
   phase_t [NumBins-1:0] bin_word;
-  phase_t [NumBins-1:0] word_q;
+  phase_t [NumBins-1:0] bin_word_q;
   phase_t [NumBins-1:0] phase_d;
   phase_t [NumBins-1:0] phase_q;
   logic                 phase_valid_q;
+  logic                 dwell_start;
 
   // -------------------------------------------------------------------------------------------
   // Bin words of a new dwell: A dopp_step with A = 4 >> rate, then (b - B/2) times that
@@ -114,9 +116,9 @@ module acg_acq_mixer #(
   always_comb begin : dwell_step
     // rate 3 is refused by the descriptor checks; it takes the 4x arm here.
     case (rate_i)
-      acg_acq_pkg::AcqRate1x: step_a = dopp_step_i << 2;
-      acg_acq_pkg::AcqRate2x: step_a = dopp_step_i << 1;
-      default:                step_a = dopp_step_i;
+      acg_acq_pkg::AcqRate1x: sample_step = dopp_step_i << 2;
+      acg_acq_pkg::AcqRate2x: sample_step = dopp_step_i << 1;
+      default:                sample_step = dopp_step_i;
     endcase
   end
 
@@ -131,25 +133,27 @@ module acg_acq_mixer #(
     phase_t value_hi;
     phase_t value_lo;
 
-    assign value_hi    = term_value(step_a, TermHi);
-    assign value_lo    = term_value(step_a, TermLo);
+    assign value_hi    = term_value(sample_step, TermHi);
+    assign value_lo    = term_value(sample_step, TermLo);
     // One carry-save sum: both terms and their (constant) negation bits.
     assign bin_word[b] = value_hi + value_lo + CarryHi + CarryLo;
   end
 
   // -------------------------------------------------------------------------------------------
-  // Phase accumulators: phase_q is the phase of the next item, word_q the dwell's bin words
+  // Phase accumulators: phase_q is the phase of the next item, bin_word_q the dwell's bin words
   // -------------------------------------------------------------------------------------------
   always_comb begin : phase_next
     for (int unsigned b = 0; b < NumBins; b++) begin
-      phase_d[b]  = first_i ? bin_word[b] : (phase_q[b] + word_q[b]);
+      phase_d[b]  = first_i ? bin_word[b] : (phase_q[b] + bin_word_q[b]);
       sector_o[b] = first_i ? '0 : phase_q[b][PhaseWidth-1-:SectorWidth];
     end
   end
 
-  `ACG_FFLNR(word_q, bin_word, take_i && first_i, clk_i)
+  assign dwell_start = take_i && first_i;
+
+  `ACG_FFLNR(bin_word_q, bin_word, dwell_start, clk_i)
   `ACG_FFLNR(phase_q, phase_d, take_i, clk_i)
-  `ACG_FFL(phase_valid_q, 1'b1, take_i && first_i, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(phase_valid_q, 1'b1, dwell_start, 1'b0, clk_i, rst_ni)
 
   // -------------------------------------------------------------------------------------------
   // Rotation terms. q: CB negative for q in 2..5, SB negative for q in 4..7, |CB| = 2 for q in
@@ -166,14 +170,14 @@ module acg_acq_mixer #(
       sb_neg = q[2];
       cb_two = (q == 3'd0) || (q == 3'd3) || (q == 3'd4) || (q == 3'd7);
       for (int unsigned s = 0; s < NumSections; s++) begin
-        mval_t z_i;
-        mval_t z_q;
-        z_i                    = mval_t'($signed(rot_z_i[s][0]));
-        z_q                    = mval_t'($signed(rot_z_i[s][1]));
-        term_o[s][b][0][0]     = scale(z_i, cb_neg, cb_two);
-        term_o[s][b][0][1]     = scale(z_q, sb_neg, !cb_two);
-        term_o[s][b][1][0]     = scale(z_q, cb_neg, cb_two);
-        term_o[s][b][1][1]     = scale(z_i, !sb_neg, !cb_two);
+        mval_t z_in_phase;
+        mval_t z_quadrature;
+        z_in_phase             = mval_t'($signed(rot_z_i[s][0]));
+        z_quadrature           = mval_t'($signed(rot_z_i[s][1]));
+        term_o[s][b][0][0]     = scale(z_in_phase, cb_neg, cb_two);
+        term_o[s][b][0][1]     = scale(z_quadrature, sb_neg, !cb_two);
+        term_o[s][b][1][0]     = scale(z_quadrature, cb_neg, cb_two);
+        term_o[s][b][1][1]     = scale(z_in_phase, !sb_neg, !cb_two);
         term_neg_o[s][b][0][0] = cb_neg;
         term_neg_o[s][b][0][1] = sb_neg;
         term_neg_o[s][b][1][0] = cb_neg;

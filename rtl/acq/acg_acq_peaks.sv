@@ -103,29 +103,32 @@ module acg_acq_peaks #(
   endfunction
 
   // Candidate screening
-  logic  [ NumUnits-1:0] screen;
+  logic  [ NumUnits-1:0] screen_pass;
   logic                  screened_d;
   logic                  screened_q;
-  logic  [ NumUnits-1:0] mask;
-  logic  [ NumUnits-1:0] mask_d;
-  logic  [ NumUnits-1:0] mask_q;
-  logic  [ NumUnits-1:0] lowest;
-  logic  [UnitWidth-1:0] lowest_idx;
+  logic  [ NumUnits-1:0] waiting;
+  logic  [ NumUnits-1:0] waiting_d;
+  logic  [ NumUnits-1:0] waiting_q;
+  logic  [ NumUnits-1:0] first_waiting;
+  logic  [UnitWidth-1:0] first_idx;
   // Selection and insertion
-  logic                  sel_valid_q;
-  peak_t                 sel_d;
-  peak_t                 sel_q;
-  logic  [PeakCount-1:0] gt;
-  logic  [PeakCount-1:0] ent_valid_d;
-  logic  [PeakCount-1:0] ent_valid_q;
-  peak_t [PeakCount-1:0] ent_d;
-  peak_t [PeakCount-1:0] ent_q;
-  logic                  ent_load;
+  logic                  candidate_load;
+  logic                  candidate_valid_d;
+  logic                  candidate_valid_q;
+  peak_t                 candidate_d;
+  peak_t                 candidate_q;
+  logic  [PeakCount-1:0] candidate_greater;
+  logic  [PeakCount-1:0] list_valid_d;
+  logic  [PeakCount-1:0] list_valid_q;
+  peak_t [PeakCount-1:0] list_d;
+  peak_t [PeakCount-1:0] list_q;
+  logic                  list_load;
   // Floor
+  logic  [     Levels:0] tree_valid_d;
   logic  [     Levels:0] tree_valid_q;
-  logic  [ SumWidth-1:0] sum_d;
-  logic  [ SumWidth-1:0] sum_q;
-  logic                  sum_load;
+  logic  [ SumWidth-1:0] floor_sum_d;
+  logic  [ SumWidth-1:0] floor_sum_q;
+  logic                  floor_sum_load;
 
   // -------------------------------------------------------------------------------------------
   // Screening of a step: phase range and the current eighth entry
@@ -135,86 +138,92 @@ module acg_acq_peaks #(
       logic [HypWidth-1:0] hyp;
       logic                in_range;
       logic                beats;
-      hyp       = hyp_of(in_addr_i, sec_of(in_step_i, UnitWidth'(u)), groups_i);
-      in_range  = 32'(hyp) < 32'(phase_count_i);
-      beats     = !ent_valid_q[PeakCount-1] || (in_amp_i[u] > ent_q[PeakCount-1].amp);
-      screen[u] = in_range && beats;
+      hyp            = hyp_of(in_addr_i, sec_of(in_step_i, UnitWidth'(u)), groups_i);
+      in_range       = 32'(hyp) < 32'(phase_count_i);
+      beats          = !list_valid_q[PeakCount-1] || (in_amp_i[u] > list_q[PeakCount-1].amp);
+      screen_pass[u] = in_range && beats;
     end
   end
 
-  // Waiting candidates: the screen in the step's first cycle, then those not yet selected.
-  assign mask = !in_valid_i ? '0 : screened_q ? mask_q : screen;
+  // Waiting candidates: those screened in the step's first cycle, then those not yet selected.
+  assign waiting = !in_valid_i ? '0 : screened_q ? waiting_q : screen_pass;
 
-  always_comb begin : lowest_candidate
-    lowest     = '0;
-    lowest_idx = '0;
+  always_comb begin : first_candidate
+    first_waiting = '0;
+    first_idx     = '0;
     for (int u = NumUnits - 1; u >= 0; u--) begin
-      if (mask[u]) begin
-        lowest     = '0;
-        lowest[u]  = 1'b1;
-        lowest_idx = UnitWidth'(u);
+      if (waiting[u]) begin
+        first_waiting    = '0;
+        first_waiting[u] = 1'b1;
+        first_idx        = UnitWidth'(u);
       end
     end
   end
 
-  assign in_ready_o = ((mask & ~lowest) == '0);
+  assign in_ready_o = ((waiting & ~first_waiting) == '0);
 
-  always_comb begin : candidate_mask
+  always_comb begin : candidate_wait
     screened_d = screened_q;
-    mask_d     = mask_q;
+    waiting_d  = waiting_q;
     if (in_valid_i) begin
       screened_d = 1'b1;
-      mask_d     = mask & ~lowest;
+      waiting_d  = waiting & ~first_waiting;
     end
     if (in_fire_i || clear_i) begin
       screened_d = 1'b0;
-      mask_d     = '0;
+      waiting_d  = '0;
     end
   end
 
   `ACG_FF(screened_q, screened_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(mask_q, mask_d, '0, clk_i, rst_ni)
+  `ACG_FF(waiting_q, waiting_d, '0, clk_i, rst_ni)
 
   // -------------------------------------------------------------------------------------------
   // Selection: the first waiting candidate in dump order, read from the held step
   // -------------------------------------------------------------------------------------------
   always_comb begin : selection
-    sel_d.amp = in_amp_i[lowest_idx];
-    sel_d.at  = where_of(in_addr_i, entry_of(in_step_i, lowest_idx), groups_i);
+    candidate_d.amp = in_amp_i[first_idx];
+    candidate_d.at  = where_of(in_addr_i, entry_of(in_step_i, first_idx), groups_i);
   end
 
-  `ACG_FF(sel_valid_q, (|mask) && !clear_i, 1'b0, clk_i, rst_ni)
-  `ACG_FFLNR(sel_q, sel_d, |mask, clk_i)
+  always_comb begin : selection_valid
+    candidate_load    = |waiting;
+    candidate_valid_d = candidate_load && !clear_i;
+  end
+
+  `ACG_FF(candidate_valid_q, candidate_valid_d, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(candidate_q, candidate_d, candidate_load, clk_i)
 
   // -------------------------------------------------------------------------------------------
-  // Insertion: valid entries are a prefix sorted largest first, so gt is a thermometer; an
-  // equal entry stays above the candidate; a candidate below every full entry is dropped
+  // Insertion: valid entries are a prefix sorted largest first, so candidate_greater is a
+  // thermometer; an equal entry stays above the candidate; a candidate below every full entry is
+  // dropped
   // -------------------------------------------------------------------------------------------
   always_comb begin : insertion
     for (int unsigned k = 0; k < PeakCount; k++) begin
-      gt[k] = !ent_valid_q[k] || (sel_q.amp > ent_q[k].amp);
+      candidate_greater[k] = !list_valid_q[k] || (candidate_q.amp > list_q[k].amp);
     end
-    ent_d       = ent_q;
-    ent_valid_d = ent_valid_q;
-    if (gt[0]) begin
-      ent_d[0]       = sel_q;
-      ent_valid_d[0] = 1'b1;
+    list_d       = list_q;
+    list_valid_d = list_valid_q;
+    if (candidate_greater[0]) begin
+      list_d[0]       = candidate_q;
+      list_valid_d[0] = 1'b1;
     end
     for (int unsigned k = 1; k < PeakCount; k++) begin
-      if (gt[k]) begin
-        ent_d[k]       = gt[k-1] ? ent_q[k-1] : sel_q;
-        ent_valid_d[k] = gt[k-1] ? ent_valid_q[k-1] : 1'b1;
+      if (candidate_greater[k]) begin
+        list_d[k]       = candidate_greater[k-1] ? list_q[k-1] : candidate_q;
+        list_valid_d[k] = candidate_greater[k-1] ? list_valid_q[k-1] : 1'b1;
       end
     end
-    ent_load = sel_valid_q;
+    list_load = candidate_valid_q;
     if (clear_i) begin
-      ent_valid_d = '0;
-      ent_load    = 1'b1;
+      list_valid_d = '0;
+      list_load    = 1'b1;
     end
   end
 
-  `ACG_FFL(ent_valid_q, ent_valid_d, ent_load, '0, clk_i, rst_ni)
-  `ACG_FFLNR(ent_q, ent_d, sel_valid_q, clk_i)
+  `ACG_FFL(list_valid_q, list_valid_d, list_load, '0, clk_i, rst_ni)
+  `ACG_FFLNR(list_q, list_d, candidate_valid_q, clk_i)
 
   // -------------------------------------------------------------------------------------------
   // Floor sum: adder tree, level l holds U / 2^l sums of NcohWidth + l bits
@@ -223,34 +232,43 @@ module acg_acq_peaks #(
     localparam int unsigned Count = NumUnits >> l;
     localparam int unsigned Width = NcohWidth + l;
 
-    logic [Count-1:0][Width-1:0] val_d;
-    logic [Count-1:0][Width-1:0] val_q;
+    logic [Count-1:0][Width-1:0] level_sum_d;
+    logic [Count-1:0][Width-1:0] level_sum_q;
     logic                        load;
 
     if (l == 0) begin : gen_leaves
-      assign val_d = in_amp_i;
-      assign load  = in_fire_i;
+      assign level_sum_d = in_amp_i;
+      assign load = in_fire_i;
     end else begin : gen_sums
       for (genvar k = 0; k < Count; k++) begin : gen_add
-        assign val_d[k] = Width'(gen_level[l-1].val_q[2*k]) + Width'(gen_level[l-1].val_q[2*k+1]);
+        assign level_sum_d[k] = Width'(gen_level[l-1].level_sum_q[2*k]) +
+          Width'(gen_level[l-1].level_sum_q[2*k+1]);
       end
       assign load = tree_valid_q[l-1];
     end
 
-    `ACG_FFLNR(val_q, val_d, load, clk_i)
+    `ACG_FFLNR(level_sum_q, level_sum_d, load, clk_i)
   end
 
   always_comb begin : floor_sum
-    sum_d    = sum_q + SumWidth'(gen_level[Levels].val_q);
-    sum_load = tree_valid_q[Levels];
+    floor_sum_d    = floor_sum_q + SumWidth'(gen_level[Levels].level_sum_q);
+    floor_sum_load = tree_valid_q[Levels];
     if (clear_i) begin
-      sum_d    = '0;
-      sum_load = 1'b1;
+      floor_sum_d    = '0;
+      floor_sum_load = 1'b1;
     end
   end
 
-  `ACG_FF(tree_valid_q, clear_i ? '0 : {tree_valid_q[Levels-1:0], in_fire_i}, '0, clk_i, rst_ni)
-  `ACG_FFL(sum_q, sum_d, sum_load, '0, clk_i, rst_ni)
+  // A taken step enters the tree's leaves; each level's valid follows the one below.
+  always_comb begin : tree_valid
+    tree_valid_d = {tree_valid_q[Levels-1:0], in_fire_i};
+    if (clear_i) begin
+      tree_valid_d = '0;
+    end
+  end
+
+  `ACG_FF(tree_valid_q, tree_valid_d, '0, clk_i, rst_ni)
+  `ACG_FFL(floor_sum_q, floor_sum_d, floor_sum_load, '0, clk_i, rst_ni)
 
   // -------------------------------------------------------------------------------------------
   // Result
@@ -258,19 +276,19 @@ module acg_acq_peaks #(
   always_comb begin : result
     res_count_o = '0;
     for (int unsigned k = 0; k < PeakCount; k++) begin
-      res_count_o    = res_count_o + 4'(ent_valid_q[k]);
+      res_count_o    = res_count_o + 4'(list_valid_q[k]);
       res_peaks_o[k] = '0;
-      if (ent_valid_q[k]) begin
-        res_peaks_o[k].amp  = ent_q[k].amp;
-        res_peaks_o[k].code = 8'(ent_q[k].at.code);
-        res_peaks_o[k].bin  = 8'(ent_q[k].at.bin);
-        res_peaks_o[k].hyp  = 16'(ent_q[k].at.hyp);
+      if (list_valid_q[k]) begin
+        res_peaks_o[k].amp  = list_q[k].amp;
+        res_peaks_o[k].code = 8'(list_q[k].at.code);
+        res_peaks_o[k].bin  = 8'(list_q[k].at.bin);
+        res_peaks_o[k].hyp  = 16'(list_q[k].at.hyp);
       end
     end
-    res_floor_o = sum_q[FloorShift+:32];
+    res_floor_o = floor_sum_q[FloorShift+:32];
   end
 
-  assign idle_o = !screened_q && !sel_valid_q && !(|tree_valid_q);
+  assign idle_o = !screened_q && !candidate_valid_q && !(|tree_valid_q);
 
   // -------------------------------------------------------------------------------------------
   // Parameter checks
@@ -294,13 +312,15 @@ module acg_acq_peaks #(
   `ACG_ASSERT(no_clear_while_busy, clear_i |-> idle_o, clk_i, rst_ni)
   // The list stays a sorted prefix.
   for (genvar k = 1; k < PeakCount; k++) begin : gen_list_checks
-    `ACG_ASSERT(valid_prefix, ent_valid_q[k] |-> ent_valid_q[k-1], clk_i, rst_ni)
-    `ACG_ASSERT(sorted, ent_valid_q[k] |-> ent_q[k-1].amp >= ent_q[k].amp, clk_i, rst_ni)
+    `ACG_ASSERT(valid_prefix, list_valid_q[k] |-> list_valid_q[k-1], clk_i, rst_ni)
+    `ACG_ASSERT(sorted, list_valid_q[k] |-> list_q[k-1].amp >= list_q[k].amp, clk_i, rst_ni)
   end
-  `ACG_ASSERT(sum_no_overflow, sum_load && !clear_i |-> sum_d >= sum_q, clk_i, rst_ni)
+  `ACG_ASSERT(sum_no_overflow, floor_sum_load && !clear_i |-> floor_sum_d >= floor_sum_q, clk_i,
+              rst_ni)
   `ACG_COVER(cover_back_pressure, !in_ready_o, clk_i, rst_ni)
-  `ACG_COVER(cover_full_list, ent_valid_q[PeakCount-1] && sel_valid_q && !gt[PeakCount-1], clk_i,
-             rst_ni)
+  `ACG_COVER(cover_full_list,
+             list_valid_q[PeakCount-1] && candidate_valid_q && !candidate_greater[PeakCount-1],
+             clk_i, rst_ni)
 `endif
 
 endmodule
