@@ -399,7 +399,7 @@ read and is not changed by a write:
        other
    * - descriptor queue
      - flops
-     - ``AcqQueueDepth`` x 1,024 bits
+     - ``AcqQueueDepth`` x 699 bits (the used fields of a descriptor, ``job_desc_t``)
      -
 
 The accumulation pipeline and the dump pipeline each advance in lockstep: a stall freezes
