@@ -495,6 +495,21 @@ Acquisition engine (``make synth CONFIG=handset UNIT=acg_acq``)
   silicon area optimization of time-domain GNSS receiver baseband architectures*, section 5.2,
   Table 14, whose estimates include the memories.
 
+  A second handset run with ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` (per-module
+  mapping), on commit ``d68016a``, was still in Yosys's optimization passes when the figures
+  here were written; it gives no figure either.
+
+Acquisition engine, wearable (``make synth CONFIG=wearable UNIT=acg_acq``)
+  Run on 2026-12-19 on commit ``454d68a`` (the unit before the last control, integrator and
+  input-stage changes of that day): 169,076 cells, 45,374.1 um^2 of which 22,015.1 um^2 are RAM
+  macros, 26,499 flops; worst setup slack at the core clock +382.7 ps (+288.3 ps after the
+  pre-placement buffering), 41.5 minutes. The figure of merit printed by the run,
+  ``FIGURE acq_ge_per_bin 1013.05 GE target <21`` (521.53 without the macros), is over the
+  target by a factor of about 25 (50 with the macros): the wearable has 512 search bins, so the
+  unit's fixed parts (job queue and contexts, code RAMs of 2 x 4,096 bits kept as flops by the
+  mapping rule, replica generators, input stage, register window, the RAM wrapper's held read
+  words) dominate. The handset figure, the target's configuration, is not measured.
+
 Limits of these figures
   Before placement there are no wire loads and no clock tree, and the reset nets are not
   buffered: recovery and removal checks are switched off in ``syn/timing.tcl`` (they would

@@ -36,13 +36,17 @@ Limits of the implementation
   ``top_acq_busy``: 97.7 %). A third job context and a speculative start of the next job
   would remove the wait.
 - Acquisition, area: the figure of merit (gate equivalents per parallel search bin, target
-  below 21) is not measured by ``make synth`` (see "Targets not yet measured"); a synthesis of
+  below 21) is measured only in the wearable configuration, where it misses the target by far
+  (``make synth CONFIG=wearable UNIT=acg_acq``: 1,013 GE per bin with the RAM macros, 522
+  without, over 512 bins; 169,076 cells, 26,499 flops; :doc:`integration`, "Synthesis"); the
+  handset's is not measured (see "Targets not yet measured"); a synthesis of
   the integrator alone outside the make target gave about 30 gate equivalents per bin of
   logic on the handset, of which most flops are the ASAP7 one-port RAM wrapper's held read
   words (about 25,600 of 38,600), which the coherent read-modify-write relies on.
-- Acquisition, timing: the unit's post-synthesis slack at 409.2 MHz is measured only for the
-  front end (``make synth`` on a unit copy: +320 ps handset, +427 ps wearable) and the
-  integrator of the wearable configuration (+632 ps); the paths a reading of the RTL found
+- Acquisition, timing: the unit's post-synthesis slack at 409.2 MHz is measured for the whole
+  unit in the wearable configuration (``make synth CONFIG=wearable UNIT=acg_acq``: +382.7 ps)
+  and, outside the make target, for the handset front end alone (+320 ps); the handset unit is
+  not measured; the paths a reading of the RTL found
   deepest (the coherent memory's read word into the carry-save sum, the dump's step select and
   magnitude) were cut by one pipeline stage each, not re-synthesized on the handset.
 - Acquisition, memory-code chips past ``code_len``: a memory code is written to the code RAM
