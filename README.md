@@ -116,5 +116,6 @@ in `doc/known_issues.rst`.
 | acquisition on the RTL: peak 0 against the float search's best at 45 and 35 dB-Hz | within half a chip and one bin, records bit-exact with the model | | `make test TESTS=acq_sens` |
 | acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
 | handover, confirmation to first slot grant, at `acg_top` (lightly loaded lanes) | 21 core cycles | one epoch plus 200 | `make test TESTS=top_acq_handover` |
+| acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 1,013 (522 without RAM macros) over 512 bins; slack +382.7 ps at 409.2 MHz; handset not measured | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
 | post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
 | post-synthesis timing, handset configuration unit by unit, slow corner | every unit of the tracking path, DMA and registers meets timing except the sample buffer as synthesized (-445.6 ps on unbuffered RAM-macro nets, +975.4 ps after pre-placement buffering); acquisition engine not finished; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
