@@ -95,6 +95,11 @@ Limits of the implementation
   of 128 channels); ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. With it,
   ``.ci/run`` took 20 minutes 43 seconds on eight cores against the aim of ten minutes.
 
+- Verilator 5.052 stopped once with an internal fault (signal 11) verilating the handset top
+  with the assumptions compiled out (``top_fires_*_handset``), eight verilation threads, on a
+  machine loaded by other builds; the same command passed when run again. The cause is not
+  known; ``dv/run_tests.py`` now verilates on one thread (the C++ compile stays parallel).
+
 Verification gaps
 -----------------
 

@@ -142,7 +142,11 @@ def worker(spec_file: Path) -> int:
             # MAKEFLAGS override the makefile's.
             os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0"
         sim = cocotb_runner.get_runner("verilator")
-        build_args = BUILD_ARGS + ["-j", str(spec["jobs"])] + spec["build_args"]
+        # Verilation itself on one thread (the C++ compile keeps every job): Verilator 5.052
+        # once stopped with an internal fault verilating the handset top on eight threads, on a
+        # loaded machine, and passed on the same sources when run again.
+        build_args = (BUILD_ARGS + ["-j", str(spec["jobs"]), "--verilate-jobs", "1"]
+                      + spec["build_args"])
         if spec["filelist"]:
             build_args += ["-f", spec["filelist"]]
         sim.build(
