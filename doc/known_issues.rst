@@ -91,9 +91,11 @@ Limits of the implementation
   are within it).
 - DMA ring registers: an access that reaches the window in the first two core cycles of a bus
   reset can answer OKAY with a reset value or lose its write; the bus side drops that answer.
-- Handset ``acg_top`` build: Verilator writes about 35 MB of C++ (per-channel scheduler logic
-  of 128 channels); ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. With it,
-  ``.ci/run`` took 20 minutes 43 seconds on eight cores against the aim of ten minutes.
+- Handset ``acg_top`` build: Verilator writes about 88 MB of C++ with the acquisition unit
+  (per-channel scheduler logic of 128 channels, the unit's wide datapaths);
+  ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. ``.ci/run`` took 30 minutes 35
+  seconds on eight cores shared with other work (20 minutes 43 seconds before the acquisition
+  unit) against the aim of ten minutes.
 
 - Verilator 5.052 stopped once with an internal fault (signal 11) verilating the handset top
   with the assumptions compiled out (``top_fires_*_handset``), eight verilation threads, on a

@@ -678,12 +678,19 @@ model's (the harness scoreboard).
 What was run
 ------------
 
-The whole suite ran in ``.ci/run`` on a clean clone with an empty ``HOME``: ``make lint test
-elab`` (Verilator -Wall verilation and slang -Werror of both configurations, each common cell and
-the ASAP7 RAM wrappers, Verible format and style; the 277 model self-checks under pytest; all
-306 tests of ``dv/testlist.py`` with ``-Wall`` builds, assertions on and random initial state;
-Yosys elaboration of both configurations and of each common cell). Result: lint and elab clean,
-306 tests passed and 0 failed, in 20 minutes 43 seconds of wall time on eight cores.
+The whole suite ran in ``.ci/run`` on a clean clone of commit ``feceb19`` (the acquisition unit
+wired into ``acg_top``) with an empty ``HOME``: ``make lint test elab`` (Verilator -Wall
+verilation and slang -Werror of both configurations, each common cell and the ASAP7 RAM
+wrappers, Verible format and style; the 439 model self-checks under pytest, the acquisition
+sensitivity Monte-Carlo among them; the 341 tests of ``dv/testlist.py`` with ``-Wall`` builds,
+assertions on and random initial state; Yosys elaboration of both configurations and of each
+common cell). Result: lint and elab clean; 337 tests passed and 4 failed, in 30 minutes 35
+seconds of wall time on eight cores shared with a synthesis run and other builds (the tests
+alone 25 minutes 50 seconds). The 4 failures were the four ``top_fires_*_handset`` tests, whose
+one build stopped on a Verilator internal fault (:doc:`known_issues`); after the runner was
+changed to verilate on one thread the four passed on their own build
+(``dv/run_tests.py 'top_fires_*_handset'``). The full suite was not run again after that
+change.
 
 Figures printed by these tests: ``loop_latency``, epoch close to NCO write-back with all 128
 channels closing together: first 48, median 467, worst 971 core cycles (target 1,500);
