@@ -132,12 +132,13 @@ Each unit is a folder of ``rtl/``. Interfaces are valid/ready unless a latency i
    * - acquisition job queue (``acq``)
      - descriptor fetch state
      - AXI read channel through the DMA manager
+   * - lock, C/N0 and bit sync (``lock``)
+     - per-channel detector, estimator and symbol state
+     - ``epoch_out_t`` in from the lanes, ``lock_epoch_t`` (the epoch with its lock results)
+       out to the loop engine, lock-change interrupt
    * - tracking-loop engine (``loop``)
      - per-channel loop-filter state
-     - ``epoch_out_t`` in, loop update to the shadow bank, record fields out
-   * - lock, C/N0 and bit sync (``lock``)
-     - per-channel detector state
-     - prompt sums from the loop engine, lock status to records and interrupts
+     - ``lock_epoch_t`` in, loop update to the shadow bank, record fields (loop and lock) out
    * - results DMA (``dma``)
      - ring state, the core-to-bus FIFOs
      - records in, AXI4 manager out, ring registers

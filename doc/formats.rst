@@ -202,7 +202,9 @@ One record per channel and epoch in the epoch-record ring; ``4 + num_fingers/2``
      - band
    * - 0
      - [127:120]
-     - lock status (lock unit; 0 until present)
+     - lock status (``lock_status_t``, lock unit): [0] optimistic phase lock, [1] pessimistic
+       phase lock, [2] code lock, [3] C/N0 valid, [4] bit sync, [5] false frequency lock,
+       [7:6] reserved, 0
    * - 1
      - [47:0]
      - end sample index (exclusive)
@@ -225,8 +227,11 @@ One record per channel and epoch in the epoch-record ring; ``4 + num_fingers/2``
      - [95:64]
      - carrier rate used in the epoch
    * - 2
-     - [127:96]
-     - C/N0 estimate, dB-Hz x 2^8 (lock unit; 0 until present)
+     - [111:96]
+     - C/N0 estimate, dB-Hz x 2^8, unsigned (lock unit; valid when lock status [3] is set)
+   * - 2
+     - [127:112]
+     - reserved, 0
    * - 3
      - [31:0]
      - PLL discriminator (loop engine; 0 until present)
@@ -240,7 +245,22 @@ One record per channel and epoch in the epoch-record ring; ``4 + num_fingers/2``
      - [99:96]
      - run generation of the channel (``chan_gen_t``: incremented by every accepted START)
    * - 3
-     - [127:100]
+     - [100]
+     - symbol end: a data-symbol boundary falls at this epoch's end index (lock unit)
+   * - 3
+     - [101]
+     - symbol valid: [102] and [118:103] hold the symbol that ended at the end index
+   * - 3
+     - [102]
+     - symbol hard decision, 1 = negative sum
+   * - 3
+     - [118:103]
+     - symbol soft value, signed (scaling in :doc:`units/lock`)
+   * - 3
+     - [119]
+     - a false-frequency-lock carrier correction was applied with this epoch
+   * - 3
+     - [127:120]
      - reserved, 0
    * - 4 + f/2
      - [64(f mod 2) +: 32]

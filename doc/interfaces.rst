@@ -254,35 +254,65 @@ IRQ_STATUS is not set for a refusal). Enabling sets RING_WR and RING_RD to 0. Wr
 RING_CTRL while running changes only the coalescing count. Disabling stops the ring after the
 bursts in flight complete; records not yet written are dropped.
 
-Tracking-loop engine: ``acg_loop``
-----------------------------------
+Lock, C/N0 and bit-sync unit: ``acg_lock``
+------------------------------------------
 
-Core clock. Takes every closed epoch of every lane, runs the discriminators and loop filters
-of the channel, writes the NCO update into the lane's loop shadow (timing contract of
-:doc:`architecture`: the update from epoch e targets boundary e+2) and passes the epoch with
-its loop fields on to record assembly. Its register window (0x0A000 .. 0x0AFFF) is decoded here;
-``acg_regs`` forwards it unchanged.
+Core clock. Sits between the lanes and the tracking-loop engine: it takes every closed epoch of
+every lane, updates the channel's lock detectors, C/N0 estimator, bit or symbol synchronization
+and symbol integration (per-channel state in RAM, a time-shared datapath), and hands the epoch
+with its results (``lock_info_t``, :doc:`units/lock`) to the loop engine as one stream. The loop
+engine uses the results of epoch e for epoch e itself (profile selection, the long coherent
+integration over a symbol, the false-lock correction) and passes them into the epoch record.
+Its register window (0x0B000 .. 0x0BFFF) is decoded here; ``acg_regs`` forwards it unchanged.
 
 .. code-block:: text
 
    clk_i, rst_ni
    epoch_valid_i[NL], epoch_ready_o[NL], epoch_i[NL] : epoch_out_t     from the lanes
+   out_valid_o, out_ready_i, out_o : lock_epoch_t                     to the loop engine
+   reg_req_valid_i, reg_req_i : reg_req_t                             register window, pulse
+   reg_rsp_valid_o, reg_rsp_o : reg_rsp_t                             answer, pulse
+   evt_lock_o                                                         one-cycle event: IRQ_STATUS
+                                                                      bit 24 (lock change,
+                                                                      coalesced)
+   idle_o                                                             nothing in flight or
+                                                                      commanded (Q-Channel)
+
+The unit processes the epochs of one channel in the order the lane emits them and never holds
+two epochs of one channel at a time (a lane emits a channel's epochs in order). ``out_o.epoch``
+is the epoch unchanged. The per-channel results restart at an epoch with ``epoch_idx = 0`` (a
+START or handover) and are never carried from one run generation to the next. The unit's
+throughput, with every channel closing its epoch together, keeps the epoch-close-to-write-back
+target (at most 1,500 core cycles per channel, counted through this unit and the loop engine).
+
+Tracking-loop engine: ``acg_loop``
+----------------------------------
+
+Core clock. Takes every closed epoch, with its lock results, from the lock unit, runs the
+discriminators and loop filters of the channel, writes the NCO update into the lane's loop
+shadow (timing contract of :doc:`architecture`: the update from epoch e targets boundary e+2)
+and passes the epoch with its loop and lock fields on to record assembly. Its register window
+(0x0A000 .. 0x0AFFF) is decoded here; ``acg_regs`` forwards it unchanged.
+
+.. code-block:: text
+
+   clk_i, rst_ni
+   epoch_valid_i, epoch_ready_o, epoch_i : lock_epoch_t               from the lock unit
    upd_valid_o[NL], upd_ready_i[NL], upd_o[NL] : loop_upd_t           to lane c mod NL
    rec_valid_o, rec_ready_i, rec_o : epoch_rec_in_t                   to record assembly
    reg_req_valid_i, reg_req_i : reg_req_t                             register window, pulse
    reg_rsp_valid_o, reg_rsp_o : reg_rsp_t                             answer, pulse
-   upd_stored_o[NL], upd_stored_chan_o[NL] : chan_idx_t               pulse per update taken
-                                                                      (no consumer in acg_top)
    idle_o                                                             nothing in flight, queued
                                                                       or commanded (Q-Channel)
 
-``epoch_ready_o`` may be low while an epoch of the same channel is in flight, the record
-buffer or the lane's update queue has no free entry, or a register command is running; the
-lane then holds its epoch output. ``rec_o`` is one stream for all lanes; ``rec_o.band`` is the
-epoch's ``band``, ``cn0`` and ``lock`` are 0 until the lock unit exists. A register access is
-answered one cycle after its request. The engine is sized so that with every channel closing
-epochs together it keeps up (the epoch-close-to-write-back target: at most 1,500 core cycles
-per channel); details in :doc:`units/loop`.
+``epoch_ready_o`` may be low while the engine cannot take the epoch (an epoch of the same
+channel in flight, no free context, a register command running); the lock unit then holds its
+output. ``rec_o`` is one stream for all lanes; ``rec_o.band`` is the epoch's ``band`` and
+``rec_o.lock`` the lock unit's results of the epoch. A register access is answered one cycle
+after its request. The loop update of an epoch does not wait for the record of an earlier
+epoch to drain (record assembly takes one record per ``4 + NF/2`` cycles). The engine is
+sized so that with every channel closing epochs together the epoch-close-to-write-back target
+holds (at most 1,500 core cycles per channel); details in :doc:`units/loop`.
 
 Group-correlator acquisition: ``acg_acq``
 -----------------------------------------

@@ -51,6 +51,9 @@ Address bits [19:12] select a 4 KiB region; a region not listed here answers SLV
    * - 0x0A000
      - loop parameters, aiding, override, loop state
      - tracking-loop engine (forwarded unchanged)
+   * - 0x0B000
+     - lock, C/N0 and bit-sync parameters, per-channel lock status, lock-change interrupt
+     - lock unit (forwarded unchanged; :doc:`units/lock`)
    * - 0x0C000
      - acquisition job queue, handover pool and templates, counters
      - acquisition unit (forwarded unchanged)

@@ -43,8 +43,14 @@ def random_epoch(rng: random.Random, cfg: dict) -> dict:
         "pll_disc": signed32(),
         "fll_disc": signed32(),
         "dll_disc": signed32(),
-        "cn0": rng.getrandbits(32),
-        "lock": rng.getrandbits(8),
+        "lock_status": rng.getrandbits(8),
+        "cn0": rng.getrandbits(16),
+        "sym_end": rng.getrandbits(1),
+        "sym_valid": rng.getrandbits(1),
+        "sym_bit": rng.getrandbits(1),
+        "sym_soft": rng.randint(-(1 << 15), (1 << 15) - 1),
+        "fll_corr": rng.getrandbits(1),
+        "carr_corr": signed32(),
     }
 
 
@@ -52,8 +58,10 @@ def epoch_record(rec: dict, cfg: dict) -> bytes:
     """The record the reference model packs for an epoch input (formats page, "Epoch
     record")."""
     return acg_model.pack_epoch_record(
-        rec, cfg["num_fingers"], band=rec["band"], lock_status=rec["lock"], cn0=rec["cn0"],
-        pll_disc=rec["pll_disc"], fll_disc=rec["fll_disc"], dll_disc=rec["dll_disc"])
+        rec, cfg["num_fingers"], band=rec["band"], lock_status=rec["lock_status"], cn0=rec["cn0"],
+        pll_disc=rec["pll_disc"], fll_disc=rec["fll_disc"], dll_disc=rec["dll_disc"],
+        sym_end=rec["sym_end"], sym_valid=rec["sym_valid"], sym_bit=rec["sym_bit"],
+        sym_soft=rec["sym_soft"], fll_corr=rec["fll_corr"])
 
 
 def epoch_port_value(rec: dict, cfg: dict) -> int:

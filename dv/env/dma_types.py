@@ -32,8 +32,9 @@ def _epoch_out_fields(cfg: dict) -> list[tuple[str, int]]:
 # Members of epoch_rec_in_t after the epoch output, most significant first. The band is a
 # member of both the epoch output and the record input; the tests drive both with the band of
 # the record.
-_REC_IN_TAIL = [("rec_band", 1), ("pll_disc", 32), ("fll_disc", 32), ("dll_disc", 32), ("cn0", 32),
-                ("lock", 8)]
+_REC_IN_TAIL = [("rec_band", 1), ("pll_disc", 32), ("fll_disc", 32), ("dll_disc", 32),
+                ("lock_status", 8), ("cn0", 16), ("sym_end", 1), ("sym_valid", 1), ("sym_bit", 1),
+                ("sym_soft", 16), ("fll_corr", 1), ("carr_corr", 32)]
 
 
 def epoch_rec_in_bits(cfg: dict) -> int:
@@ -60,14 +61,16 @@ def _pack_array(values, width: int) -> int:
 
 def pack_epoch_rec_in(rec: dict, cfg: dict) -> int:
     """Flat value of one epoch_rec_in_t: rec holds the epoch_out_t fields (acc_i and acc_q as
-    lists, signed) and band, pll_disc, fll_disc, dll_disc, cn0, lock."""
+    lists, signed) and band, pll_disc, fll_disc, dll_disc and the lock_info_t fields
+    (lock_status, cn0, sym_end, sym_valid, sym_bit, sym_soft, fll_corr, carr_corr)."""
     values = dict(rec)
     values.setdefault("gen", 0)
     values["rec_band"] = rec["band"]
     values["acc_i"] = _pack_array(rec["acc_i"], 32)
     values["acc_q"] = _pack_array(rec["acc_q"], 32)
-    for key in ("pll_disc", "fll_disc", "dll_disc"):
+    for key in ("pll_disc", "fll_disc", "dll_disc", "carr_corr"):
         values[key] = int(rec[key]) & MASK32
+    values["sym_soft"] = int(rec["sym_soft"]) & 0xFFFF
     return _pack_fields(_epoch_out_fields(cfg) + _REC_IN_TAIL, values)
 
 

@@ -13,7 +13,7 @@ from __future__ import annotations
 
 from collections import defaultdict
 
-REC_FIELDS = ("band", "pll_disc", "fll_disc", "dll_disc", "cn0", "lock")
+REC_FIELDS = ("band", "pll_disc", "fll_disc", "dll_disc", "lock")
 
 
 class LoopScoreboard:

@@ -11,6 +11,7 @@ REG_REQ = PackedStruct("reg_req_t", [("addr", 20), ("write", 1), ("wdata", 32), 
 REG_RSP = PackedStruct("reg_rsp_t", [("rdata", 32), ("error", 1)])
 
 MASK32 = (1 << 32) - 1
+LOCK_INFO_BITS = 76  # acg_pkg::lock_info_t, one flat field here (the lock unit's results)
 
 
 class LoopTypes(CoreTypes):
@@ -20,7 +21,7 @@ class LoopTypes(CoreTypes):
         super().__init__(cfg)
         self.epoch_rec_in = PackedStruct("epoch_rec_in_t", [
             ("epoch", self.epoch_out), ("band", 1), ("pll_disc", 32), ("fll_disc", 32),
-            ("dll_disc", 32), ("cn0", 32), ("lock", 8),
+            ("dll_disc", 32), ("lock", LOCK_INFO_BITS),
         ])
 
     def epoch_word(self, epoch: dict) -> int:

@@ -58,7 +58,7 @@ module acg_dma_rec_epoch #(
     beats[0][63:32]   = rec.epoch.epoch_idx;
     beats[0][111:64]  = rec.epoch.start_idx;
     beats[0][119:112] = 8'(rec.band);
-    beats[0][127:120] = rec.lock;
+    beats[0][127:120] = 8'(rec.lock.status);
     beats[1][47:0]    = rec.epoch.end_idx;
     beats[1][61:48]   = rec.epoch.code_chip;
     beats[1][95:64]   = rec.epoch.code_frac;
@@ -66,11 +66,16 @@ module acg_dma_rec_epoch #(
     beats[2][31:0]    = rec.epoch.carr_cycles;
     beats[2][63:32]   = rec.epoch.code_rate;
     beats[2][95:64]   = rec.epoch.carr_rate;
-    beats[2][127:96]  = rec.cn0;
+    beats[2][111:96]  = rec.lock.cn0;
     beats[3][31:0]    = rec.pll_disc;
     beats[3][63:32]   = rec.fll_disc;
     beats[3][95:64]   = rec.dll_disc;
     beats[3][99:96]   = rec.epoch.gen;
+    beats[3][100]     = rec.lock.sym_end;
+    beats[3][101]     = rec.lock.sym_valid;
+    beats[3][102]     = rec.lock.sym_bit;
+    beats[3][118:103] = rec.lock.sym_soft;
+    beats[3][119]     = rec.lock.fll_corr;
     for (int unsigned f = 0; f < NF; f++) begin
       beats[4+f/2][64*(f%2)+:32]    = rec.epoch.acc_i[f];
       beats[4+f/2][64*(f%2)+32+:32] = rec.epoch.acc_q[f];

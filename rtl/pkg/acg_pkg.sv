@@ -362,6 +362,38 @@ package acg_pkg;
   } epoch_flags_t;
 
   // -------------------------------------------------------------------------------------------
+  // Lock, C/N0, bit-sync and symbol results (lock unit -> loop engine -> epoch record)
+  // -------------------------------------------------------------------------------------------
+  localparam int unsigned Cn0Width = 16;      // C/N0 estimate, dB-Hz x 2^8, unsigned
+  localparam int unsigned SymSoftWidth = 16;  // soft value of a data symbol, signed
+
+  // Lock status of a channel after an epoch: the epoch record's lock byte (doc/formats.rst,
+  // "Epoch record"; meanings in doc/units/lock.rst).
+  typedef struct packed {
+    logic [1:0] reserved;
+    logic       false_lock;  // a false frequency lock was detected (until corrected)
+    logic       bit_sync;    // the channel's symbol boundary is known
+    logic       cn0_valid;   // cn0 holds an estimate
+    logic       code_lock;   // C/N0 at or above the code-lock threshold
+    logic       pess_lock;   // pessimistic phase lock
+    logic       opt_lock;    // optimistic phase lock
+  } lock_status_t;
+
+  // Results of one epoch of one channel. The lock unit computes them from the epoch's
+  // accumulators; the loop engine reads status, sym_end, fll_corr and carr_corr for the same
+  // epoch and passes everything but carr_corr into the epoch record.
+  typedef struct packed {
+    lock_status_t                    status;
+    logic [Cn0Width-1:0]             cn0;        // valid when status.cn0_valid
+    logic                            sym_end;    // a symbol boundary falls at this epoch's end
+    logic                            sym_valid;  // sym_bit and sym_soft hold the symbol ended
+    logic                            sym_bit;    // hard decision of that symbol: 1 = negative
+    logic signed [SymSoftWidth-1:0]  sym_soft;   // soft value of that symbol
+    logic                            fll_corr;   // apply carr_corr to the carrier loop now
+    logic signed [CarrRateWidth-1:0] carr_corr;  // carrier-rate correction, NCO-word units
+  } lock_info_t;
+
+  // -------------------------------------------------------------------------------------------
   // Register bus (core-clock side of the AXI4-Lite crossing)
   // -------------------------------------------------------------------------------------------
   localparam int unsigned AxilAddrWidth = 20;  // 1 MiB register window

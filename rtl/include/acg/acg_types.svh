@@ -22,6 +22,7 @@
 //   readback_t      scheduler -> register file: READ command result (READBACK registers)
 //   loop_upd_t      loop engine -> channel state RAM: NCO words for boundary target_epoch
 //   mcode_wr_t      register file -> code generators: 32 chips of a memory-code slot
+//   lock_epoch_t    lock unit -> loop engine: one channel's closed epoch with its lock results
 //   epoch_rec_in_t  epoch output plus loop and lock fields -> epoch-record assembly
 //   rec_beat_t      one 128-bit record beat with its end-of-record marker -> a DMA ring
 //   dma_rd_req_t    read client -> DMA manager: read 'beats' beats at addr (descriptor fetch)
@@ -146,8 +147,11 @@
     logic [31:0]  pll_disc;                                                                  \
     logic [31:0]  fll_disc;                                                                  \
     logic [31:0]  dll_disc;                                                                  \
-    logic [31:0]  cn0;                                                                       \
-    logic [7:0]   lock;                                                                      \
-  } epoch_rec_in_t;
+    acg_pkg::lock_info_t lock;                                                               \
+  } epoch_rec_in_t;                                                                          \
+  typedef struct packed {                                                                    \
+    epoch_out_t          epoch;                                                              \
+    acg_pkg::lock_info_t lock;                                                               \
+  } lock_epoch_t;
 
 `endif  // ACG_TYPES_SVH
