@@ -24,6 +24,8 @@ names a technology.
      - multi-bit word across clock domains (four-phase request/acknowledge)
    * - ``acg_fifo_async``
      - gray-pointer asynchronous FIFO, halves ``acg_fifo_async_src`` and ``acg_fifo_async_dst``
+   * - ``acg_fifo_async_ram``
+     - asynchronous FIFO whose words are kept in a two-clock RAM (``acg_ram_2clk``)
    * - ``acg_fifo_sync``
      - synchronous FIFO with flush and level
    * - ``acg_stream_reg``
@@ -38,6 +40,8 @@ names a technology.
      - one-port synchronous RAM wrapper
    * - ``acg_ram_2p``
      - one-read one-write synchronous RAM wrapper
+   * - ``acg_ram_2clk``
+     - one-read one-write RAM wrapper with a write clock and a read clock
    * - ``acg_clk_gate``
      - clock gate wrapper
    * - ``acg_tech_*``
@@ -343,6 +347,52 @@ Assertions (destination half)
     by a pop).
   * Cover ``cover_last_word_popped``.
 
+acg_fifo_async_ram
+------------------
+
+Function
+  Asynchronous FIFO of ``Depth`` words of ``data_t`` for words too wide to keep in flops: the
+  words are written into an ``acg_ram_2clk`` (write port on ``src_clk_i``, read port on
+  ``dst_clk_i``) at a source-side address counter, and only the address of each word crosses,
+  through an ``acg_fifo_async`` of ``Depth`` addresses. On the destination side an address at
+  the crossing's output is popped and read from the RAM in the same cycle when the output FIFO
+  (an ``acg_fifo_sync`` of three words) has room for it counting the read in flight; the RAM
+  word enters the output FIFO in the next cycle.
+
+Parameters
+  ``data_t`` (packed type), ``Depth`` (power of two, >= 4, default 16), ``Stages`` (>= 2).
+
+Latency and throughput
+  Two destination cycles more than ``acg_fifo_async``: a word written at a source edge is at
+  ``dst_valid_o`` ``Stages + 2`` to ``Stages + 3`` destination edges later. One word per cycle
+  on each side; ``Depth`` words in the RAM plus up to three in the output FIFO.
+
+Handshake rules
+  As ``acg_fifo_async``; ``dst_valid_o`` comes from the output FIFO's flops.
+
+Read-during-write
+  The RAM is never read and written at one address in overlapping cycles: an address is read
+  at least ``Stages`` destination edges after its write (the address crossing), and rewritten
+  only after the address was popped and the read pointer crossed back, at least ``Stages``
+  source edges after the destination edge that read it. The word read is taken into the output
+  FIFO at the next destination edge, so ``Stages`` source periods must exceed one destination
+  period (the cell is used between the 409.2 MHz core and 400 MHz bus clocks).
+
+Reset
+  A reset of either side empties the FIFO, as ``acg_fifo_async``: the address crossing resets
+  both its halves, and the destination's output FIFO is reset by its own reset combined with
+  the source reset through an ``acg_rst_sync``. The source address counter is reset by the
+  source reset only; the crossing carries each word's address, so no counter on the other side
+  has to agree with it.
+
+CDC constraints
+  Those of ``acg_fifo_async`` for the address crossing, and the RAM's write-to-read path
+  (source clock to destination clock) of one destination period, like ``data_async``.
+
+Assertions
+  ``src_valid_known``; ``read_room``: a RAM read finds room in the output FIFO;
+  ``out_level_bounded``; ``dst_valid_held`` and ``dst_data_stable`` on the output.
+
 acg_fifo_sync
 -------------
 
@@ -526,6 +576,30 @@ Assertions
   Parameter checks as ``acg_ram_1p``; ``req_known``; ``rd_addr_known``; ``wr_addr_known``
   (address and mask); ``rd_addr_in_range``; ``wr_addr_in_range``.
 
+acg_ram_2clk
+------------
+
+Function
+  One-read one-write RAM wrapper with a write clock ``wr_clk_i`` and a read clock
+  ``rd_clk_i``, ``Words`` x ``DataWidth``, no write mask; instantiates ``acg_tech_ram_2clk``.
+
+Parameters
+  ``Words`` (>= 2, at most 128), ``DataWidth`` (>= 1).
+
+Latency
+  Read latency one read-clock cycle; ``rd_data_o`` is defined in the read-clock cycle after a
+  read only (the behavioural model holds it longer; a mapping need not). The array is not
+  reset.
+
+Read-during-write
+  The caller never reads an address whose write is in progress or follows within one period of
+  the other clock; the two ports need no arbitration.
+
+Assertions
+  Parameter checks ``check_words``, ``check_data_width``; ``wr_known`` and ``rd_known``
+  (requests, and addresses when requesting), ``wr_addr_in_range``, ``rd_addr_in_range``, each
+  on its own clock.
+
 acg_clk_gate
 ------------
 
@@ -558,6 +632,12 @@ Technology models (``rtl/tech/behav/``)
   ports, latency and read-first behaviour as the wrappers. They accept every size. An address at
   or beyond ``Words`` is ignored on a write and reads as unknown; the wrappers assert against
   it. ``rst_ni`` is on the port list for the technology mappings and unused here.
+
+``acg_tech_ram_2clk``
+  A plain array written on the write clock and read into a register on the read clock, no
+  reset. On ASAP7 every size maps to ``fakeregfile`` macros (their write and read clocks are
+  separate pins): ``fakeregfile_32x46`` up to 32 words, ``64x64`` up to 64, ``128x64`` up to
+  128, in column tiles; no flop array and no held read word.
 
 ``acg_tech_clk_gate``
   A latch transparent while ``clk_i`` is low holding ``en_i || test_en_i``, and an AND gate. It

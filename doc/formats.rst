@@ -425,9 +425,10 @@ not yet freed are never written. The ring holds ``WR - RD`` unread records; it i
 ``WR - RD = size``. ``WR`` advances only after every beat of the record at the old ``WR`` has
 been written and its B response received with OKAY: a record is exposed only when it is in
 memory. A full ring holds new records in the ring engine's queue and never overwrites unread
-records. When the epoch ring's queue is also full, the newest epoch record is dropped and
-counted (``dropped`` counter), never an unread or queued one, so that the lanes are never held
-by memory; the correlation-map and snapshot rings back-pressure their producers instead. Any
+records. An epoch record for which the queue has no room waits at the ring's input while a slot
+is free for it; when no slot is free the newest epoch record is dropped and counted
+(``dropped`` counter), never an unread or queued one; the correlation-map and snapshot rings
+back-pressure their producers instead. Any
 SLVERR or DECERR stops that ring: ``WR`` stays at the failing record, the address and response
 are logged, the error interrupt is raised; other rings keep running.
 

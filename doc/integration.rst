@@ -86,7 +86,8 @@ AXI4 manager attributes
 
 128-bit data, 40-bit addresses, INCR bursts of up to 16 beats that never cross a 4 KiB
 boundary, full-width beats only (``AWSIZE = 4``), ``AWCACHE = 0b0011`` (normal non-cacheable
-bufferable), ``AWPROT = 0b000``, ``AWLOCK = 0``, ``AWQOS = 0``; IDs 0..2 write the epoch,
+bufferable), ``AWPROT = ARPROT = 0b010`` (unprivileged, Non-secure, data), ``AWLOCK = 0``,
+``AWQOS = 0``; W never waits for AWREADY (:doc:`units/dma`); IDs 0..2 write the epoch,
 correlation-map and snapshot rings, ID 3 reads acquisition descriptors. The manager keeps
 write ordering per ID only; a ring's write index is updated after the B responses of its
 records, so software never sees an index ahead of the data.

@@ -178,7 +178,7 @@ channels run on the bus clock, behind asynchronous FIFOs. The ring registers (0x
 
    clk_core_i, rst_core_ni, clk_bus_i, rst_bus_ni
    epoch_valid_i, epoch_ready_o, epoch_i : epoch_rec_in_t   one stream, from acg_loop rec_*;
-                                                            never stalls it for long: see below
+                                                            held while the ring has room: below
    map_valid_i, map_ready_o, map_i : rec_beat_t         correlation-map ring input
    snap_valid_i, snap_ready_o, snap_i : rec_beat_t      snapshot ring input
    rd_req_valid_i, rd_req_ready_o, rd_req_i : dma_rd_req_t   read client (descriptor fetch)
@@ -187,13 +187,19 @@ channels run on the bus clock, behind asynchronous FIFOs. The ring registers (0x
    reg_rsp_valid_o, reg_rsp_o : reg_rsp_t               answer, one-cycle pulse
    axi_req_o : axi_req_t, axi_rsp_i : axi_rsp_t         AXI4 manager (bus clock)
    evt_ring_o[3]                                        coalesced threshold events per ring
-   evt_error_o                                          a ring stopped on an AXI error
+   evt_error_o                                          a ring stopped on an AXI error, or a
+                                                        read burst answered with an error
    idle_o                                               no record queued, no burst in flight
                                                         (core and bus side)
 
-``epoch_ready_o`` is high whenever the epoch-record queue has room; when it is full the record
-offered is accepted and dropped (counted in the ring's DROPPED register), so that the lanes are
-never back-pressured by memory.
+``epoch_ready_o`` is high whenever the epoch-record queue has room for the record offered. When
+it has none, the record waits (``epoch_ready_o`` low) as long as the epoch ring has a free slot
+for it, so that memory back-pressure holds the loop engine (and through it the lanes) rather
+than losing records; only when no slot is free (every slot holds an unread or queued record) is
+the record accepted and dropped, counted in the ring's DROPPED register. A ring that does not
+run accepts and discards every record. ``map_ready_o`` and ``snap_ready_o`` are low while their
+queue has no room. The unit page (:doc:`units/dma`, "When a record is dropped") lists every
+case that counts.
 
 Ring registers (0x08000 + 0x40 * r; r = 0 epoch, 1 correlation map, 2 snapshot):
 
@@ -230,7 +236,8 @@ Ring registers (0x08000 + 0x40 * r; r = 0 epoch, 1 correlation map, 2 snapshot):
    * - +0x14
      - RING_RD = 0
      - RW
-     - host read index
+     - host read index; while running, a value outside RING_WR - 2^size .. RING_WR answers
+       SLVERR
    * - +0x18
      - RING_STATUS = 0
      - RO / W1C
@@ -246,7 +253,11 @@ Ring registers (0x08000 + 0x40 * r; r = 0 epoch, 1 correlation map, 2 snapshot):
    * - +0x28
      - RING_DROPPED
      - RO
-     - records dropped because the ring and its queue were full, saturating
+     - records dropped (no free slot and no queue room, offered while stopped on an error,
+       discarded at the end of a run), saturating
+
+The read-channel error log (RD_ERR_ADDR, RD_ERR_RESP, RD_ERR_COUNT at 0x08100; :doc:`registers`)
+records read bursts answered with SLVERR or DECERR; each also pulses ``evt_error_o``.
 
 Enabling a ring with a misaligned base, a base beyond 40 bits, a size code outside 1..16, or a
 size that takes the ring's end beyond 2^40 is refused (status bit 2, interrupt bit 3 of

@@ -121,8 +121,9 @@ Identification and interrupts (0x00000)
      - IRQ_STATUS before enabling
 
 Event sources: bits 0 and 4 the front end and bands, bits 1 and 2 the channel schedulers, bit 5
-the acquisition job queue, bit 3 and bits 8..10 the results DMA (a ring stopped on an AXI error; a ring's threshold or coalescing
-event), bit 16 the acquisition job queue, bit 24 the lock unit.
+the acquisition job queue, bit 3 and bits 8..10 the results DMA (a ring stopped on an AXI error
+or a read burst answered with an error; a ring's threshold or coalescing event), bit 16 the
+acquisition job queue, bit 24 the lock unit.
 
 Interrupt outputs: ``irq_error_o`` = OR of enabled bits [7:0], ``irq_ring_o`` = OR of enabled
 bits [15:8], ``irq_job_done_o`` = enabled bit 16, ``irq_lock_o`` = enabled bit 24. Each status
@@ -343,7 +344,8 @@ Results DMA rings (0x08000 + 0x40 * r)
 
 Ring r = 0 epoch records, 1 correlation maps, 2 snapshots (AXI ID r). The window is decoded by
 the results DMA; offsets from +0x2C to +0x3F of a ring, and rings from 3 on (0x080C0 ..
-0x08FFF), answer SLVERR. The answer comes two core cycles after the access reaches the unit.
+0x08FFF) apart from the read-channel error log (0x08100 .. 0x0810C, below), answer SLVERR. The
+answer comes two core cycles after the access reaches the unit.
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +380,8 @@ the results DMA; offsets from +0x2C to +0x3F of a ring, and rings from 3 on (0x0
    * - +0x14
      - RING_RD = 0
      - RW
-     - host read index: records the host has consumed (modulo 2^32)
+     - host read index: records the host has consumed (modulo 2^32); while the ring runs a
+       write outside ``RING_WR - 2^size .. RING_WR`` answers SLVERR and changes nothing
    * - +0x18
      - RING_STATUS = 0
      - RO / W1C
@@ -399,8 +402,11 @@ the results DMA; offsets from +0x2C to +0x3F of a ring, and rings from 3 on (0x0
    * - +0x28
      - RING_DROPPED = 0
      - RO
-     - epoch records dropped because the ring and its queue were full, saturating at
-       0xFFFFFFFF; kept across enables, cleared by reset (the map and snapshot rings never drop)
+     - records dropped, saturating at 0xFFFFFFFF; kept across enables, cleared by reset.
+       Counted: an epoch record offered while the queue has no room and no slot is free; a
+       record offered while the ring is stopped on an error; at the end of a run (disable or
+       error stop), the records the run took and did not expose (:doc:`units/dma`, "When a
+       record is dropped")
 
 Slot sizes are fixed per ring: epoch ``4 + num_fingers/2`` beats (handset 128 bytes, wearable
 96 bytes), correlation map ``1 + gc_sections * gc_taps / 4`` beats (handset 8,208 bytes,
@@ -411,27 +417,65 @@ Enable
    Writing RING_CTRL with [0] = 1 while the ring is idle takes the base and the size and checks
    them: the base must be 4 KiB aligned with no bit set above bit 39, the size code 1..16, and
    the whole ring (``2^size`` slots) must end at or below 2^40. A ring that passes starts: RING_WR
-   and RING_RD read 0 and RING_STATUS [0] reads 1 from the second core cycle after the write.
+   and RING_RD read 0 and RING_STATUS [0] reads 1 from the third core cycle after the write.
    A ring that fails is refused: RING_STATUS [2] is set, the ring stays idle, no burst and no
    error event follow (a refusal does not set IRQ_STATUS [3]). An enable while the ring is still
    draining is refused the same way.
 
 Running
    Writing RING_CTRL with [0] = 1 changes only the coalescing count. RING_TIMEOUT takes effect
-   at once. RING_RD must stay within ``RING_WR - 2^size .. RING_WR``; the ring writes a slot only
-   while ``slot index - RING_RD < 2^size``, so an unread record is never overwritten.
+   at once. RING_RD must stay within ``RING_WR - 2^size .. RING_WR``: a write outside it answers
+   SLVERR and changes nothing; RING_RD must only move forwards. The ring writes a slot only
+   while ``slot index - RING_RD < 2^size``, so an unread record is never overwritten. An epoch
+   record for which the ring's queue has no room waits at the input while the ring has a free
+   slot for it, and is dropped (counted) only when it has none; the map and snapshot rings make
+   their producers wait.
 
 Disable
    Writing RING_CTRL with [0] = 0 stops taking records at once; bursts already issued complete,
    records not yet issued are discarded, and the ring is idle when its last write response has
-   come (``idle_o`` of the unit, RING_STATUS [0] already 0).
+   come (``idle_o`` of the unit, RING_STATUS [0] already 0); the records discarded are then added
+   to RING_DROPPED.
 
 Error stop
    The first SLVERR or DECERR of a run stops the ring as a disable does, except that RING_WR
    stays at the last record fully acknowledged before the failing burst; RING_ERR_ADDR and
    RING_ERR_RESP log the failing burst (kept until the next error replaces them), RING_STATUS
-   [1] is set and IRQ_STATUS [3] is raised. Other rings are not affected. The host clears
-   RING_STATUS [1] and enables the ring again.
+   [1] is set and IRQ_STATUS [3] is raised. Other rings are not affected. The records the run
+   took and did not expose, and every record offered while RING_STATUS [1] is set and the ring
+   does not run, are added to RING_DROPPED. The host clears RING_STATUS [1] and enables the
+   ring again.
+
+Read-channel error log (0x08100)
+   The DMA's AXI4 read channel (the acquisition unit's descriptor and memory-code reads) has no
+   ring; each read burst that returns SLVERR or DECERR on any beat is logged here and pulses
+   IRQ_STATUS [3], besides reaching the reader with its response (the acquisition unit stops
+   its queue, :doc:`units/acq`).
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - fields
+   * - 0x08100
+     - RD_ERR_ADDR_LO = 0
+     - RO
+     - address [31:0] of the first beat of the logged read burst
+   * - 0x08104
+     - RD_ERR_ADDR_HI = 0
+     - RO
+     - [7:0] address [39:32] of that burst
+   * - 0x08108
+     - RD_ERR_RESP = 0
+     - RO / W1C
+     - [1:0] its first response that was not OKAY (2 SLVERR, 3 DECERR), [8] logged (W1C). The
+       first failing burst while [8] is 0 is logged; later ones leave the log as it is
+   * - 0x0810C
+     - RD_ERR_COUNT = 0
+     - RO
+     - failing read bursts since reset, saturating at 0xFFFFFFFF
 
 Tracking-loop engine (0x0A000)
 ------------------------------

@@ -28,14 +28,18 @@ Block diagram
   (loop engine)    (8 or 6 beats)      queue 64 beats    |             |
                                                          v             |
   map beats -----------------------> ring 1 (map) ---> write issue --AW FIFO (4)--> AXI write
-                                     queue 32 beats    (round robin, --W FIFO (16)-> channels
-  snapshot beats ------------------> ring 2 (snap) --> 16 bursts in   |             (W buffer
-                                     queue 32 beats     flight)  <-B FIFO (4)---    32 beats)
-                                                                       |
-  register window <--> ring registers 0..2 (run state, WR, RD, errors, coalescing)
-                                                                       |
+                                     queue 64 beats    (round robin, --W FIFO (16, RAM)->
+  snapshot beats ------------------> ring 2 (snap) --> 3 x B bursts   |             channels
+                                     queue 64 beats     in flight) <-B FIFO (4)---  (W buffer
+                                                                       |             32 beats)
+  register window <--> ring registers 0..2 (run state, WR, RD, errors, coalescing),
+                       read-channel error log          <-read error FIFO (4)--+
+                                                                       |      |
   read client --------------------------------------------AR FIFO (4)--> AXI read channels
-  (job queue)  <------------------------------------------R FIFO (16)---  (bursts of <= 16)
+  (job queue)  <-----------------------------------------R FIFO (16, RAM)-  (bursts of <= 16)
+
+``B`` is ``Cfg.dma_ring_bursts``, the write bursts a ring may have in flight (24 in both
+shipped configurations; see "Bursts in flight and the response latency").
 
 Ports and parameters
 --------------------
@@ -59,9 +63,9 @@ stream from the tracking-loop engine, which merges the lanes:
 Parameters: ``Cfg`` and the struct types ``epoch_rec_in_t``, ``rec_beat_t``,
 ``dma_rd_req_t``, ``dma_rd_rsp_t``, ``reg_req_t``, ``reg_rsp_t``, ``axi_req_t``,
 ``axi_rsp_t``. The widths of ``rec_beat_t`` (129 bits), ``dma_rd_req_t`` (48) and
-``dma_rd_rsp_t`` (131) are checked at elaboration. No valid of the unit depends on a ready in
-the same cycle and no ready on the matching valid, so the unit closes no combinational loop
-with a neighbour that follows the same rule.
+``dma_rd_rsp_t`` (131) are checked at elaboration, and so is ``Cfg.dma_ring_bursts`` (4 to
+64). No valid of the unit depends on a ready in the same cycle and no ready on the matching
+valid, so the unit closes no combinational loop with a neighbour that follows the same rule.
 
 Rings
 -----
@@ -73,25 +77,26 @@ Rings
      - slot (beats)
      - records
      - input queue
-     - when full
+     - input while the queue has no room
    * - 0 epoch records
      - ``4 + num_fingers/2``: handset 8 (128 bytes), wearable 6 (96 bytes)
      - fixed: every record fills its slot, slots follow each other without a gap
      - 64 beats (eight handset, ten wearable records)
-     - the queue holds records; when it has no room for a whole record the newest record is
-       taken and dropped, counted in RING_DROPPED
+     - held (``epoch_ready_o`` low) while the ring has a free slot for the record; taken and
+       dropped, counted in RING_DROPPED, when it has none ("When a record is dropped")
    * - 1 correlation map
      - ``1 + gc_sections * gc_taps / 4``: handset 513, wearable 33 (one header beat and 32
        bits per hypothesis, the widest format)
      - variable: a record ends at its ``last`` beat and starts the next slot; a longer one is
        cut at the slot size
-     - 32 beats and four record lengths
-     - back-pressure on ``map_ready_o``; nothing is lost
+     - 64 beats and four record lengths
+     - held (``map_ready_o`` low), whether or not the ring has a free slot; nothing is dropped
+       while the ring runs
    * - 2 snapshot
      - 256 (one 4 KiB page)
      - variable, as the map ring
-     - 32 beats and four record lengths
-     - back-pressure on ``snap_ready_o``
+     - 64 beats and four record lengths
+     - held (``snap_ready_o`` low), as the map ring
 
 The same ring engine (``acg_dma_ring`` with ``acg_dma_ring_regs``) serves all three; the
 parameters ``SlotBeats``, ``QueueBeats`` and ``FixedRecords`` select the geometry and the record
@@ -100,22 +105,54 @@ status, error log and drop count; nothing is shared between rings except the wri
 the crossings, which never wait on a ring other than the one they serve.
 
 Run state
-   ``Idle`` (disabled), ``Check`` (one cycle after an enable write whose base is 4 KiB aligned,
-   has no address bit above 39 and whose size code is 1..16), ``Run`` (enabled) and ``Drain``
-   (disabled or stopped on an error: bursts already issued complete, nothing new is issued).
-   ``Check`` adds the ring's byte size ``slot bytes << size code`` to the base (one 41-bit
-   add) and refuses the enable when the ring would pass the end of the 40-bit address space;
-   otherwise the run starts with RING_WR and RING_RD at 0. Any other enable (misaligned base,
-   base above 40 bits, size code 0 or above 16, or an enable while checking or draining) is
-   refused: RING_STATUS bit 2, no burst, no error event. Drain returns to Idle once no burst
-   of the ring is in flight; its unissued queued beats are then discarded.
+   ``Idle`` (disabled), ``Check`` (two cycles after an enable write whose base is 4 KiB
+   aligned, has no address bit above 39 and whose size code is 1..16), ``Run`` (enabled) and
+   ``Drain`` (disabled or stopped on an error: bursts already issued complete, nothing new is
+   issued). In the first ``Check`` cycle the ring's end ``base + (slot bytes << size code)``
+   (a shift and one 41-bit add) is computed from the base and size taken at the write and
+   registered; in the second the registered result decides: the enable is refused when the
+   ring would pass the end of the 40-bit address space, otherwise the run starts with RING_WR
+   and RING_RD at 0 (the start pulse, which clears the indices, the coalescing state and the
+   issue position, comes from that flop and a state compare only). Any other enable
+   (misaligned base, base above 40 bits, size code 0 or above 16, or an enable while checking
+   or draining) is refused: RING_STATUS bit 2, no burst, no error event. Drain returns to Idle
+   once no burst of the ring is in flight; its unissued queued beats are then discarded.
 
 Record input
-   A ring keeps a record when it runs at the record's first beat; a record that starts while
-   the ring does not run, or the rest of a record during which the ring stopped, is taken and
-   discarded. The beat queue (``acg_dma_beat_fifo``: a two-port RAM behind a three-entry
-   output FIFO, one push and one pop per cycle) holds the kept beats until their burst is
-   issued.
+   A ring keeps a record when it runs at the record's first beat (the epoch ring: when record
+   assembly takes the record, below); a record that starts while the ring does not run, or the
+   rest of a record during which the ring stopped, is taken and discarded. The beat queue
+   (``acg_dma_beat_fifo``: a two-port RAM behind a three-entry output FIFO, one push and one
+   pop per cycle) holds the kept beats until their burst is issued. The ring counts the
+   records it keeps in a run (``kept``, 32 bits, cleared at the start); record ``kept`` is the
+   one that will occupy slot index ``kept``, so the next record has a free slot exactly when
+   ``kept - RING_RD < 2^size`` (``slot_room``, a registered flag).
+
+When a record is dropped
+------------------------
+
+A record is dropped (taken from its producer and never written) in these cases only, and each
+drop adds one to the ring's RING_DROPPED (32 bits, saturating at 0xFFFFFFFF, cleared by reset
+only, kept across enables):
+
+#. Epoch ring, input: the ring runs, its queue has no room for the record, and the ring has no
+   free slot for it (``kept - RING_RD >= 2^size``: every slot holds an unread record or one
+   already queued). While the ring has a free slot, a record for which the queue has no room is
+   not dropped: ``epoch_ready_o`` stays low until the queue has room (the queue drains at the
+   rate memory accepts bursts, since all queued records then have slots). The correlation-map
+   and snapshot rings never drop a record while they run; their input waits.
+#. Any ring, input: the record starts while the ring is stopped on an error (RING_STATUS bit 1
+   set, bit 0 clear: in ``Drain`` after the error or ``Idle`` until the host clears bit 1). A
+   record offered to a ring that the host disabled, or never enabled, is discarded without
+   being counted.
+#. Any ring, end of a run: when the ring leaves ``Drain`` (after a disable or an error stop),
+   every record kept in the run and not exposed by RING_WR is counted, ``kept - RING_WR``:
+   the records whose beats were still queued, unissued or partly issued, and on an error stop
+   the records of the failing burst and of the bursts issued after it. The count is added one
+   cycle after the ring becomes idle.
+
+So for every run, records offered while it runs = records exposed + RING_DROPPED added during
+and at the end of the run; a host that reads RING_DROPPED once the ring is idle sees every loss.
 
 Epoch-record assembly
 ---------------------
@@ -123,10 +160,25 @@ Epoch-record assembly
 ``acg_dma_rec_epoch`` takes one ``epoch_rec_in_t`` into a record register (the whole record,
 formatted in the layout of :doc:`../formats`, "Epoch record") and sends it to ring 0 one beat
 per cycle; the next record is taken in the cycle the last beat leaves, so back-to-back records
-stream without a gap (one beat per core cycle). A record is kept only when the epoch ring runs
-and its queue has room for the beats still in the register plus this whole record; otherwise
-it is taken and dropped at once, and counted when the ring runs. The loop engine therefore
-waits at most one record time (``SlotBeats`` cycles) and is never held by memory.
+stream without a gap (one beat per core cycle). A record is kept when the epoch ring runs and
+its queue has room for the beats still in the register plus this whole record; it is then taken
+when the register is free (kept records count in ``kept`` when taken). Otherwise:
+
+* the ring runs, the queue has no room and ``slot_room`` is set: the record waits
+  (``epoch_ready_o`` low);
+* the ring runs, the queue has no room and ``slot_room`` is clear: the record is taken and
+  dropped at once (case 1 above);
+* the ring does not run: the record is taken and discarded at once, and counted when the ring
+  is stopped on an error (case 2).
+
+``epoch_ready_o`` depends on flops only (the register, the queue's free count, the run state
+and ``slot_room``), never on ``epoch_valid_i``. How long the loop engine waits is set by
+memory: with the ring's slots free and memory accepting bursts at the bus rate, the queue
+empties faster than records arrive; a memory that holds bursts back holds the epoch stream, and
+through it the lanes, which then flag their channels as overrun rather than losing a record
+silently (:doc:`../architecture`, overrun and errors). ``slot_room`` lags a kept record by
+three cycles; a record keeps the register for at least ``SlotBeats`` (6) cycles, so the flag is
+current at every keep decision.
 
 Layout reference (beat, bits: field; a beat is a little-endian 128-bit word at slot offset
 ``16 * beat``):
@@ -180,42 +232,98 @@ per stage at the core clock):
    end.
 
 A burst is requested from the write issue when the plan is valid, the ring runs and fewer than
-eight of its bursts are in flight; after a grant the plan is recomputed (the request returns
-four cycles after the grant, well inside the 9 to 17 cycles a burst occupies the issue). Every
-burst is INCR with 16-byte beats, 1 to 16 beats, all strobes set, AWCACHE 0b0011, AWPROT,
-AWLOCK and AWQOS 0, AWID = ring index. It never crosses a 4 KiB boundary (the ring base is 4 KiB
-aligned and the page distance limits every burst), never passes the ring end, never passes a
-record end of a variable-record ring, and never writes a slot the host has not freed (slot
-``i`` is writable while ``i - RING_RD < size``).
+``Cfg.dma_ring_bursts`` of its bursts are in flight; after a grant the plan is recomputed (the
+request returns four cycles after the grant, well inside the 9 to 17 cycles a burst occupies
+the issue). Every burst is INCR with 16-byte beats, 1 to 16 beats, all strobes set, AWCACHE
+0b0011, AWPROT 0b010 (unprivileged, Non-secure, data), AWLOCK and AWQOS 0, AWID = ring index.
+It never crosses a 4 KiB boundary (the ring base is 4 KiB aligned and the page distance limits
+every burst), never passes the ring end, never passes a record end of a variable-record ring,
+and never writes a slot the host has not freed (slot ``i`` is writable while
+``i - RING_RD < size``).
 
 Packing: epoch records are contiguous in the ring, so the epoch ring writes 16-beat bursts
 across record boundaries (two handset records, or two and two thirds wearable records, per
 burst); only page and ring ends, the host's read index and a pause of the input shorten a
 burst.
 
+Bursts in flight and the response latency
+-----------------------------------------
+
+A ring has at most ``B = Cfg.dma_ring_bursts`` write bursts in flight, from the grant to the
+arrival of its write response at the ring; the three rings together at most ``3 B`` (the write
+issue's and the bus side's counters). A burst occupies its place for about
+``L + 45`` bus cycles, where ``L`` is the write-response latency of the interconnect (bus
+cycles from the handshake of the burst's last W beat to the handshake of its B response) and
+45 the unit's own share (the beats through the W crossing into the write buffer, the AW, the
+16 W beats, the B crossing and the ring's plan). A ring streaming full 16-beat bursts therefore
+keeps W busy while ``16 B >= L + 45``, and otherwise reaches a write-data utilization of about
+``16 B / (L + 45)``.
+
+Specified interconnect latency: the write-data utilization target for coalesced epoch records
+(at least 80 %, aim 95 %) holds for write-response latencies up to ``L = 256`` bus cycles
+(640 ns at 400 MHz) with in-order responses per ID and AWREADY and WREADY not withheld. The
+shipped configurations set ``B = 24``: ``16 B = 384`` bus cycles covers ``L + 45 = 301`` with
+margin, and 95 % holds up to ``L`` of about 360 cycles. Each place costs a tracker entry of 42
+bits per ring (address and records completed) and the width of the counters; ``B`` is a field
+of the configuration struct so that an integration with a slower interconnect can raise it.
+
 Write issue and the AXI4 write channels
 ---------------------------------------
 
 ``acg_dma_wr_issue`` (core clock) grants one ring burst at a time, round robin among the
-requesting rings, when no burst is being sent, its command register is free and fewer than 16
-write bursts are in flight. The command goes to the AW crossing and the burst's beats follow
-into the W crossing, one per cycle, WLAST on the last, so the beats of every burst are
+requesting rings, when no burst is being sent, its command register is free and fewer than
+``3 B`` write bursts are in flight. The command goes to the AW crossing and the burst's beats
+follow into the W crossing, one per cycle, WLAST on the last, so the beats of every burst are
 contiguous and in command order. A burst takes ``len + 1`` core cycles of the issue.
 
-``acg_dma_axi_wr`` (bus clock) collects beats in a 32-beat write buffer and moves a command to
-the AW register only when all beats of its burst are in the buffer; a burst's beats go out on W
-from the cycle after its AW handshake. W is therefore never stalled by the manager inside a
-burst, and with the next burst already buffered consecutive bursts leave back to back.
-BREADY is the B crossing's ready; B responses go to the core clock unchanged and are routed to
-their ring by BID (the read ID never has a write response).
+``acg_dma_axi_wr`` (bus clock) collects beats in a 32-beat write buffer and loads a command into
+the AW register (AWVALID) only when all beats of its burst are in the buffer. Ordering rule of
+the write channels, as AXI4 requires of a manager (the *AMBA AXI Protocol Specification*,
+"Dependencies between channel handshake signals"):
+
+* W does not wait for AWREADY. A burst's beats are offered on W from the cycle after its
+  command is loaded into the AW register, whether or not the AW handshake has happened; the
+  beats of burst ``k`` may be accepted before, together with or after its AW.
+* AW does not wait for W: the AW register holds a command whose beats are all buffered, so
+  AWVALID never waits for WREADY or for a W handshake.
+* W beats follow AW order (AXI4 has no WID): the beats of burst ``k + 1`` are offered only after
+  the last beat of burst ``k`` has been accepted, and the command of burst ``k + 1`` is loaded
+  only after the AW of burst ``k`` has been accepted. So W runs at most one burst ahead of AW
+  (the burst in the AW register), and never offers a beat of a burst whose AW is not valid or
+  accepted.
+* Inside a burst W is never stalled by the manager (all its beats are buffered), and with the
+  next burst buffered consecutive bursts leave back to back.
+
+A subordinate that raises AWREADY only after WVALID, or one that takes all beats before the
+address, is therefore served without deadlock. BREADY is the B crossing's ready; B responses
+go to the core clock unchanged and are routed to their ring by BID (the read ID never has a
+write response).
 
 Read path
 ---------
 
 ``acg_dma_axi_rd`` (bus clock) splits a read request (beat address, 1 to 255 beats) into INCR
-bursts of up to 16 beats that never cross 4 KiB, ARID 3, up to four bursts in flight. R beats
-return in order (one ID) through the R crossing with their response code and ``last`` on the
-final beat of the request. RREADY is the crossing's ready.
+bursts of up to 16 beats that never cross 4 KiB, ARID 3, ARCACHE 0b0011, ARPROT 0b010, up to
+four bursts in flight. R beats return in order (one ID) through the R crossing with their
+response code and ``last`` on the final beat of the request. RREADY is the R crossing's ready
+and the read-error crossing's room.
+
+Read errors. Every R beat reaches the read client with its RRESP unchanged; in addition, a read
+burst with at least one beat not OKAY is reported once, at its RLAST, with the burst's ARADDR
+and its first non-OKAY response, through the read-error crossing to the core clock. There the
+DMA:
+
+* logs it in the read-channel error log (:doc:`../registers`, "Results DMA rings": RD_ERR_ADDR,
+  RD_ERR_RESP, RD_ERR_COUNT): the first failing burst after the log was cleared sets the
+  address and response and the valid bit; every failing burst increments the count
+  (saturating);
+* pulses ``evt_error_o`` (IRQ_STATUS bit 3), once per failing burst.
+
+The read client is the acquisition unit (descriptor and memory-code reads); it sees the RRESP of
+each beat and stops its queue, logging the request address and raising its own error event
+(:doc:`acq`, job queue). So a read error stops the descriptor reader (in the acquisition unit),
+logs the failing burst's address and raises an interrupt (here), and touches no ring. The read
+path has no ring of its own to stop: later read requests are issued as usual.
 
 Write index and ordering
 ------------------------
@@ -238,16 +346,25 @@ argument:
 The ring assertion ``wr_behind_acked`` checks the last point against an independent count of
 acknowledged beats.
 
-Ring-full policy
-----------------
+Ring-full policy and the host read index
+----------------------------------------
 
 The ring holds ``WR - RD`` unread records; RING_STATUS bit 3 shows ``WR - RD = size``. No burst
 writes a slot that is not free, so an unread record is never overwritten. Records then wait in
-the ring's queue. The epoch ring drops the newest record offered when its queue has no room for
-it (counted in RING_DROPPED, saturating), so the loop engine and the lanes are never held by
-memory; records already queued are the oldest and are written in input order once the host
-frees slots. The correlation-map and snapshot rings back-pressure their producers instead and
-lose nothing.
+the ring's queue. The epoch ring drops the newest record offered only when its queue has no
+room for it and it has no free slot (case 1 of "When a record is dropped"); records already
+queued are the oldest and are written in input order once the host frees slots. The
+correlation-map and snapshot rings hold their producers instead and lose nothing.
+
+A write of RING_RD while the ring runs must lie within ``RING_WR - 2^size .. RING_WR`` (modulo
+2^32, ``RING_WR - value <= 2^size``); any other value answers SLVERR and leaves RING_RD
+unchanged. The window checks it in two stages (one 32-bit subtract of the written value from
+the addressed ring's RING_WR with the request, the compare with ``2^size`` in the next cycle)
+within the two cycles of every answer; RING_WR may have advanced by the compare, which only
+widens the legal range on the upper side, and it never passes ``RING_RD + 2^size``. While the
+ring is idle, checking or draining, any value is taken (an enable sets RING_RD to 0). Moving
+RING_RD backwards inside the range hands back slots that the ring may already be writing: the
+host must only move it forwards.
 
 Interrupt coalescing
 --------------------
@@ -272,10 +389,11 @@ state goes to Drain, RING_WR stays at the records acknowledged before the failin
 burst's address and response are logged (RING_ERR_ADDR, RING_ERR_RESP with its valid bit),
 RING_STATUS bit 1 is set and ``evt_error_o`` pulses once (IRQ_STATUS bit 3). The ring's bursts
 already in flight complete on the bus (their beats are delivered, as AXI requires) but expose
-nothing; its unissued beats are discarded when the last response has come. Other rings keep
-their state, their queue and their bursts: the write issue never waits on a stopped ring, and
-a stopped ring's writes stay inside its own slots. The host clears bit 1 and enables the ring
-again.
+nothing; its unissued beats are discarded when the last response has come, and every record the
+run kept and did not expose is then counted in RING_DROPPED, as is every record offered while
+the ring stays stopped. Other rings keep their state, their queue and their bursts: the write
+issue never waits on a stopped ring, and a stopped ring's writes stay inside its own slots. The
+host clears bit 1 and enables the ring again.
 
 Clocks, resets and crossings
 ----------------------------
@@ -290,7 +408,7 @@ Clocks, resets and crossings
      - ``acg_fifo_async``, 4
      - write burst commands (ID, address, length)
    * - core -> bus
-     - ``acg_fifo_async``, 16
+     - ``acg_fifo_async_ram``, 16 (storage in ``acg_ram_2clk``)
      - write beats (data, last)
    * - bus -> core
      - ``acg_fifo_async``, 4, never back-pressured at the core side
@@ -299,8 +417,11 @@ Clocks, resets and crossings
      - ``acg_fifo_async``, 4
      - read requests
    * - bus -> core
-     - ``acg_fifo_async``, 16
+     - ``acg_fifo_async_ram``, 16 (storage in ``acg_ram_2clk``)
      - read beats
+   * - bus -> core
+     - ``acg_fifo_async``, 4, never back-pressured at the core side
+     - read errors (burst address, response)
    * - bus reset -> core
      - ``acg_rst_sync``
      - the core side is reset by either reset: a bus reset resets the interconnect too, so
@@ -318,15 +439,20 @@ Clocks, resets and crossings
      - the bus side sees a core reset as a level and drains (below); it is reset only by the
        bus reset
 
+``acg_fifo_async_ram`` (:doc:`../common_cells`) keeps the words in a two-clock RAM and only the
+RAM addresses in an ``acg_fifo_async``; its output is a three-word FIFO on the destination
+clock, so a word reaches the destination two cycles later than through ``acg_fifo_async``.
+
 Core reset alone
    The AXI4 interconnect is not reset, so the manager port must finish what it started. While
    the core side is in reset, and until then, the bus side loads no new AW or AR. A burst whose
-   AW is pending or accepted has all its beats in the write buffer (the AW waits for them), so
-   its beats go out and its B response is accepted (BREADY high) and dropped; beats of bursts
-   without an AW are discarded. A read burst already issued has its R beats accepted and
-   dropped, and the request being split is abandoned. The crossings were reset with the core
-   side, so nothing of the old run reaches the new one; normal work resumes once the core side
-   is out of reset and the last such burst is answered (new commands wait in the crossings).
+   command is in the AW register or accepted has all its beats in the write buffer (the AW
+   waits for them), so its beats go out and its B response is accepted (BREADY high) and
+   dropped; beats of bursts without a loaded command are discarded. A read burst already issued
+   has its R beats accepted and dropped (and its error, if any, is not reported), and the
+   request being split is abandoned. The crossings were reset with the core side, so nothing of
+   the old run reaches the new one; normal work resumes once the core side is out of reset and
+   the last such burst is answered (new commands wait in the crossings).
 
 Register window across resets
    ``acg_dma_regs`` is reset by ``rst_core_ni`` only, so its request/answer pipe is never
@@ -336,18 +462,51 @@ Register window across resets
    nothing; the rings read their reset values afterwards. The two synchronizer cycles at the
    start of a bus reset may still answer OKAY with a reset value (or drop a write into a ring
    that is being reset); that access's answer is dropped by ``acg_axil_sub`` anyway, whose bus
-   side the same reset clears.
+   side the same reset clears. The read-channel error log is reset with the rings.
 
 Idle
    ``idle_o`` is high when no record is held or queued, no burst is being sent or in flight, no
-   read is outstanding, and the bus side is idle as well. The core side counts every burst and
-   read until its answer is back, so in normal operation the bus side's idle adds nothing; it
-   covers the drain after a core reset alone, when the bus side still finishes bursts that the
-   core side has forgotten. The bus-side term arrives three core cycles late (flop and two
-   synchronizer stages) and reads 0 (busy) for two cycles after a reset.
+   read is outstanding, no read error is waiting in its crossing, and the bus side is idle as
+   well. The core side counts every burst and read until its answer is back, so in normal
+   operation the bus side's idle adds nothing; it covers the drain after a core reset alone,
+   when the bus side still finishes bursts that the core side has forgotten. The bus-side term
+   arrives three core cycles late (flop and two synchronizer stages) and reads 0 (busy) for two
+   cycles after a reset. A read error is pushed into its crossing with the burst's last beat,
+   which reaches the core side later than the error (the R crossing has the longer latency), so
+   the error event never follows ``idle_o``.
 
 The constraints are those of the common cells (:doc:`../common_cells`): the asynchronous FIFO's
-gray pointers and storage need a maximum delay of one destination clock period.
+gray pointers and storage, and the two-clock RAM's write-to-read path, need a maximum delay of
+one destination clock period.
+
+Memories
+--------
+
+Every array of the unit is behind ``acg_ram_2p`` or ``acg_ram_2clk``; on ASAP7 all of them map
+to ``fakeregfile`` macros (:doc:`../integration`, "Synthesis"), none to flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - words x bits
+     - wrapper, ASAP7 macros
+   * - ring queues (epoch, map, snapshot), one each
+     - 64 x 128
+     - ``acg_ram_2p``, 2 x ``fakeregfile_64x64``
+   * - write buffer (bus side)
+     - 32 x 129
+     - ``acg_ram_2p``, 3 x ``fakeregfile_32x46``
+   * - W crossing storage
+     - 16 x 129
+     - ``acg_ram_2clk``, 3 x ``fakeregfile_32x46``
+   * - R crossing storage
+     - 16 x 131
+     - ``acg_ram_2clk``, 3 x ``fakeregfile_32x46``
+
+The map and snapshot queues are 64 beats (8,192 bits): at 32 beats they were exactly 4,096
+bits, which the ``acg_ram_2p`` mapping keeps in flops. The deeper queues also let a map or
+snapshot ring keep four 16-beat bursts queued behind the ones in flight.
 
 Latency and throughput
 ----------------------
@@ -356,15 +515,15 @@ Latency and throughput
   in the cycle after the request.
 * A kept epoch record's first beat enters the ring queue one cycle after the record is taken;
   a beat is at the queue output three cycles after it is pushed; the burst is planned within
-  three more cycles once its beats are queued, and its first beat reaches WDATA about ten core
+  three more cycles once its beats are queued, and its first beat reaches WDATA about 12 core
   cycles after the record was taken on an idle bus (write buffer: the AW waits for the whole
   burst).
 * RING_WR moves one core cycle after the last write response of the record leaves its
   crossing; the threshold event one cycle after that.
 * Throughput: one beat per core cycle into each ring queue; 16 beats per 17 core cycles through
-  the write issue; one W beat per bus cycle on the AXI4 port while the next burst is buffered.
-  The core clock (409.2 MHz) is faster than the bus clock (400 MHz), so the bus side sets the
-  rate for coalesced epoch records.
+  the write issue; one W beat per bus cycle on the AXI4 port while the next burst is buffered
+  and fewer than ``B`` bursts of the ring are in flight. The core clock (409.2 MHz) is faster
+  than the bus clock (400 MHz), so the bus side sets the rate for coalesced epoch records.
 
 Timing design
 -------------
@@ -372,56 +531,44 @@ Timing design
 At the core clock (2.444 ns) each stage holds at most one wide add or compare: the burst
 address (40-bit add) and the distances are stage 1 of the plan; the length choice (5-bit
 compares and small constant adds) stage 2; the record count and position after the burst
-stage 3. RING_WR (32-bit add), the slot limit ``RING_RD + 2^size`` and the full flag (32-bit
-subtract) are separate registers; the coalescing compares and adds run in parallel on flops
-and the hit flags only select a result. The enable's end check (41-bit add) has its own cycle.
-``make synth`` has not been run. A rough check was: Yosys synthesis of the handset unit (the
-RAM models left out as black boxes), ABC mapping to the ASAP7 RVT slow-corner cells and
-OpenSTA without placement, buffering or wires. Leaving out the delay of the unbuffered
-high-fanout nets (the crossing pointers and the beat selects, which buffering splits), the
-longest register-to-register path has about 1.0 ns of gate delay at the core clock and 1.3 ns
-at the bus clock, both in the pointer logic of the asynchronous FIFO cells. The unbuffered nets
-themselves fail timing in that run, so it is an estimate of logic depth, not a sign-off.
+stage 3. RING_WR (32-bit add), the slot limit ``RING_RD + 2^size``, the full flag (32-bit
+subtract) and ``slot_room`` (32-bit subtract of ``kept`` from the limit) are separate
+registers; the coalescing compares and adds run in parallel on flops and the hit flags only
+select a result. The enable's end check (shift and 41-bit add) ends in a register of its own,
+so no clear of the run start depends on it in the same cycle. The RING_RD range check is split
+over the window's two cycles (subtract, then compare). The drop count's end-of-run addition
+takes the registered difference ``kept - RING_WR``. ``make synth`` has not been run after these
+changes. A rough check before them was: Yosys synthesis of the handset unit (the RAM models
+left out as black boxes), ABC mapping to the ASAP7 RVT slow-corner cells and OpenSTA without
+placement, buffering or wires. Leaving out the delay of the unbuffered high-fanout nets (the
+crossing pointers and the beat selects, which buffering splits), the longest
+register-to-register path had about 1.0 ns of gate delay at the core clock and 1.3 ns at the
+bus clock, both in the pointer logic of the asynchronous FIFO cells. The unbuffered nets
+themselves failed timing in that run, so it is an estimate of logic depth, not a sign-off.
 
 Assertions
 ----------
 
 Each module ends with its assertions: handshake stability on every valid/ready port, known
 valids, one-hot ring writes and grants, counter bounds (queue accounting, beats owed, bursts in
-flight per ring and in all, read requests outstanding, W buffer bursts), burst shape (1..16
-beats, within the page and the ring, address matching the issue position), WLAST on beat
-AWLEN + 1, no write into a slot the host has not freed, and the exposure check above.
+flight per ring against ``B`` and in all against ``3 B``, read requests outstanding, W buffer
+bursts, kept records against the slots), burst shape (1..16 beats, within the page and the
+ring, address matching the issue position), WLAST on beat AWLEN + 1, no write into a slot the
+host has not freed, and the exposure check above. The write channels add the W-before-AW
+bookkeeping: every W beat belongs to a loaded command, W is never more than one burst ahead of
+the AW handshakes and only while that AW is valid, no beat is lost between the buffer and W
+(beats offered on W equal the loaded commands' lengths), and a drop on the epoch input happens
+only with the ring running, the queue without room and no free slot. The read path asserts one
+error report per failing burst, at its last beat.
 
 What was run
 ------------
 
-* Lint: ``make lint-handset lint-wearable`` (Verilator 5.052 ``-Wall`` with assertions,
-  verilated, and slang ``-Wextra -Werror`` on ``acg_top`` of each configuration) clean;
-  Verible format (``--verify``) and Verible lint with the project rules clean on every file of
-  ``rtl/dma``.
-* Elaboration: ``make elab`` (Yosys with read_slang, both configurations and the cells) clean:
-  no latch, loop or multiple driver.
-* Unit tests: ``make test TESTS='dma_*'`` runs the 31 tests of the unit harness
-  (``dv/tb/dma``: cocotbext-axi memory with random pauses and planned error responses, the
-  AXI4 protocol checker bound into the unit, the record packing of the reference model,
-  scoreboards for every burst, record, write index and event) in both configurations; all 31
-  pass, including the test that proves the ordering check fires. Measured there: write-data
-  utilization of coalesced epoch records 96.3 % on the handset (15.9 beats per burst on
-  average) and 86.7 % on the wearable (requirement: 80 %); bursts at every slot and 4 KiB
-  boundary over four ring laps; queued records leave in 16-beat bursts; ring wrap over 16 laps
-  with a lagging host; SLVERR and DECERR stop only the failing ring at the failing record with
-  address and response logged; 129 ``RING_WR`` values read while B responses were held back
-  (31 of them with written but unacknowledged records) exposed only acknowledged records; the
-  epoch input waited at most 7 core cycles with the ring full; a core reset alone under
-  traffic left no burst open on the bus.
-* After the register window moved to the core reset and ``idle_o`` took the bus side in:
-  the same lint, ``make elab`` and ``make test TESTS='dma_*'`` (31 of 31 pass, both
-  configurations), and the top-level register tests ``top_regs*`` (``top_regs_reset_*``, bus
-  reset under register traffic, passes in both configurations).
-* Rough timing estimate (see "Timing design"): Yosys, ABC and OpenSTA on the unit alone.
-* After the run generation entered beat 3 (bits [99:96]): the same lint and ``make elab``, the 31
-  ``dma_*`` tests (their random records carry generation 0; utilization 96.3 % handset, 86.7 %
-  wearable, as before) and the top-level record tests of :doc:`regs` pass; the reference
-  model's record packing puts ``gen`` there too.
+See the end of this page after the changes below are built; what was run before them:
+
+* Lint: ``make lint-handset lint-wearable`` clean; Verible format and lint clean on every file
+  of ``rtl/dma``; ``make elab`` clean; the 31 ``dma_*`` tests passed in both configurations
+  (utilization 96.3 % handset, 86.7 % wearable, measured with the cocotbext-axi memory, which
+  answers each burst before it takes the next AW, so ``L`` there is a few cycles).
 * Not run: ``make synth`` and ``make pnr``, formal proofs, coverage and mutation runs;
-  the enable refusal of a ring that would pass 2^40 is not yet covered by a test.
+  the enable refusal of a ring that would pass 2^40 is not yet covered by a unit test.
