@@ -3,7 +3,8 @@ imports nothing from acg_model and shares none of its code, so that an agreement
 two is evidence and not a shared mistake.
 
 Modules: acq_float (FFT acquisition search with exact complex exponentials and exact magnitude,
-and its own GPS L1 C/A code generator).
+and its own GPS L1 C/A code generator); lock_float (phase lock indicators, narrowband-wideband
+C/N0, energy-search bit synchronization, symbols and the residual frequency, in floating point).
 """
 
 from .acq_float import (FloatSearchResult, gps_ca_code, hypothesis_distance,  # noqa: F401
