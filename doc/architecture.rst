@@ -432,6 +432,7 @@ Unit pages
    units/chanram
    units/sched
    units/acq
+   units/lock
    units/loop
    units/dma
    units/regs
