@@ -10,6 +10,7 @@ rtl/tech/behav/acg_tech_sync.sv
 rtl/tech/behav/acg_tech_clk_gate.sv
 rtl/tech/behav/acg_tech_ram_1p.sv
 rtl/tech/behav/acg_tech_ram_2p.sv
+rtl/tech/behav/acg_tech_ram_2clk.sv
 
 // Common cells
 rtl/common/acg_sync.sv
@@ -26,6 +27,8 @@ rtl/common/acg_arb_rr.sv
 rtl/common/acg_arb_fixed.sv
 rtl/common/acg_ram_1p.sv
 rtl/common/acg_ram_2p.sv
+rtl/common/acg_ram_2clk.sv
+rtl/common/acg_fifo_async_ram.sv
 rtl/common/acg_clk_gate.sv
 
 // Front-end conditioner (sample clock) and band writer (core clock)
