@@ -4,7 +4,9 @@ two is evidence and not a shared mistake.
 
 Modules: acq_float (FFT acquisition search with exact complex exponentials and exact magnitude,
 and its own GPS L1 C/A code generator); lock_float (phase lock indicators, narrowband-wideband
-C/N0, energy-search bit synchronization, symbols and the residual frequency, in floating point).
+C/N0, energy-search bit synchronization, symbols and the residual frequency, in floating point);
+corr_float (a tracked signal's accumulators from its phase, frequency and code errors);
+loop_float (the FLL-assisted PLL and carrier-aided DLL in estimator-predictor form).
 """
 
 from .acq_float import (FloatSearchResult, gps_ca_code, hypothesis_distance,  # noqa: F401
