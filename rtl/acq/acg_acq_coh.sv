@@ -424,10 +424,14 @@ module acg_acq_coh #(
 
   for (genvar x = 0; x < 2; x++) begin : gen_copy
     for (genvar e = 0; e < 2; e++) begin : gen_bank
+      // No held copy of the read word: a bank is not written between a read and the last use
+      // of its word (the accumulation takes it at S1 -> S2, before the bank's next write; the
+      // dump reads only a released copy, which no item in flight writes).
       acg_ram_1p #(
         .Words    (BankWords),
         .DataWidth(WordBits),
-        .MaskWidth(1)
+        .MaskWidth(1),
+        .ReadHold (1'b0)
       ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -4,16 +4,20 @@
 // One access per cycle: req_i with we_i = 1 writes the lanes of wdata_i whose wmask_i bit is
 // set (bit k enables bits [k*DataWidth/MaskWidth +: DataWidth/MaskWidth]); req_i with we_i = 0
 // reads. Read latency: 1 cycle; rdata_o then holds the word until the next read, and a write
-// cycle does not change it. The array is not reset: a word reads as unknown until written.
+// cycle does not change it. With ReadHold = 0 it holds only until a write of its lane: after
+// that write it is not defined until the next read (no copy of the read word is kept where the
+// technology's output is not defined after a write). The array is not reset: a word reads as
+// unknown until written.
 // Handshakes: none; the single port makes one access per cycle by construction. The caller keeps
 // req_i, we_i and addr_i known and addr_i below Words (asserted).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
 module acg_ram_1p #(
-  parameter  int unsigned Words     = 64,
-  parameter  int unsigned DataWidth = 32,
-  parameter  int unsigned MaskWidth = 1,
+  parameter int unsigned Words = 64,
+  parameter int unsigned DataWidth = 32,
+  parameter int unsigned MaskWidth = 1,
+  parameter bit ReadHold = 1'b1,  // read word held across writes (header)
   localparam int unsigned AddrWidth = (Words > 1) ? $clog2(Words) : 1
 ) (
   input  logic                 clk_i,    // clock
@@ -30,7 +34,8 @@ module acg_ram_1p #(
   acg_tech_ram_1p #(
     .Words    (Words),
     .DataWidth(DataWidth),
-    .MaskWidth(MaskWidth)
+    .MaskWidth(MaskWidth),
+    .ReadHold (ReadHold)
   ) i_tech_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

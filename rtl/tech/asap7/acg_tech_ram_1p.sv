@@ -1,22 +1,26 @@
 // ASAP7 one-port synchronous RAM: Words x DataWidth, write mask of MaskWidth lanes; same ports,
-// latency and access rule as the behavioural model (one access per cycle on req_i).
+// latency and access rules as the behavioural model (one access per cycle on req_i).
 // Each write lane is a RAM of its own. A lane of at most FlopMaxBits bits is a flop array; a
-// larger lane is tiled from fakeram_256x64 one-port macros (no write mask): row tile
-// addr_i / 256, column tiles of 64 bits. A read enables every column tile of the addressed row
-// tile; a write enables them only in the lanes whose wmask_i bit is set, so a masked write
-// never rewrites the other lanes and each macro sees at most one access per cycle.
-// Read latency: 1 cycle. rdata_o holds the word of the last read until the next read: the
-// macro output is not defined after a write cycle, so the lane selects the macro output in
-// the cycle after a read and a copy of it (taken in that cycle) afterwards.
+// larger lane is tiled from one kind of the platform's one-port macros (no write mask): the
+// kind whose row tiles (addr_i / words) and column tiles side by side cover the lane with the
+// smallest macro footprint (LEF size). A read enables every column tile of the addressed row
+// tile; a write enables them only in the lanes whose wmask_i bit is set, so a masked write never
+// rewrites the other lanes and each macro sees at most one access per cycle.
+// Read latency: 1 cycle. The macro output is not defined after a write cycle. ReadHold = 1:
+// rdata_o holds the word of the last read until the next read (the lane selects the macro
+// output in the cycle after a read and a copy of it, taken in that cycle, afterwards).
+// ReadHold = 0: rdata_o is the addressed row tile's output, defined until the next write of the
+// lane (the behavioural model's rule for ReadHold = 0), with no copy.
 // An address at or beyond Words is not decoded (the wrapper asserts against it).
 // Handshakes: none; the caller owns the one-access-per-cycle rule.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
 module acg_tech_ram_1p #(
-  parameter  int unsigned Words     = 64,
-  parameter  int unsigned DataWidth = 32,
-  parameter  int unsigned MaskWidth = 1,
+  parameter int unsigned Words = 64,
+  parameter int unsigned DataWidth = 32,
+  parameter int unsigned MaskWidth = 1,
+  parameter bit ReadHold = 1'b1,  // read word held across writes (header)
   localparam int unsigned AddrWidth = (Words > 1) ? $clog2(Words) : 1
 ) (
   input  logic                 clk_i,    // clock
@@ -34,10 +38,43 @@ module acg_tech_ram_1p #(
   // Largest array the flow accepts as flops.
   localparam int unsigned FlopMaxBits = 4096;
   localparam bit UseMacro = (Words * LaneWidth) > FlopMaxBits;
-  // Macro fakeram_256x64.
-  localparam int unsigned MacroWords = 256;
-  localparam int unsigned MacroBits = 64;
-  localparam int unsigned MacroAddrWidth = 8;
+  // Macro kinds: fakeram_32x46, fakeram7_64x21, fakeram7_128x64, fakeram_256x64,
+  // fakeram7_256x256; words, bits and LEF footprint (0.001 um^2) of each.
+  localparam int unsigned NumKinds = 5;
+  localparam int unsigned KindWords[NumKinds] = '{32, 64, 128, 256, 256};
+  localparam int unsigned KindBits[NumKinds] = '{46, 21, 64, 64, 256};
+  localparam longint unsigned KindArea[NumKinds] = '{68096, 61712, 361152, 702240, 2793000};
+
+  // The kind of the smallest footprint for the lane; of two equal ones, the fewer macros.
+  function automatic int unsigned best_kind();
+    longint unsigned best_area;
+    longint unsigned best_tiles;
+    int unsigned best;
+    best       = 0;
+    best_area  = '1;
+    best_tiles = '1;
+    for (int unsigned k = 0; k < NumKinds; k++) begin
+      int unsigned     rows;
+      int unsigned     cols;
+      longint unsigned tiles;
+      longint unsigned area;
+      rows  = (Words + KindWords[k] - 1) / KindWords[k];
+      cols  = (LaneWidth + KindBits[k] - 1) / KindBits[k];
+      tiles = longint'(rows) * longint'(cols);
+      area  = tiles * KindArea[k];
+      if ((area < best_area) || ((area == best_area) && (tiles < best_tiles))) begin
+        best       = k;
+        best_area  = area;
+        best_tiles = tiles;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Kind = best_kind();
+  localparam int unsigned MacroWords = KindWords[Kind];
+  localparam int unsigned MacroBits = KindBits[Kind];
+  localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
   localparam int unsigned RowTiles = (Words + MacroWords - 1) / MacroWords;
   localparam int unsigned ColTiles = (LaneWidth + MacroBits - 1) / MacroBits;
   localparam int unsigned TileWidth = (RowTiles > 1) ? $clog2(RowTiles) : 1;
@@ -87,14 +124,19 @@ module acg_tech_ram_1p #(
     `ACG_FF(read_q, read_en, 1'b0, clk_i, rst_ni)
     `ACG_FFLNR(tile_q, tile, read_en, clk_i)
 
+    if (!ReadHold) begin : gen_read_unused
+      logic unused_read;
+
+      assign unused_read = read_q;
+    end
+
     for (genvar lane = 0; lane < MaskWidth; lane++) begin : gen_lane
-      logic [PadWidth-1:0] wdata_pad;
-      logic [PadWidth-1:0] row_rdata[RowTiles];
+      logic [ PadWidth-1:0] wdata_pad;
+      logic [ PadWidth-1:0] row_rdata  [RowTiles];
       // Waiver: the pad bits of the last column tile above LaneWidth are not read.
       // verilator lint_off UNUSEDSIGNAL
-      logic [PadWidth-1:0] rdata_sel;
+      logic [ PadWidth-1:0] rdata_sel;
       // verilator lint_on UNUSEDSIGNAL
-      logic [LaneWidth-1:0] rdata_held_q;
       logic [LaneWidth-1:0] rdata_lane;
 
       always_comb begin : write_data_pad
@@ -108,30 +150,79 @@ module acg_tech_ram_1p #(
         assign ce = (read_en || (write_en && wmask_i[lane])) && (32'(tile) == row);
 
         for (genvar col = 0; col < ColTiles; col++) begin : gen_col
-          fakeram_256x64 i_macro (
-            .clk    (clk_i),
-            .ce_in  (ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroBits+:MacroBits]),
-            .rd_out (row_rdata[row][col*MacroBits+:MacroBits])
-          );
+          logic [MacroBits-1:0] tile_wdata;
+          logic [MacroBits-1:0] tile_rdata;
+
+          assign tile_wdata = wdata_pad[col*MacroBits+:MacroBits];
+          assign row_rdata[row][col*MacroBits+:MacroBits] = tile_rdata;
+
+          if (Kind == 0) begin : gen_32x46
+            fakeram_32x46 i_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+            );
+          end else if (Kind == 1) begin : gen_64x21
+            fakeram7_64x21 i_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+            );
+          end else if (Kind == 2) begin : gen_128x64
+            fakeram7_128x64 i_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+            );
+          end else if (Kind == 3) begin : gen_256x64
+            fakeram_256x64 i_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+            );
+          end else begin : gen_256x256
+            fakeram7_256x256 i_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+            );
+          end
         end
       end
 
-      // Read word: the addressed row tile in the cycle after the read, the held copy later.
+      // Read word: the addressed row tile's output, in the cycle after the read and, with
+      // ReadHold, from the held copy later.
       always_comb begin : read_select
         rdata_sel = row_rdata[0];
         if (RowTiles > 1) begin
           rdata_sel = row_rdata[tile_q];
         end
-        rdata_lane = rdata_held_q;
-        if (read_q) begin
-          rdata_lane = rdata_sel[LaneWidth-1:0];
-        end
       end
 
-      `ACG_FFLNR(rdata_held_q, rdata_sel[LaneWidth-1:0], read_q, clk_i)
+      if (ReadHold) begin : gen_hold
+        logic [LaneWidth-1:0] rdata_held_q;
+
+        `ACG_FFLNR(rdata_held_q, rdata_sel[LaneWidth-1:0], read_q, clk_i)
+
+        assign rdata_lane = read_q ? rdata_sel[LaneWidth-1:0] : rdata_held_q;
+      end else begin : gen_no_hold
+        assign rdata_lane = rdata_sel[LaneWidth-1:0];
+      end
 
       assign rdata_o[lane*LaneWidth+:LaneWidth] = rdata_lane;
     end
