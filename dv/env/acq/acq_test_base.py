@@ -208,6 +208,17 @@ class AcqTestBase(pyuvm.uvm_test):
         await self.load_band(0, i, q, release=release, period=period)
         return i, q
 
+    async def play_code_sats(self, band_len: int) -> tuple[list, list]:
+        """gc_codes_max random LFSR codes of 100 to 255 chips with one satellite on each
+        (Doppler within +-1 kHz, any code phase) played on band 0; returns (codes, sats)."""
+        rng = self.rng
+        codes = [st.lfsr_code(rng, rng.randint(100, 255)) for _ in range(self.acq.Gmax)]
+        sats = [dict(chips=st.code_chips(c), doppler_hz=rng.uniform(-1000, 1000),
+                     code_phase_chips=rng.uniform(0, int(c.code_len)), amplitude=0.6)
+                for c in codes]
+        await self.play_signal(sats, band_len)
+        return codes, sats
+
     # ---- Waiting ------------------------------------------------------------------------------
     async def wait_for(self, what: str, predicate, limit_cycles: int, step: int = 64) -> None:
         for _ in range(0, limit_cycles, step):
@@ -270,8 +281,9 @@ class AcqTestBase(pyuvm.uvm_test):
             f"ACQ_CYC_JOB, ACQ_CYC_MAC = {cyc_job}, {cyc_mac}; the {len(jobs_since)} job-done " \
             f"records since the enable sum to {want_job}, {want_mac}"
         if cyc_job:
-            self.logger.info(f"FIGURE acq_busy_fraction_{self.cfg_name} {cyc_mac / cyc_job:.3f} "
-                             f"(ACQ_CYC_MAC / ACQ_CYC_JOB over {len(jobs_since)} jobs)")
+            # Information only (no target here); the busy-fraction tests print their FIGURE.
+            self.logger.info(f"busy fraction {100 * cyc_mac / cyc_job:.1f} % (ACQ_CYC_MAC / "
+                             f"ACQ_CYC_JOB over {len(jobs_since)} jobs)")
         self.logger.info(f"{self.sb.jobs_compared} jobs and {self.sb.records_compared} records "
                          f"compared with the model, {len(self.monitor.records)} records and "
                          f"{int(self.dut.map_beat_count_o.value)} beats on the map port, "

@@ -2,8 +2,9 @@
 intervals) at the three rates, one and several codes, published at once on samples already in
 the buffer and with the map port free. The correlator forms S T products in every running
 cycle, so the busy fraction ACQ_CYC_MAC / ACQ_CYC_JOB over the jobs must reach the unit page's
-target of 90 % (its moonshot, 98 %, is printed); the records must equal the model's and the
-cycle registers the sums of the records' cycle fields."""
+target of 90 %, printed as `FIGURE acq_busy_<configuration> <v> % target >=90` (the moonshot,
+98 %, is logged); the records must equal the model's and the cycle registers the sums of the
+records' cycle fields."""
 
 import pyuvm
 
@@ -11,7 +12,7 @@ from env.acq import acq_regmap as rm
 from env.acq import acq_stim as st
 from env.acq.acq_test_base import AcqTestBase
 
-BUSY_TARGET = 0.90
+BUSY_TARGET = 90.0
 
 
 @pyuvm.test()
@@ -22,11 +23,7 @@ class AcqBusyTest(AcqTestBase):
         rng = self.rng
         acq = self.acq
         band_len = 15_000 if self.cfg_name == "wearable" else 40_000
-        codes = [st.lfsr_code(rng, rng.randint(100, 255)) for _ in range(acq.Gmax)]
-        sats = [dict(chips=st.code_chips(c), doppler_hz=rng.uniform(-1000, 1000),
-                     code_phase_chips=rng.uniform(0, int(c.code_len)), amplitude=0.6)
-                for c in codes]
-        await self.play_signal(sats, band_len)
+        codes, sats = await self.play_code_sats(band_len)
         await self.enable_queue(log2_size=3)
         blocks = 64
         rate_max = 0 if 4 * (blocks + 1) * acq.T <= band_len else 1
@@ -42,8 +39,9 @@ class AcqBusyTest(AcqTestBase):
         cyc_mac = await self.regs.read(rm.CYC_MAC)
         assert cyc_mac == len(descs) * blocks * acq.T, \
             f"ACQ_CYC_MAC {cyc_mac}: {len(descs)} jobs of {blocks} blocks of {acq.T} cycles"
-        busy = cyc_mac / cyc_job
-        self.logger.info(f"FIGURE acq_busy_{self.cfg_name} {busy:.3f} (target {BUSY_TARGET}, "
-                         f"moonshot 0.98)")
-        assert busy >= BUSY_TARGET, f"busy fraction {busy:.3f} ({cyc_mac} running cycles of " \
-            f"{cyc_job} job cycles), target {BUSY_TARGET}"
+        busy = 100.0 * cyc_mac / cyc_job
+        self.logger.info(f"FIGURE acq_busy_{self.cfg_name} {busy:.1f} % target "
+                         f">={BUSY_TARGET:.0f}")
+        self.logger.info(f"busy fraction {busy:.1f} % against the moonshot of 98 %")
+        assert busy >= BUSY_TARGET, f"busy fraction {busy:.1f} % ({cyc_mac} running cycles of " \
+            f"{cyc_job} job cycles), target {BUSY_TARGET:.0f} %"
