@@ -503,7 +503,8 @@ TESTS += [
     *[unit_test(f"lane_{t}", "acg_tb_lane", LANE_TB, LN + f"test_lane_{t}.py", cfg, timeout=600)
       for cfg in CONFIG_FILES
       for t in ("single", "interleaved", "shadow_same_cycle", "partial_start", "back_to_back",
-                "overrun", "short_code", "loop_update", "loop_update_early")],
+                "overrun", "short_code", "loop_update", "loop_update_early",
+                "stale_update")],
     # Saturation needs full-scale 5-bit samples to reach the limit within a short run.
     unit_test("lane_saturation", "acg_tb_lane", LANE_TB, LN + "test_lane_saturation.py",
               "handset", timeout=900),
