@@ -393,7 +393,12 @@ Host shadow commits
    entry; a pending commit applies at that boundary (all four fields together, flag
    ``shadow_host``), overriding a loop update for the same boundary. A commit that lands in the
    same cycle as that read, or later, applies at the following boundary. A commit on a channel
-   that is stopped applies at its start.
+   that is stopped applies at its start. The boundary after the one where a commit applied
+   applies no loop update: the update for it was computed from the epoch before the commit, on
+   the old words (it is stale; the channel runs on with the committed words, without the
+   ``shadow_loop`` or ``late_update`` flag). The loop engine re-bases at the epoch that ran with
+   the committed words, and its update from that epoch is the first one applied after the
+   commit (:doc:`units/loop`, "Stale updates").
 
 Start
    A channel starts from ``chan_start_t``: NCO phases at ``start_idx``, which must lie within

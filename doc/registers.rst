@@ -483,13 +483,16 @@ Tracking-loop engine (0x0A000)
 The window 0x0A000 .. 0x0AFFF is forwarded by ``acg_regs`` unchanged to the tracking-loop
 engine, which decodes it; the registers are listed in :doc:`units/loop` ("Register window").
 The channel's loop parameters are programmed indirectly: the host fills the staging registers
-(0x0A010 .. 0x0A02C) and writes LOOP_CMD (0x0A000) with the channel, the operation (WRITE,
-READ, RESET) and for WRITE the parameter groups; LOOP_CMD_STATUS (0x0A004) shows busy, refused
-and done. LOOP_RB (0x0A040 .. 0x0A064) holds the state read by READ, LOOP_EPOCHS (0x0A080) and
-LOOP_UPDATES (0x0A084) count processed epochs and written loop updates, and COEF (0x0A100 +
-0x20 s + 4 k) holds the seven coefficients of each of the eight coefficient sets. The general
-rules above apply (whole words only, SLVERR on an unmapped offset, a partial strobe or a write
-to an RO register); a staging write while busy also returns SLVERR.
+(0x0A010 .. 0x0A030) and writes LOOP_CMD (0x0A000) with the channel, the operation (WRITE,
+READ, RESET, READ_PENDING) and for WRITE the parameter groups and the timing (now, at the
+channel's next host commit, or at a given epoch: the parameters then switch at that epoch
+boundary); LOOP_CMD_STATUS (0x0A004) shows busy, refused and done. LOOP_RB (0x0A040 ..
+0x0A07C) holds the state read by READ, LOOP_EPOCHS (0x0A080), LOOP_UPDATES (0x0A084) and
+LOOP_SWITCHES (0x0A088) count processed epochs, written loop updates and applied pending
+parameter sets, and COEF (0x0A100 + 0x40 s + 4 k) holds the ten coefficients of each coefficient
+set, SET_MODE (0x0A128 + 0x40 s) its mode bits (four sets per band: handset 8, wearable 4). The
+general rules above apply (whole words only, SLVERR on an unmapped offset, a partial strobe or a
+write to an RO register); a staging write while busy also returns SLVERR.
 
 Acquisition (0x0C000)
 ---------------------

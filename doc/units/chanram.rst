@@ -49,6 +49,7 @@ All ports are in the core clock domain.
    ld_req_i, ld_chan_i                        read every entry of a local channel
    ld_cfg_o, ld_ctx_o, ld_host_o              configuration, context, host shadow (+1 cycle)
    ld_host_pending_o                          the host shadow applies at this load
+   ld_host_prev_o                             a host shadow applied at the previous boundary
    ld_loop_o, ld_loop_valid_o                 loop-shadow entry of the epoch being opened
    ld_epoch_open_o                            the loaded slot opens an epoch
 
@@ -95,7 +96,7 @@ address in one cycle return the old word), except the flags, which are flops.
      - context store of a slot that continues its epoch
      - stage P of the first group of a slot that continues an epoch
    * - flags (flops)
-     - per channel ``epoch_open``, ``host_pending``, ``loop_valid[2]``
+     - per channel ``epoch_open``, ``host_pending``, ``loop_valid[2]``, ``host_prev``
      - see below
      - slot load
    * - run generation (flops)
@@ -145,8 +146,12 @@ Slot load
    channel; the data is on ``ld_*`` in the next cycle. In the ``ld_req_i`` cycle the flags are
    sampled: ``ld_epoch_open_o`` is ``epoch_open``, ``ld_host_pending_o`` is
    ``epoch_open and host_pending``, ``ld_loop_valid_o`` the ``loop_valid`` bit of the entry of
-   the loaded epoch index. When the load opens an epoch, ``epoch_open`` and ``host_pending`` are
-   cleared in the same cycle.
+   the loaded epoch index, ``ld_host_prev_o`` is ``host_prev``. When the load opens an epoch,
+   ``epoch_open`` and ``host_pending`` are cleared in the same cycle and ``host_prev`` takes the
+   value of ``ld_host_pending_o`` (a host commit applies at this boundary); START clears
+   ``host_prev``. The lane applies no loop update at a boundary whose load has
+   ``ld_host_prev_o`` set and does not mark it late: that update was computed from the epoch
+   before the commit (:doc:`loop`, "Stale updates").
 Context store
    Writes the context; ``st_epoch_open_i`` (the slot closed its epoch) sets ``epoch_open``.
 Accumulators

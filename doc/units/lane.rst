@@ -306,7 +306,9 @@ Epoch boundary and timing contract
   the channel's current run, :doc:`chanram`, "Run generation"); ``acg_top`` gives it to the
   scheduler's loop gate.
 * Shadows are applied only when a slot opens an epoch, in this order: a pending host commit (all
-  four fields, flag ``shadow_host``), else a loop-shadow entry whose target epoch is the epoch
+  four fields, flag ``shadow_host``), else nothing at the boundary right after one where a host
+  commit applied (``ld_host_prev_o`` of :doc:`chanram`: the loop update for it is stale,
+  :doc:`loop`, "Stale updates"), else a loop-shadow entry whose target epoch is the epoch
   being opened (code and carrier rate, flag ``shadow_loop``), else, for a ``loop_closed``
   channel from epoch 2 on, the flag ``late_update`` (the scheduler counts late updates). An
   update that arrives after its boundary never matches a later epoch index and is discarded.
