@@ -91,10 +91,10 @@ def dwell_band_samples() -> int:
 
 
 def composite(rng, target_prn: int | None, cn0_dbhz: float, n_samples: int | None = None,
-              n_others: int = 3) -> tuple[np.ndarray, dict]:
+              n_others: int = 3, dopp_range=DOPP_RANGE) -> tuple[np.ndarray, dict]:
     """Band samples (complex int64, index = band sample index from 0) and the truth of the
-    target satellite (prn, code_phase at sample 0, doppler_hz); target_prn None: noise and the
-    other satellites only."""
+    target satellite (prn, code_phase at sample 0, doppler_hz, drawn within dopp_range);
+    target_prn None: noise and the other satellites only."""
     n = dwell_band_samples() + 64 if n_samples is None else n_samples
     choices = [p for p in PRNS if p != target_prn]
     others = rng.choice(choices, n_others, replace=False)
@@ -107,7 +107,7 @@ def composite(rng, target_prn: int | None, cn0_dbhz: float, n_samples: int | Non
     for k, (prn, cn0) in enumerate(sats):
         # A code phase over 20 periods places the data-bit edges at random.
         phase = float(rng.uniform(0, 20 * CODE_LEN))
-        dopp = float(rng.uniform(*DOPP_RANGE)) if k == 0 else float(rng.uniform(-4000, 4000))
+        dopp = float(rng.uniform(*dopp_range)) if k == 0 else float(rng.uniform(-4000, 4000))
         sat = Satellite(chips=acg_model.gps_ca_chips(prn), chip_rate_hz=CHIP_HZ,
                         code_phase_chips=phase, doppler_hz=dopp, amplitude=amp_of_cn0(cn0),
                         data_bits=rng.integers(0, 2, 8, dtype=np.uint8), bit_period_codes=20,
@@ -142,19 +142,23 @@ def descriptor(prn: int, thr: int, qthr: int, n0: int = 0, tag: int = 0, **field
     return macq.Descriptor(**desc)
 
 
-def float_reference(samples: np.ndarray, prn: int, n0: int = 0, keep_coherent=False):
-    """The independent search on the same band samples: pre-sums of A, the unit's bins, the
-    unit's hypothesis grid (hypothesis h of both is code phase hyp_phase(h) at n0)."""
+def float_reference(samples: np.ndarray, prn: int, n0: int = 0, keep_coherent=False,
+                    ncoh: int = NCOH, ncnc: int = NCNC, bins=None):
+    """The independent search on the same band samples: pre-sums of A, the unit's bins (or
+    the frequencies `bins`), the unit's hypothesis grid (hypothesis h of both is code phase
+    hyp_phase(h) at n0), ncoh blocks of T correlator samples coherent, ncnc intervals."""
     from acg_indep import gps_ca_code
-    return float_search(samples, FS, gps_ca_code(prn), CHIP_HZ, bins_hz(), COH_SAMPLES, NCNC,
+    bins = bins_hz() if bins is None else bins
+    return float_search(samples, FS, gps_ca_code(prn), CHIP_HZ, bins, ncoh * T, ncnc,
                         start=n0, presum=A, phase0=hyp_phase(0), n_hyp=H,
                         keep_coherent=keep_coherent)
 
 
-def right_hypothesis(phase: float, dopp_bin: int, truth: dict) -> bool:
+def right_hypothesis(phase: float, dopp_bin: int, truth: dict, bins=None) -> bool:
     """Within half a chip of the true code phase and one bin of the bin nearest the true
-    Doppler."""
-    near = int(np.argmin(np.abs(bins_hz() - truth["doppler_hz"])))
+    Doppler (bins: the bin frequencies, the unit's default grid if None)."""
+    bins = bins_hz() if bins is None else bins
+    near = int(np.argmin(np.abs(bins - truth["doppler_hz"])))
     return hypothesis_distance(phase, truth["code_phase"], CODE_LEN) <= 0.5 and \
         abs(dopp_bin - near) <= 1
 
@@ -215,7 +219,8 @@ def square_law_pd(snr: float, k: int, thr: float) -> float:
 
 
 def theory_pd(cn0_dbhz: float, loss_db: float, pfa_job: float, cells: int = H * B,
-              k: int = NCNC, t_coh: float = COH_SAMPLES * A / FS, grid: int = 16) -> float:
+              k: int = NCNC, t_coh: float = COH_SAMPLES * A / FS, grid: int = 16,
+              bin_hz: float = BIN_HZ) -> float:
     """Detection probability of the ideal square-law detector for the dwell, averaged over a
     code phase uniform between two hypotheses (correlation triangle at two samples per chip:
     the nearer hypothesis lies 0 .. 0.25 chip off) and a Doppler uniform within half a bin of
@@ -227,11 +232,51 @@ def theory_pd(cn0_dbhz: float, loss_db: float, pfa_job: float, cells: int = H * 
     for ic in range(grid):
         delta = 0.25 * (ic + 0.5) / grid
         for jf in range(grid):
-            f = BIN_HZ * ((jf + 0.5) / grid - 0.5)
+            f = bin_hz * ((jf + 0.5) / grid - 0.5)
             x = math.pi * f * t_coh
             sinc = math.sin(x) / x if x else 1.0
             total += square_law_pd(snr0 * ((1 - delta) * sinc) ** 2, k, thr)
     return total / grid ** 2
+
+
+def data_edge_loss_db(t_coh: float, t_bit: float = 0.020) -> float:
+    """Mean coherent power lost to data-bit edges: a fraction t_coh / t_bit of the intervals
+    span a bit edge, half of those see a sign change, at a uniform position u, keeping
+    (1 - 2u)^2 of the power, 1/3 on average."""
+    changed = 0.5 * min(1.0, t_coh / t_bit)
+    return 10 * math.log10(1.0 / (1.0 - changed * 2.0 / 3.0))
+
+
+def amplitude_sum_tail_ratio(k: int, p_cell: float, norm: str = "exact",
+                             step: float = 0.002) -> float:
+    """The ratio r to its mean that the sum of k independent amplitudes of complex Gaussian
+    noise exceeds with probability p_cell: the threshold on a cell's peak-to-floor ratio that
+    a noise-only cell passes with that probability (the floor estimates the mean). norm
+    "exact": the magnitude (Rayleigh); "ambm": the unit's alpha-max-plus-beta-min norm, the
+    magnitude times max(|cos p|, |sin p|) + 3/8 min(|cos p|, |sin p|) for a uniform phase p.
+    The distribution of the sum is the k-fold convolution of one amplitude's, computed on a
+    grid of `step` (in units of the mean) by FFT."""
+    x = (np.arange(int(6.0 / step)) + 0.5) * step
+    if norm == "exact":
+        gain = np.ones(1)
+    elif norm == "ambm":
+        p = (np.arange(4096) + 0.5) / 4096 * (math.pi / 2)
+        gain = np.maximum(np.cos(p), np.sin(p)) + 0.375 * np.minimum(np.cos(p), np.sin(p))
+    else:
+        raise ValueError(f"unknown norm {norm!r}")
+    gain = gain / gain.mean()
+    sigma = 1.0 / math.sqrt(math.pi / 2)      # Rayleigh scale of a unit-mean magnitude
+    pdf = np.zeros_like(x)
+    for g in gain:
+        r = x / g
+        pdf += r / sigma ** 2 * np.exp(-r ** 2 / (2 * sigma ** 2)) / g
+    pmf = pdf / pdf.sum()
+    size = 1 << int(math.ceil(math.log2(len(x) * k + 1)))
+    total = np.fft.irfft(np.fft.rfft(pmf, size) ** k, size)[:len(x) * k]
+    tail = np.cumsum(np.clip(total, 0.0, None)[::-1])[::-1]
+    index = int(np.argmax(tail < p_cell))
+    # Bin i of the k-fold sum holds values near (i + k / 2) step.
+    return (index + k / 2) * step / k
 
 
 def _bessel_i(order: int, z: float) -> float:

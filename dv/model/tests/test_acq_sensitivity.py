@@ -19,6 +19,15 @@ implementation loss at most 1.2 dB.
 Thresholds (acq_sens.THR_MODEL, THR_FLOAT), chosen once from 200 noise-only jobs (seeds
 1000 .. 1199, not used here) for the 0.2 % design point of a Gumbel fit to their peak-to-floor
 ratios, and fixed since.
+
+The 30 dB-Hz point of that dwell cannot fail (the textbook probability is near 0): a longer
+dwell, derived from the same textbook detector before it was run (testplan, "Acquisition
+sensitivity", "Long dwell"), gives it a target: 4.004 ms coherent (64 blocks) x 20
+non-coherent (80 ms), eight 125 Hz bins around the assisted Doppler, thresholds from the
+distribution of a sum of 20 noise amplitudes at the same design point. Printed: FIGURE
+acq_pd_30dbhz_80ms, acq_float_pd_30dbhz_80ms (30 signals), acq_pfa_80ms, acq_float_pfa_80ms
+(20 noise-only jobs), and the noise cells' exceedance of the 10^-3 per-cell threshold against
+its expectation.
 """
 
 from __future__ import annotations
@@ -51,6 +60,32 @@ TRIALS = {45: 30, 40: 30, 35: 60, 30: 30}
 NOISE_TRIALS = 150
 # Measurement seeds: per C/N0 20000 + 1000 cn0 + k, noise only 5000 + k.
 EXCLUDE = 4              # hypotheses either side of the true one left out of the noise mean
+
+# ---- Long dwell for the 30 dB-Hz point (testplan, "Acquisition sensitivity", "Long dwell") ----
+LONG_NCOH = 64                      # 4.004 ms coherent at 2x
+LONG_NCNC = 20                      # 80 ms
+LONG_BIN_HZ = 125.0                 # half of 1 / T_coh
+LONG_CN0 = 30
+LONG_TRIALS = 30
+LONG_NOISE_TRIALS = 20
+LONG_T_COH = LONG_NCOH * sc.T * sc.A / sc.FS
+LONG_STEP = sc.word_of_hz(LONG_BIN_HZ)
+LONG_BINS = np.array([(b - sc.B // 2) * LONG_STEP / 2 ** 32 * sc.FS for b in range(sc.B)])
+LONG_DOPP = (float(LONG_BINS[0]), float(LONG_BINS[-1]))     # within the outer bin centres
+CELLS = sc.H * sc.B
+# Budgets: data-bit edges of 4 ms intervals (acq_sens.data_edge_loss_db: 0.30 dB) and the
+# detector law (0.2 dB); the model adds its implementation-loss target.
+LONG_LOSS_FLOAT_DB = sc.data_edge_loss_db(LONG_T_COH) + 0.2
+LONG_LOSS_MODEL_DB = LONG_LOSS_FLOAT_DB + IMPL_LOSS_TARGET_DB
+# Thresholds: the peak-to-floor ratio one noise cell passes with PFA_DESIGN / CELLS.
+LONG_RATIO_FLOAT = sc.amplitude_sum_tail_ratio(LONG_NCNC, PFA_DESIGN / CELLS, "exact")
+LONG_THR_MODEL = math.ceil(16 * sc.amplitude_sum_tail_ratio(LONG_NCNC, PFA_DESIGN / CELLS,
+                                                            "ambm"))
+# The noise cells above the ratio of a 10^-3 per-cell probability: count within +-30 % of
+# the expectation (the cells of a map are correlated, which widens the count's spread).
+TAIL_P = 1e-3
+TAIL_TOLERANCE = 0.3
+# Seeds: signals 40000 + k, noise only 45000 + k.
 
 
 def model_dwell(samples, prn, qthr):
@@ -173,3 +208,94 @@ def test_implementation_loss(campaign, capsys):
     # The fixed-point chain cannot beat an exact search on the same samples by more than the
     # estimate's spread (a negative loss this large means the comparison is broken).
     assert loss > -0.3, f"fixed-point chain better than the float search by {-loss:.2f} dB"
+
+
+# ---- Long dwell for the 30 dB-Hz point --------------------------------------------------------
+def long_model_dwell(samples, prn, qthr):
+    from acg_model import acq as macq
+    desc = sc.descriptor(prn, LONG_THR_MODEL, qthr, ncoh=LONG_NCOH, ncnc=LONG_NCNC,
+                         dopp_step=LONG_STEP)
+    dwell = macq.dwell_from_descriptor(desc, CFG, 0)
+    return macq.run_dwell(samples, dwell, CFG)
+
+
+def long_samples() -> int:
+    return sc.A * (LONG_NCOH * LONG_NCNC * sc.T + sc.T - 1) + 64
+
+
+@pytest.fixture(scope="module", name="long_campaign")
+def fixture_long_campaign():
+    t0 = time.monotonic()
+    hits = {"model": 0, "float": 0}
+    for k in range(LONG_TRIALS):
+        rng = np.random.default_rng(40000 + k)
+        prn = int(rng.integers(1, 33))
+        samples, truth = sc.composite(rng, prn, LONG_CN0, n_samples=long_samples(),
+                                      dopp_range=LONG_DOPP)
+        res = long_model_dwell(samples, prn, sc.qthr_of(samples))
+        best = sc.float_reference(samples, prn, ncoh=LONG_NCOH, ncnc=LONG_NCNC,
+                                  bins=LONG_BINS).best()
+        p0 = res.peaks[0] if res.peaks else None
+        if res.detected and sc.right_hypothesis(sc.hyp_phase(p0.h), p0.b, truth, LONG_BINS):
+            hits["model"] += 1
+        if best["ratio"] >= LONG_RATIO_FLOAT and \
+                sc.right_hypothesis(best["code_phase"], best["bin"], truth, LONG_BINS):
+            hits["float"] += 1
+    fa = {"model": 0, "float": 0}
+    tail = {"model": 0, "float": 0}
+    ratio_model = sc.amplitude_sum_tail_ratio(LONG_NCNC, TAIL_P, "ambm")
+    ratio_float = sc.amplitude_sum_tail_ratio(LONG_NCNC, TAIL_P, "exact")
+    for k in range(LONG_NOISE_TRIALS):
+        rng = np.random.default_rng(45000 + k)
+        prn = int(rng.integers(1, 33))
+        samples, _ = sc.composite(rng, None, 0.0, n_samples=long_samples(), n_others=0)
+        res = long_model_dwell(samples, prn, sc.qthr_of(samples))
+        ref = sc.float_reference(samples, prn, ncoh=LONG_NCOH, ncnc=LONG_NCNC, bins=LONG_BINS)
+        fa["model"] += bool(res.detected)
+        fa["float"] += ref.ratio() >= LONG_RATIO_FLOAT
+        mmap = np.asarray(res.map()[0], dtype=float)
+        fmap = np.asarray(ref.ncs[0], dtype=float)
+        tail["model"] += int(np.sum(mmap > ratio_model * res.floor))
+        tail["float"] += int(np.sum(fmap > ratio_float * fmap.mean()))
+    return {"pd": {c: hits[c] / LONG_TRIALS for c in hits},
+            "pfa": {c: fa[c] / LONG_NOISE_TRIALS for c in fa}, "tail": tail,
+            "seconds": time.monotonic() - t0}
+
+
+def test_long_dwell_detection(long_campaign, capsys):
+    failures = []
+    for chain, name, loss in (("model", "acq_pd", LONG_LOSS_MODEL_DB),
+                              ("float", "acq_float_pd", LONG_LOSS_FLOAT_DB)):
+        theory = sc.theory_pd(LONG_CN0, loss, PFA_DESIGN, k=LONG_NCNC, t_coh=LONG_T_COH,
+                              bin_hz=LONG_BIN_HZ)
+        target = sc.lower_bound(theory, LONG_TRIALS)
+        value = long_campaign["pd"][chain]
+        figure(capsys, f"{name}_{LONG_CN0}dbhz_80ms", 100 * value, "%", ">=", 100 * target)
+        say(capsys, f"acq sensitivity 80 ms dwell, {chain}: textbook {100 * theory:.1f} % at "
+                    f"a {loss:.2f} dB budget, threshold "
+                    f"{LONG_THR_MODEL / 16 if chain == 'model' else LONG_RATIO_FLOAT:.4f}")
+        if value < target:
+            failures.append(f"{chain} at {LONG_CN0} dB-Hz, 80 ms: {100 * value:.1f} % "
+                            f"detected, target {100 * target:.1f} % ({LONG_TRIALS} trials)")
+    say(capsys, f"acq sensitivity 80 ms campaign: {long_campaign['seconds']:.0f} s")
+    assert not failures, "; ".join(failures)
+
+
+def test_long_dwell_false_alarms(long_campaign, capsys):
+    failures = []
+    expected = TAIL_P * CELLS * LONG_NOISE_TRIALS
+    for chain, name in (("model", "acq_pfa_80ms"), ("float", "acq_float_pfa_80ms")):
+        value = long_campaign["pfa"][chain]
+        figure(capsys, name, 100 * value, "%", "<=", 100 * PFA_TARGET)
+        if value > PFA_TARGET:
+            failures.append(f"{chain}: {100 * value:.1f} % false alarms on "
+                            f"{LONG_NOISE_TRIALS} noise-only 80 ms jobs")
+        count = long_campaign["tail"][chain]
+        say(capsys, f"acq sensitivity 80 ms noise, {chain}: {count} cells above the 10^-3 "
+                    f"ratio, {expected:.0f} expected")
+        if abs(count - expected) > TAIL_TOLERANCE * expected:
+            failures.append(f"{chain}: {count} noise cells above the ratio of a 10^-3 "
+                            f"per-cell probability, {expected:.0f} +- "
+                            f"{100 * TAIL_TOLERANCE:.0f} % expected: the threshold's noise "
+                            f"distribution does not hold")
+    assert not failures, "; ".join(failures)
