@@ -27,6 +27,15 @@ None at the time of writing (see :doc:`testplan`, "What was run").
 Limits of the implementation
 ----------------------------
 
+- Lock unit, false-frequency-lock detection (:doc:`units/lock`, section 3.7.3 of the
+  tracking-loop thesis): the page's drift adds ``Qc - qc_prev`` within each symbol, which
+  telescopes to the symbol's last minus its first ``Qc = sgn(Ip) Qp``; on a 25 Hz sideband lock
+  (GPS L1 C/A, phase centred on the bits) those two prompts stand near a quarter cycle, where
+  ``Ip`` is about 0.08 of the amplitude and its sign is the noise's below about 45 dB-Hz, and
+  with the mid-bit phase 0.05 cycle off centre one end folds and the drift cancels at any
+  C/N0. The model of the page does not flag the lock at 40 dB-Hz while the floating-point
+  reference measures the 25 Hz residual (``test_lock_vs_float.py::test_false_lock_on_the_sideband``,
+  an expected failure under pytest); at 50 dB-Hz with the phase centred it is flagged.
 - Acquisition, busy fraction of short and handover jobs: the unit keeps two job contexts, so
   job k + 2 is dispatched only once job k has sent its record, and a job with ``handover``
   holds the correlator until its detection is decided (about one final dump, some 1,070 cycles

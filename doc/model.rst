@@ -54,6 +54,12 @@ Scope
        epochs, the FLL reference, the pull-in profile, the per-channel state, the records' loop
        fields (``LoopEngine``); the register window at transaction level (``LoopRegs``); the
        host's coefficient formulas
+   * - ``lock``
+     - the lock, C/N0 and bit-sync unit of :doc:`units/lock`: prompt, phase lock detectors and
+       their counters, restarts, the C/N0 blocks, smoothing and table logarithm, code lock, the
+       energy search and code symbol timing, symbols, the false-lock detector and its
+       correction, the lock-change interrupt (``LockUnit``); the register window at transaction
+       level (``LockRegs``); the host's ``cn0_ofs``, prompt shift and correction formulas
    * - ``records``
      - epoch-record bytes and their decoding
    * - ``acq`` (``acq_desc``, ``acq_dwell``, ``acq_job``, ``acq_records``)
@@ -62,8 +68,9 @@ Scope
        (section "Acquisition" below)
 
 Not modelled yet: slot scheduling and deadlines (the model is stated in epochs, never cycles,
-as the timing contract is), lock and C/N0, DMA rings, snapshot records, the register file,
-time capture, FIFO overflow.
+as the timing contract is), DMA rings, snapshot records, the register file,
+time capture, FIFO overflow. The lock unit's model is stated in epochs; the cycle timing of its
+interrupt event and commands is checked by the tests.
 
 Conventions
 -----------
@@ -349,6 +356,19 @@ model against values that do not come from it:
    * - ``test_loop_pullin``
      - a closed loop on a simulated channel (``dv/env/loop_sky.py``): Costas lock, no slip on a
        data-bit change during the PLL pull-in, and a four-quadrant PLL that does slip
+   * - ``test_lock_model``
+     - the unit page's typed logarithm tables; values worked by hand: the phase-lock counting
+       convention, filter values, restarts, prompt shift, C/N0 blocks, cut blocks, smoothing and
+       code lock, a small energy search, code symbol timing and symbols, the false-lock
+       decision and correction sign, interrupt coalescing, register resets, rules and commands
+   * - ``test_lock_float``, ``test_lock_vs_float``
+     - ``acg_indep.lock_float``, a floating-point restatement of the thesis's detectors
+       (phase lock, narrowband-wideband C/N0, energy search, demodulation, a residual-frequency
+       search) that imports nothing from the model, and the signal's truth
+       (``dv/env/lock/lock_signal.py``): C/N0 within 1 dB at 30 to 45 dB-Hz after one second,
+       the edge at all 20 offsets, the symbols, lock states on a locked signal, noise and a
+       quadrature phase, the false lock on the 25 Hz sideband (an expected failure of the
+       unit page's detector below about 45 dB-Hz, :doc:`known_issues`)
    * - ``test_quantize``
      - port codes worked by hand
    * - ``test_acq_vs_slow``

@@ -10,7 +10,9 @@ Phase lock (thesis, "Phase lock detector"): |I| and |Q| through first-order low-
 gain k1, F <- F + k1 (|x| - F), both starting at 0; A = k2 F_I, B = F_Q. The optimistic
 indicator is set at once when A > B and cleared after more than lo consecutive epochs with
 A <= B; the pessimistic indicator is set after more than lp consecutive epochs with A > B and
-cleared at once when A <= B. Typical values k1 = 0.0247, k2 = 0.666, lo = 50, lp = 240.
+cleared at once when A <= B. The thesis's typical values: k1 = 0.0247, k2 = 0.666, lp = 50
+(the pessimistic detector decides slowly and changes fast), lo = 240 (the optimistic one decides
+fast and changes slowly).
 
 C/N0 (thesis, "Code lock detector", eqs. 3.7 to 3.10; the narrowband-wideband power ratio):
 over blocks of M epochs, WBP = sum(I^2 + Q^2), NBP = (sum I)^2 + (sum Q)^2, NP = NBP / WBP;
@@ -42,8 +44,8 @@ import numpy as np
 
 K1 = 0.0247
 K2 = 0.666
-LO = 50
-LP = 240
+LP = 50
+LO = 240
 M_BLOCK = 20
 
 
