@@ -318,8 +318,11 @@ of the channel).
 
 Coefficient terms: a coefficient c of the set is a 16-bit unsigned mantissa ``M_c`` and a 6-bit
 shift ``S_c`` (value ``M_c * 2^-S_c``);
-``T16(x, c) = floor(x * M_c * 2^16 / 2^S_c)`` and ``T32(x, c) = floor(x * M_c * 2^32 / 2^S_c)``
-(exact; a left shift when the exponent is positive, an arithmetic right shift otherwise).
+``T16(x, c) = floor(x * M_c * 2^16 / 2^S'_c)`` and ``T32(x, c) = floor(x * M_c * 2^32 / 2^S'_c)``
+(exact; a left shift when the exponent is positive, an arithmetic right shift otherwise), with
+``S'_c = max(S_c, 16)`` for the gains K1, K2, K3, F2, F3 and G, which are below 1 (a smaller
+shift written to their registers reads back as written and acts as 16), so that every term fits
+the 48-bit state exactly.
 
 Carrier re-base (``init = 1``)
    ``BC = wrap_32(ep.carr_rate - HC + (lk.fll_corr ? lk.carr_corr : 0))``;
