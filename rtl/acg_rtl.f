@@ -116,6 +116,7 @@ rtl/dma/acg_dma_rec_epoch.sv
 rtl/dma/acg_dma_ring_regs.sv
 rtl/dma/acg_dma_ring.sv
 rtl/dma/acg_dma_wr_issue.sv
+rtl/dma/acg_dma_rd_err.sv
 rtl/dma/acg_dma_regs.sv
 rtl/dma/acg_dma_axi_wr.sv
 rtl/dma/acg_dma_axi_rd.sv

@@ -1,21 +1,22 @@
-// Results DMA: epoch-record assembly of the tracking-loop engine's epoch stream, the epoch,
-// correlation-map and snapshot rings, the write issue into the core-to-bus crossings, the AXI4
-// manager channels on the bus clock and the descriptor read path for the job queue.
-//
-// Core clock: record assembly, ring engines, register window, write issue, read client side.
-// Bus clock: AXI4 channel engines. Crossings (acg_fifo_async): burst commands and beats, read
-// requests core -> bus; write responses and read beats bus -> core.
+// Results DMA: epoch-record assembly of the loop engine's epoch stream, the epoch, correlation-map
+// and snapshot rings, the write issue, the AXI4 manager channels and the descriptor read path.
+// Core clock: record assembly, rings, register window (with the read-channel error log), write
+// issue, read client side. Bus clock: AXI4 channel engines. Crossings: burst commands and read
+// requests core -> bus, write responses and read-burst errors bus -> core (acg_fifo_async);
+// write beats and read beats (acg_fifo_async_ram, RAM storage). Bursts in flight:
+// Cfg.dma_ring_bursts per ring, three times that in all. evt_error_o: a ring stopped on a write
+// error, or a read burst returned an error.
 // Reset: a bus reset resets the whole unit but the register window (the core side takes it
 // through acg_rst_sync: the bursts in flight are lost with the interconnect). The window is on
 // the core reset only, so an access acg_regs forwards is always answered (with error while the
 // rings are in reset). A core reset alone resets the core side; the bus side finishes the
 // bursts it has started, drops their responses and starts nothing new.
-// Latency: a record's first beat reaches WDATA about ten core cycles after it was taken when
-// the bus is idle; RING_WR moves one core cycle after the last write response of the record
-// leaves its crossing. Handshakes: valid/ready streams; register window and events one-cycle
-// pulses. idle_o: nothing held, queued or in flight on either clock, no read outstanding (the
-// bus side's idle reaches it through a synchronizer: 3 core cycles late, covered by the core
-// side, which counts every burst and read until its answer is back).
+// Latency: a record's first beat reaches WDATA about 12 core cycles after it was taken when the
+// bus is idle; RING_WR moves one core cycle after the last write response of the record leaves
+// its crossing. Handshakes: valid/ready streams; register window and events one-cycle pulses.
+// idle_o: nothing held, queued or in flight on either clock, no read outstanding or read error
+// pending (the bus side's idle arrives 3 core cycles late through a synchronizer, covered by
+// the core side, which counts every burst and read until its answer is back).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -76,75 +77,89 @@ module acg_dma #(
   localparam int unsigned MapSlotBeats = map_slot_beats(Cfg.gc_sections, Cfg.gc_taps);
   localparam int unsigned EpochFreeWidth = $clog2(EpochQueueBeats + 1);
   localparam int unsigned RdCountWidth = $clog2(RdReqsMax + 1);
+  localparam int unsigned RingBursts = Cfg.dma_ring_bursts;
+  localparam int unsigned WrBursts = NR * RingBursts;
 
   // Resets: each domain's own reset and the other domain's, released synchronously
-  logic                              core_rst_n;
-  logic                              bus_rst_n;
-  logic                              bus_rst_sync_n;
-  logic                              core_rst_sync_n;
-  logic                              rings_run;  // ring side out of reset (synchronized level)
+  logic                               core_rst_n;
+  logic                               bus_rst_n;
+  logic                               bus_rst_sync_n;
+  logic                               core_rst_sync_n;
+  logic                               rings_run;  // ring side out of reset (synchronized level)
   // Record assembly and ring inputs
-  logic                              rec_valid;
-  logic                              rec_ready;
-  rec_beat_t                         rec_beat;
-  logic                              rec_drop;
-  logic                              rec_idle;
-  logic         [            NR-1:0] ring_open;
-  logic         [EpochFreeWidth-1:0] epoch_queue_free;
+  logic                               rec_valid;
+  logic                               rec_ready;
+  rec_beat_t                          rec_beat;
+  logic                               rec_drop;
+  logic                               rec_kept;
+  logic          [            NR-1:0] ring_slot_room;
+  logic          [            NR-1:0] ring_stopped;
+  logic                               rec_idle;
+  logic          [            NR-1:0] ring_open;
+  logic          [EpochFreeWidth-1:0] epoch_queue_free;
   // Ring registers
-  logic         [            NR-1:0] ring_wr_valid;
-  ring_reg_wr_t                      ring_wr;
-  ring_rdata_t  [            NR-1:0] ring_rdata;
+  logic          [            NR-1:0] ring_wr_valid;
+  ring_reg_wr_t                       ring_wr;
+  ring_rdata_t   [            NR-1:0] ring_rdata;
   // Write issue
-  logic         [            NR-1:0] burst_req;
-  ring_burst_t  [            NR-1:0] burst;
-  logic         [            NR-1:0] burst_gnt;
-  logic         [            NR-1:0] beat_valid;
-  logic         [            NR-1:0] beat_ready;
-  beat_data_t   [            NR-1:0] beat_data;
-  logic         [            NR-1:0] ring_b_valid;
-  logic         [               1:0] ring_b_resp;
-  logic         [            NR-1:0] ring_error;
-  logic         [            NR-1:0] ring_idle;
-  logic                              issue_idle;
+  logic          [            NR-1:0] burst_req;
+  ring_burst_t   [            NR-1:0] burst;
+  logic          [            NR-1:0] burst_gnt;
+  logic          [            NR-1:0] beat_valid;
+  logic          [            NR-1:0] beat_ready;
+  beat_data_t    [            NR-1:0] beat_data;
+  logic          [            NR-1:0] ring_b_valid;
+  logic          [               1:0] ring_b_resp;
+  logic          [            NR-1:0] ring_error;
+  logic          [            NR-1:0] ring_idle;
+  logic                               issue_idle;
   // Crossings, core side
-  logic                              aw_src_valid;
-  logic                              aw_src_ready;
-  aw_cmd_t                           aw_src;
-  logic                              w_src_valid;
-  logic                              w_src_ready;
-  w_beat_t                           w_src;
-  logic                              b_dst_valid;
-  b_rsp_t                            b_dst;
+  logic                               aw_src_valid;
+  logic                               aw_src_ready;
+  aw_cmd_t                            aw_src;
+  logic                               w_src_valid;
+  logic                               w_src_ready;
+  w_beat_t                            w_src;
+  logic                               b_dst_valid;
+  b_rsp_t                             b_dst;
   // Crossings, bus side
-  logic                              aw_dst_valid;
-  logic                              aw_dst_ready;
-  aw_cmd_t                           aw_dst;
-  logic                              w_dst_valid;
-  logic                              w_dst_ready;
-  w_beat_t                           w_dst;
-  logic                              b_src_valid;
-  logic                              b_src_ready;
-  b_rsp_t                            b_src;
-  logic                              ar_dst_valid;
-  logic                              ar_dst_ready;
-  dma_rd_req_t                       ar_dst;
-  logic                              r_src_valid;
-  logic                              r_src_ready;
-  dma_rd_rsp_t                       r_src;
+  logic                               aw_dst_valid;
+  logic                               aw_dst_ready;
+  aw_cmd_t                            aw_dst;
+  logic                               w_dst_valid;
+  logic                               w_dst_ready;
+  w_beat_t                            w_dst;
+  logic                               b_src_valid;
+  logic                               b_src_ready;
+  b_rsp_t                             b_src;
+  logic                               ar_dst_valid;
+  logic                               ar_dst_ready;
+  dma_rd_req_t                        ar_dst;
+  logic                               r_src_valid;
+  logic                               r_src_ready;
+  dma_rd_rsp_t                        r_src;
+  logic                               rd_err_src_valid;
+  logic                               rd_err_src_ready;
+  rd_err_t                            rd_err_src;
+  // Read-channel error log
+  logic                               rd_err_valid;
+  rd_err_t                            rd_err;
+  logic                               rd_err_clear;
+  rd_err_rdata_t                      rd_err_rdata;
+  logic                               rd_err_evt;
   // AXI4 halves
-  axi_req_t                          axi_wr_req;
-  axi_req_t                          axi_rd_req;
+  axi_req_t                           axi_wr_req;
+  axi_req_t                           axi_rd_req;
   // Bus-side idle: each engine's, registered on the bus clock, then synchronized
-  logic                              wr_engine_idle;
-  logic                              rd_engine_idle;
-  logic                              bus_idle_q;
-  logic                              bus_idle_sync;
+  logic                               wr_engine_idle;
+  logic                               rd_engine_idle;
+  logic                               bus_idle_q;
+  logic                               bus_idle_sync;
   // Read requests outstanding at the core side
-  logic         [  RdCountWidth-1:0] rd_count_d;
-  logic         [  RdCountWidth-1:0] rd_count_q;
-  logic                              rd_req_hs;
-  logic                              rd_done;
+  logic          [  RdCountWidth-1:0] rd_count_d;
+  logic          [  RdCountWidth-1:0] rd_count_q;
+  logic                               rd_req_hs;
+  logic                               rd_done;
 
   // ---------------------------------------------------------------------------------------------
   // Resets
@@ -195,9 +210,12 @@ module acg_dma #(
     .epoch_i      (epoch_i),
     .ring_open_i  (ring_open[RingEpoch]),
     .queue_free_i (epoch_queue_free),
+    .slot_room_i  (ring_slot_room[RingEpoch]),
+    .stopped_i    (ring_stopped[RingEpoch]),
     .beat_valid_o (rec_valid),
     .beat_ready_i (rec_ready),
     .beat_o       (rec_beat),
+    .kept_o       (rec_kept),
     .drop_o       (rec_drop),
     .idle_o       (rec_idle)
   );
@@ -219,7 +237,9 @@ module acg_dma #(
     .reg_rsp_o      (reg_rsp_o),
     .ring_wr_valid_o(ring_wr_valid),
     .ring_wr_o      (ring_wr),
-    .ring_rdata_i   (ring_rdata)
+    .ring_rdata_i   (ring_rdata),
+    .rd_err_clear_o (rd_err_clear),
+    .rd_err_rdata_i (rd_err_rdata)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -238,21 +258,25 @@ module acg_dma #(
     logic                       in_ready;
     rec_beat_t                  in_beat;
     logic                       in_drop;
+    logic                       in_kept;
 
     if (r == RingEpoch) begin : gen_in_epoch
       assign in_valid  = rec_valid;
       assign in_beat   = rec_beat;
       assign in_drop   = rec_drop;
+      assign in_kept   = rec_kept;
       assign rec_ready = in_ready;
     end else if (r == RingCorrMap) begin : gen_in_map
       assign in_valid    = map_valid_i;
       assign in_beat     = map_i;
       assign in_drop     = 1'b0;
+      assign in_kept     = 1'b0;
       assign map_ready_o = in_ready;
     end else begin : gen_in_snap
       assign in_valid     = snap_valid_i;
       assign in_beat      = snap_i;
       assign in_drop      = 1'b0;
+      assign in_kept      = 1'b0;
       assign snap_ready_o = in_ready;
     end
 
@@ -260,6 +284,7 @@ module acg_dma #(
       .SlotBeats   (SlotBeats),
       .QueueBeats  (QueueBeats),
       .FixedRecords(r == RingEpoch),
+      .BurstsMax   (RingBursts),
       .rec_beat_t  (rec_beat_t)
     ) u_ring (
       .clk_i          (clk_core_i),
@@ -270,6 +295,9 @@ module acg_dma #(
       .open_o         (ring_open[r]),
       .queue_free_o   (queue_free),
       .drop_i         (in_drop),
+      .kept_i         (in_kept),
+      .slot_room_o    (ring_slot_room[r]),
+      .stopped_o      (ring_stopped[r]),
       .reg_wr_valid_i (ring_wr_valid[r]),
       .reg_wr_i       (ring_wr),
       .rdata_o        (ring_rdata[r]),
@@ -294,14 +322,19 @@ module acg_dma #(
     end
   end
 
-  assign evt_error_o = |ring_error;
+  assign evt_error_o = (|ring_error) || rd_err_evt;
+
+  // Only the epoch input uses its ring's slot-room and stopped flags (the other rings count
+  // their drops themselves).
+  logic unused_ring_flags;
+  assign unused_ring_flags = ^{ring_slot_room[NR-1:RingEpoch+1], ring_stopped[NR-1:RingEpoch+1]};
 
   // ---------------------------------------------------------------------------------------------
   // Write issue and the write crossings
   // ---------------------------------------------------------------------------------------------
   acg_dma_wr_issue #(
     .NumRings (NR),
-    .BurstsMax(WrBurstsMax)
+    .BurstsMax(WrBursts)
   ) u_wr_issue (
     .clk_i       (clk_core_i),
     .rst_ni      (core_rst_n),
@@ -340,7 +373,7 @@ module acg_dma #(
     .dst_data_o (aw_dst)
   );
 
-  acg_fifo_async #(
+  acg_fifo_async_ram #(
     .data_t(w_beat_t),
     .Depth (WCdcDepth)
   ) u_w_cdc (
@@ -375,7 +408,8 @@ module acg_dma #(
   acg_dma_axi_wr #(
     .axi_req_t(axi_req_t),
     .axi_rsp_t(axi_rsp_t),
-    .BufBeats (WBufBeats)
+    .BufBeats (WBufBeats),
+    .BurstsMax(WrBursts)
   ) u_axi_wr (
     .clk_i      (clk_bus_i),
     .rst_ni     (bus_rst_n),
@@ -429,12 +463,15 @@ module acg_dma #(
     .rsp_valid_o(r_src_valid),
     .rsp_ready_i(r_src_ready),
     .rsp_o      (r_src),
+    .err_valid_o(rd_err_src_valid),
+    .err_ready_i(rd_err_src_ready),
+    .err_o      (rd_err_src),
     .axi_req_o  (axi_rd_req),
     .axi_rsp_i  (axi_rsp_i),
     .idle_o     (rd_engine_idle)
   );
 
-  acg_fifo_async #(
+  acg_fifo_async_ram #(
     .data_t(dma_rd_rsp_t),
     .Depth (RCdcDepth)
   ) u_r_cdc (
@@ -448,6 +485,34 @@ module acg_dma #(
     .dst_valid_o(rd_rsp_valid_o),
     .dst_ready_i(rd_rsp_ready_i),
     .dst_data_o (rd_rsp_o)
+  );
+
+  // Read-burst errors: to the core clock, logged in the register window and raised as an event
+  // (never back-pressured at the core side).
+  acg_fifo_async #(
+    .data_t(rd_err_t),
+    .Depth (RdErrCdcDepth)
+  ) u_rd_err_cdc (
+    .src_clk_i  (clk_bus_i),
+    .src_rst_ni (bus_rst_n),
+    .src_valid_i(rd_err_src_valid),
+    .src_ready_o(rd_err_src_ready),
+    .src_data_i (rd_err_src),
+    .dst_clk_i  (clk_core_i),
+    .dst_rst_ni (core_rst_n),
+    .dst_valid_o(rd_err_valid),
+    .dst_ready_i(1'b1),
+    .dst_data_o (rd_err)
+  );
+
+  acg_dma_rd_err u_rd_err (
+    .clk_i      (clk_core_i),
+    .rst_ni     (core_rst_n),
+    .err_valid_i(rd_err_valid),
+    .err_i      (rd_err),
+    .clear_i    (rd_err_clear),
+    .rdata_o    (rd_err_rdata),
+    .evt_error_o(rd_err_evt)
   );
 
   // The AXI4 request: the write engine's AW, W and B fields, the read engine's AR and R fields.
@@ -489,7 +554,8 @@ module acg_dma #(
     .q_o   (bus_idle_sync)
   );
 
-  assign idle_o = rec_idle && (&ring_idle) && issue_idle && (rd_count_q == '0) && bus_idle_sync;
+  assign idle_o = rec_idle && (&ring_idle) && issue_idle && (rd_count_q == '0) && !rd_err_valid
+                && bus_idle_sync;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks

@@ -2,12 +2,15 @@
 //
 // A read request (beat address, 1..255 beats) from the request crossing is split into INCR
 // bursts of up to 16 beats that never cross a 4 KiB boundary, all with ARID 3, cache 0b0011,
-// prot, lock and QoS 0. Up to BurstsMax bursts are in flight; R beats come back in order (one
-// ID) and go to the response crossing with their response code and `last` on the final beat
-// of the request. RREADY is the crossing's ready.
+// prot 0b010 (Non-secure), lock and QoS 0. Up to BurstsMax bursts are in flight; R beats come
+// back in order (one ID) and go to the response crossing with their response code and `last`
+// on the final beat of the request. A burst with a beat not OKAY is reported once, at its
+// RLAST, with its ARADDR and its first response not OKAY (err_*). RREADY is the response
+// crossing's ready and the error crossing's room (both from flops).
 // Core reset (core_rst_ni, on the bus clock): the request being split is abandoned, no new AR
 // is issued, and the beats of the bursts already issued are taken and dropped; normal work
-// resumes once the core side is out of reset and no such burst is left.
+// resumes once the core side is out of reset and no such burst is left; their errors are not
+// reported.
 // Latency: the first AR follows the request by two cycles; each further burst of the request
 // by two cycles (the length is planned in a register stage). Handshakes: valid/ready; valid
 // never waits for ready. idle_o (from flops): no request being split, no burst in flight.
@@ -21,22 +24,26 @@ module acg_dma_axi_rd #(
   parameter type dma_rd_rsp_t = logic,  // read beat: data, response, last
   parameter int unsigned BurstsMax = acg_dma_pkg::RdBurstsMax
 ) (
-  input  logic        clk_i,        // bus clock
-  input  logic        rst_ni,       // bus reset
-  input  logic        core_rst_ni,  // core reset, on the bus clock
+  input  logic                 clk_i,        // bus clock
+  input  logic                 rst_ni,       // bus reset
+  input  logic                 core_rst_ni,  // core reset, on the bus clock
   // Read requests from the core (crossing output)
-  input  logic        req_valid_i,  // a request
-  output logic        req_ready_o,  // taken
-  input  dma_rd_req_t req_i,
+  input  logic                 req_valid_i,  // a request
+  output logic                 req_ready_o,  // taken
+  input  dma_rd_req_t          req_i,
   // Read beats to the core (crossing input)
-  output logic        rsp_valid_o,  // a beat
-  input  logic        rsp_ready_i,  // the crossing has room
-  output dma_rd_rsp_t rsp_o,
+  output logic                 rsp_valid_o,  // a beat
+  input  logic                 rsp_ready_i,  // the crossing has room
+  output dma_rd_rsp_t          rsp_o,
+  // Read-burst errors to the core (crossing input)
+  output logic                 err_valid_o,  // a burst returned an error (at its RLAST)
+  input  logic                 err_ready_i,  // the crossing has room
+  output acg_dma_pkg::rd_err_t err_o,        // its address and first response not OKAY
   // AXI4 manager
-  output axi_req_t    axi_req_o,    // AR and RREADY; AW and W fields are zero
-  input  axi_rsp_t    axi_rsp_i,
+  output axi_req_t             axi_req_o,    // AR and RREADY; AW and W fields are zero
+  input  axi_rsp_t             axi_rsp_i,
   // Status
-  output logic        idle_o        // no request being split, no burst in flight
+  output logic                 idle_o        // no request being split, no burst in flight
 );
 
   import acg_pkg::*;
@@ -47,6 +54,12 @@ module acg_dma_axi_rd #(
 
   typedef logic [LeftWidth-1:0] left_t;
   typedef logic [BurstCntWidth-1:0] bcnt_t;
+
+  // A burst in flight: its address for the error report, and whether it ends the request.
+  typedef struct packed {
+    axi_addr_t addr;
+    logic      last;
+  } rd_flag_t;
 
   logic                          active_d;
   logic                          active_q;
@@ -66,7 +79,18 @@ module acg_dma_axi_rd #(
   logic      [BurstLenWidth-1:0] ar_len_q;
   logic                          flag_ready;
   logic                          flag_valid;
+  rd_flag_t                      flag_head;
   logic                          flag_last;
+  logic                          err_seen_d;
+  logic                          err_seen_q;
+  logic      [              1:0] err_resp_d;
+  logic      [              1:0] err_resp_q;
+  logic                          beat_err;
+  logic                          err_load;
+  logic                          err_valid_d;
+  logic                          err_valid_q;
+  rd_err_t                       err_d;
+  rd_err_t                       err_q;
   logic      [   LevelWidth-1:0] flag_level;
   logic                          r_hs;
   logic                          r_ready;
@@ -129,7 +153,7 @@ module acg_dma_axi_rd #(
 
   `ACG_FF(stale_q, stale_d, 1'b0, clk_i, rst_ni)
 
-  assign idle_o = !stale_q && !active_q && !ar_valid_q && (flag_level == '0);
+  assign idle_o = !stale_q && !active_q && !ar_valid_q && (flag_level == '0) && !err_valid_q;
 
   `ACG_FF(active_q, active_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(planned_q, planned_d, 1'b0, clk_i, rst_ni)
@@ -146,12 +170,12 @@ module acg_dma_axi_rd #(
   `ACG_FFLNR(ar_addr_q, addr_q, issue, clk_i)
   `ACG_FFLNR(ar_len_q, BurstLenWidth'(len_q - 1'b1), issue, clk_i)
 
-  // RREADY: the crossing's room, or always while the beats of a core reset are dropped.
-  assign r_ready = rsp_ready_i || stale_q;
+  // RREADY: the crossings' room, or always while the beats of a core reset are dropped.
+  assign r_ready = (rsp_ready_i && !err_valid_q) || stale_q;
   assign r_hs = axi_rsp_i.r_valid && r_ready;
 
   acg_fifo_sync #(
-    .data_t(logic),
+    .data_t(rd_flag_t),
     .Depth (BurstsMax)
   ) u_last_flags (
     .clk_i  (clk_i),
@@ -159,12 +183,44 @@ module acg_dma_axi_rd #(
     .flush_i(1'b0),
     .valid_i(issue),
     .ready_o(flag_ready),
-    .data_i (left_t'(len_q) == left_q),
+    .data_i (rd_flag_t'{addr: addr_q, last: (left_t'(len_q) == left_q)}),
     .valid_o(flag_valid),
     .ready_i(r_hs && axi_rsp_i.r.last),
-    .data_o (flag_last),
+    .data_o (flag_head),
     .level_o(flag_level)
   );
+
+  assign flag_last = flag_head.last;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read errors: the first response not OKAY of the burst, reported at its last beat
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : read_errors
+    beat_err   = r_hs && (axi_rsp_i.r.resp != AxiRespOkay);
+    err_seen_d = err_seen_q;
+    err_resp_d = err_resp_q;
+    if (beat_err && !err_seen_q) begin
+      err_seen_d = 1'b1;
+      err_resp_d = axi_rsp_i.r.resp;
+    end
+    if (r_hs && axi_rsp_i.r.last) begin
+      err_seen_d = 1'b0;
+    end
+    // The report register: loaded at the burst's last beat, emptied into the crossing. R waits
+    // while it is full (RREADY above), so no report is lost.
+    err_load    = r_hs && axi_rsp_i.r.last && (err_seen_q || beat_err) && !stale_q;
+    err_d.addr  = flag_head.addr;
+    err_d.resp  = err_seen_q ? err_resp_q : axi_rsp_i.r.resp;
+    err_valid_d = err_load || (err_valid_q && !err_ready_i);
+  end
+
+  `ACG_FF(err_seen_q, err_seen_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(err_resp_q, err_resp_d, '0, clk_i, rst_ni)
+  `ACG_FF(err_valid_q, err_valid_d, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(err_q, err_d, err_load, clk_i)
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
 
   // ---------------------------------------------------------------------------------------------
   // AXI4 request and read beats
@@ -178,7 +234,7 @@ module acg_dma_axi_rd #(
     axi_req_o.ar.burst = AxiBurstIncr;
     axi_req_o.ar.lock  = 1'b0;
     axi_req_o.ar.cache = AxiCacheNormal;
-    axi_req_o.ar.prot  = 3'b000;
+    axi_req_o.ar.prot  = AxiProtNonSecure;
     axi_req_o.ar.qos   = 4'b0000;
     axi_req_o.ar_valid = ar_valid_q;
     axi_req_o.r_ready  = r_ready;
@@ -186,7 +242,9 @@ module acg_dma_axi_rd #(
 
   // Read beats towards the core; RREADY never feeds them.
   always_comb begin : read_beats
-    rsp_valid_o = axi_rsp_i.r_valid && !stale_q;
+    // Offered only when RREADY can be high, so that every push into the crossing is an R
+    // handshake (the report register holds RREADY low while it is full).
+    rsp_valid_o = axi_rsp_i.r_valid && !stale_q && !err_valid_q;
     rsp_o       = '0;
     rsp_o.data  = axi_rsp_i.r.data;
     rsp_o.resp  = axi_rsp_i.r.resp;
@@ -229,6 +287,17 @@ module acg_dma_axi_rd #(
   `ACG_ASSERT(r_id_is_read, axi_rsp_i.r_valid |-> (axi_rsp_i.r.id == ReadId), clk_i, rst_ni)
   `ACG_ASSERT(flags_no_overflow, issue |-> flag_ready, clk_i, rst_ni)
   `ACG_ASSERT(no_forward_when_stale, stale_q |-> !rsp_valid_o && !issue && !req_hs, clk_i, rst_ni)
+  // Error reports: one per failing burst, taken at its last beat into a free register that is
+  // held until the crossing takes it.
+  `ACG_ASSERT(err_load_free, err_load |-> !err_valid_q, clk_i, rst_ni)
+  // No lost or doubled beat: a beat enters the crossing exactly when it is taken from R.
+  `ACG_ASSERT(push_is_r_handshake, (rsp_valid_o && rsp_ready_i) == (r_hs && !stale_q), clk_i,
+              rst_ni)
+  `ACG_ASSERT(err_valid_held, err_valid_o && !err_ready_i |=> err_valid_o && $stable(err_o), clk_i,
+              rst_ni)
+  `ACG_ASSERT(err_resp_not_okay, err_valid_o |-> (err_o.resp != AxiRespOkay), clk_i, rst_ni)
+  `ACG_ASSERT(err_seen_within_burst, err_seen_q |-> flag_valid, clk_i, rst_ni)
+  `ACG_COVER(cover_read_error, err_valid_o, clk_i, rst_ni)
   `ACG_COVER(cover_page_split,
              issue && (len_q < BurstCntWidth'(BurstBeatsMax)) && (left_t'(len_q) != left_q), clk_i,
              rst_ni)

@@ -1,17 +1,18 @@
 // AXI4 write channels of the results DMA (bus clock), behind the core-to-bus crossings.
-//
-// Beats from the beat crossing go into a BufBeats-deep write buffer. A burst command is taken
-// from the command crossing into the AW register only when all beats of its burst are in the
-// buffer, so that once a burst starts on W its beats follow back to back; a burst's beats are
-// offered on W from the cycle after its AW handshake (never ahead of it). AW attributes:
-// INCR, 16-byte beats, cache 0b0011, prot, lock and QoS 0, AWID = ring index; WSTRB all ones.
-// Write responses go to the bus-to-core crossing unchanged: BREADY is the crossing's ready.
-// Core reset (core_rst_ni, on the bus clock) while the bus runs: the bursts whose AW is
-// pending or accepted are finished (their beats are in the buffer) and their responses are
-// taken and dropped; no new AW is loaded and the rest of the buffer is discarded; normal work
-// resumes once the core side is out of reset and no such burst is left.
+// Beats go into a BufBeats-deep write buffer. A burst command is loaded into the AW register
+// (AWVALID) only when all beats of its burst are buffered and the previous AW was accepted.
+// Ordering: a burst's beats are offered on W from the cycle after its command is loaded,
+// whether or not its AW handshake has happened (W never waits for AWREADY; AWVALID never waits
+// for W); W follows command order, so it runs at most one burst ahead of the AW handshakes, the
+// burst whose AW is still valid. AW: INCR, 16-byte beats, cache 0b0011, prot 0b010
+// (Non-secure), lock and QoS 0, AWID = ring index; WSTRB all ones. B goes to the bus-to-core
+// crossing unchanged: BREADY is the crossing's ready.
+// Core reset (core_rst_ni, on the bus clock) while the bus runs: the loaded bursts (AW valid or
+// accepted) are finished (their beats are buffered), their responses taken and dropped; no new
+// AW is loaded, the rest of the buffer is discarded; normal work resumes once the core side is
+// out of reset and no such burst is left.
 // Latency: a beat is at WDATA three cycles after it leaves the crossing at the earliest; the AW
-// of a burst follows its last beat into the buffer by one cycle at the earliest.
+// of a burst follows its last beat into the buffer by one cycle, its first W beat the AW by one.
 // Throughput: one W beat per cycle over consecutive bursts while the buffer holds the next
 // whole burst. Handshakes: valid/ready on every channel; valid never waits for ready.
 // idle_o (from flops): no beat buffered, no AW pending, no response owed, no drain running.
@@ -21,7 +22,8 @@
 module acg_dma_axi_wr #(
   parameter type axi_req_t = logic,  // AXI4 manager request (only AW, W and B fields driven)
   parameter type axi_rsp_t = logic,  // AXI4 manager response
-  parameter int unsigned BufBeats = acg_dma_pkg::WBufBeats
+  parameter int unsigned BufBeats = acg_dma_pkg::WBufBeats,
+  parameter int unsigned BurstsMax = 72  // write bursts in flight, all rings
 ) (
   input  logic                 clk_i,        // bus clock
   input  logic                 rst_ni,       // bus reset
@@ -48,7 +50,7 @@ module acg_dma_axi_wr #(
   import acg_dma_pkg::*;
 
   localparam int unsigned LevelWidth = $clog2(BufBeats + 1);
-  localparam int unsigned OutWidth = $clog2(WrBurstsMax + 2);  // AW accepted, B not yet
+  localparam int unsigned OutWidth = $clog2(BurstsMax + 2);  // AW accepted, B not yet
 
   typedef logic [LevelWidth-1:0] level_t;
 
@@ -123,7 +125,8 @@ module acg_dma_axi_wr #(
   `ACG_FF(bursts_q, bursts_d, '0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
-  // W: the bursts whose AW has been accepted and whose last beat has not yet gone
+  // W: the bursts whose command is loaded (AW valid or accepted) and whose last beat has not yet
+  // gone; W never looks at AWREADY
   // ---------------------------------------------------------------------------------------------
   // The buffer pops on its own valid and this ready, which does not depend on buf_valid.
   assign buf_pop = (w_open_q != '0) && axi_rsp_i.w_ready;
@@ -131,7 +134,7 @@ module acg_dma_axi_wr #(
   assign w_hs = w_valid && axi_rsp_i.w_ready;
 
   always_comb begin : data_channel
-    w_open_d    = w_open_q + level_t'(aw_hs) - level_t'(w_hs && buf_beat.last);
+    w_open_d    = w_open_q + level_t'(aw_load) - level_t'(w_hs && buf_beat.last);
     // Beats at the front of the buffer that belong to a loaded AW (pending or accepted).
     committed_d = committed_q - level_t'(w_hs);
     if (aw_load) begin
@@ -180,7 +183,7 @@ module acg_dma_axi_wr #(
     axi_req_o.aw.burst = AxiBurstIncr;
     axi_req_o.aw.lock  = 1'b0;
     axi_req_o.aw.cache = AxiCacheNormal;
-    axi_req_o.aw.prot  = 3'b000;
+    axi_req_o.aw.prot  = AxiProtNonSecure;
     axi_req_o.aw.qos   = 4'b0000;
     axi_req_o.aw_valid = aw_valid_q;
     axi_req_o.w.data   = buf_beat.data;
@@ -208,26 +211,33 @@ module acg_dma_axi_wr #(
   localparam int unsigned WBits = AxiDataWidth + AxiStrbWidth + 1;
 
   `ACG_ASSERT_INIT(check_buf, BufBeats >= 2 * BurstBeatsMax)
+  `ACG_ASSERT_INIT(check_bursts, (BurstsMax >= 1) && (BurstsMax <= 255))
   `ACG_ASSERT_INIT(check_req_width, $bits(axi_req_t) == 2 * (AxBits + 1) + WBits + 1 + 2)
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  // The length of every accepted AW, in order, to check WLAST against it.
+  // The length of every loaded command, in order, to check WLAST against it; and the W bursts
+  // completed against the AW handshakes, for the W-before-AW bookkeeping.
   localparam int unsigned ChkPtrWidth = $clog2(BufBeats);
 
-  logic [   BufBeats-1:0][BurstLenWidth-1:0] chk_len_q;
-  logic [ChkPtrWidth-1:0]                    chk_wr_q;
-  logic [ChkPtrWidth-1:0]                    chk_wr_d;
-  logic [ChkPtrWidth-1:0]                    chk_rd_q;
-  logic [ChkPtrWidth-1:0]                    chk_rd_d;
-  logic [BurstLenWidth:0]                    chk_beat_q;
-  logic [BurstLenWidth:0]                    chk_beat_d;
-  logic [ PageBeatBits:0]                    chk_page_end;
+  logic        [   BufBeats-1:0][BurstLenWidth-1:0] chk_len_q;
+  logic        [ChkPtrWidth-1:0]                    chk_wr_q;
+  logic        [ChkPtrWidth-1:0]                    chk_wr_d;
+  logic        [ChkPtrWidth-1:0]                    chk_rd_q;
+  logic        [ChkPtrWidth-1:0]                    chk_rd_d;
+  logic        [BurstLenWidth:0]                    chk_beat_q;
+  logic        [BurstLenWidth:0]                    chk_beat_d;
+  logic        [ PageBeatBits:0]                    chk_page_end;
+  logic        [            7:0]                    chk_w_done_q;
+  logic        [            7:0]                    chk_w_done_d;
+  logic        [            7:0]                    chk_aw_done_q;
+  logic        [            7:0]                    chk_aw_done_d;
+  logic signed [            7:0]                    chk_w_lead;
 
   always_comb begin : wlast_model
-    chk_wr_d   = chk_wr_q + ChkPtrWidth'(aw_hs);
+    chk_wr_d   = chk_wr_q + ChkPtrWidth'(aw_load);
     chk_rd_d   = chk_rd_q + ChkPtrWidth'(w_hs && buf_beat.last);
     chk_beat_d = chk_beat_q;
     if (w_hs) begin
@@ -235,13 +245,19 @@ module acg_dma_axi_wr #(
     end
     chk_page_end = {1'b0, aw_q.addr[BeatAddrBits+:PageBeatBits]} + (PageBeatBits + 1)'(aw_q.len)
                  + 1'b1;
+    // W bursts completed minus AW handshakes: W may lead by the burst whose AW is valid.
+    chk_w_done_d = chk_w_done_q + 8'(w_hs && buf_beat.last);
+    chk_aw_done_d = chk_aw_done_q + 8'(aw_hs);
+    chk_w_lead = signed'(chk_w_done_q - chk_aw_done_q);
   end
 
   `ACG_FF(chk_wr_q, chk_wr_d, '0, clk_i, rst_ni)
   `ACG_FF(chk_rd_q, chk_rd_d, '0, clk_i, rst_ni)
   `ACG_FF(chk_beat_q, chk_beat_d, '0, clk_i, rst_ni)
+  `ACG_FF(chk_w_done_q, chk_w_done_d, '0, clk_i, rst_ni)
+  `ACG_FF(chk_aw_done_q, chk_aw_done_d, '0, clk_i, rst_ni)
   for (genvar e = 0; e < BufBeats; e++) begin : gen_chk_entry
-    `ACG_FFLNR(chk_len_q[e], aw_q.len, aw_hs && (32'(chk_wr_q) == e), clk_i)
+    `ACG_FFLNR(chk_len_q[e], aw_i.len, aw_load && (32'(chk_wr_q) == e), clk_i)
   end
 
   `ACG_ASSERT(aw_valid_held, axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid,
@@ -253,25 +269,34 @@ module acg_dma_axi_wr #(
   `ACG_ASSERT(w_stable, axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(axi_req_o.w), clk_i,
               rst_ni)
   `ACG_ASSERT(aw_in_page, aw_valid_q |-> (32'(chk_page_end) <= PageBeats), clk_i, rst_ni)
-  // WLAST exactly on beat AWLEN + 1 of the burst's AW.
+  // WLAST exactly on beat AWLEN + 1 of the burst's command, in command order.
   `ACG_ASSERT(wlast_on_last_beat,
               w_hs |-> (buf_beat.last == (chk_beat_q == (BurstLenWidth + 1)'(chk_len_q[chk_rd_q]))),
               clk_i, rst_ni)
+  // W-before-AW bookkeeping: a W beat only for a loaded command; W is at most one burst ahead
+  // of the AW handshakes, and only while that AW is valid (it is held until accepted, so the
+  // beats sent ahead always get their AW).
+  `ACG_ASSERT(w_only_loaded, axi_req_o.w_valid |-> (w_open_q != '0), clk_i, rst_ni)
+  `ACG_ASSERT(w_lead_bounded, (chk_w_lead <= 8'sd1) && (int'(chk_w_lead) >= -int'(BufBeats)),
+              clk_i, rst_ni)
+  `ACG_ASSERT(w_lead_aw_valid, (chk_w_lead == 8'sd1) |-> aw_valid_q, clk_i, rst_ni)
   // Counters: complete bursts and open W bursts never exceed what the buffer can hold.
   `ACG_ASSERT(bursts_bounded, bursts_q <= buf_level, clk_i, rst_ni)
   `ACG_ASSERT(w_open_bounded, 32'(w_open_q) <= BufBeats, clk_i, rst_ni)
   `ACG_ASSERT(w_open_no_underflow, w_hs && buf_beat.last |-> (w_open_q != '0), clk_i, rst_ni)
   `ACG_ASSERT(cmd_after_beats, aw_load |-> (bursts_q != '0), clk_i, rst_ni)
-  // The loaded bursts' beats are in the buffer; responses are never more than the AWs sent.
+  // No lost beat: the loaded bursts' beats are in the buffer and W takes only those.
   `ACG_ASSERT(committed_in_buffer, committed_q <= buf_level, clk_i, rst_ni)
   `ACG_ASSERT(w_only_committed, w_hs |-> (committed_q != '0), clk_i, rst_ni)
-  `ACG_ASSERT(outstanding_bounded, 32'(outstanding_q) <= WrBurstsMax, clk_i, rst_ni)
+  `ACG_ASSERT(outstanding_bounded, 32'(outstanding_q) <= BurstsMax, clk_i, rst_ni)
   `ACG_ASSUME(b_after_aw, b_hs |-> (outstanding_q != '0), clk_i, rst_ni)
   `ACG_ASSERT(no_forward_when_stale, stale_q |-> !b_valid_o && !aw_load && !buf_push, clk_i, rst_ni)
   `ACG_COVER(cover_core_reset_drain, stale_q && (committed_q != '0), clk_i, rst_ni)
   `ACG_ASSERT(b_valid_known, !$isunknown(axi_rsp_i.b_valid), clk_i, rst_ni)
   `ACG_ASSUME(b_id_is_ring, axi_rsp_i.b_valid |-> (32'(axi_rsp_i.b.id) < NumRings), clk_i, rst_ni)
   `ACG_COVER(cover_w_back_to_back, w_hs && buf_beat.last && buf_valid, clk_i, rst_ni)
+  `ACG_COVER(cover_w_before_aw, w_hs && aw_valid_q && !axi_rsp_i.aw_ready && (w_open_q == 1),
+             clk_i, rst_ni)
   `ACG_COVER(cover_buf_full, buf_free == '0, clk_i, rst_ni)
 `endif
 

@@ -30,6 +30,7 @@ package acg_dma_pkg;
   localparam int unsigned PageBeatBits = 8;
   localparam logic [2:0] AxiSizeBeat = 3'd4;  // AxSIZE: 16 bytes
   localparam logic [3:0] AxiCacheNormal = 4'b0011;  // normal non-cacheable bufferable
+  localparam logic [2:0] AxiProtNonSecure = 3'b010;  // unprivileged, Non-secure, data access
 
   // -------------------------------------------------------------------------------------------
   // Slot sizes in beats, fixed per ring type
@@ -52,16 +53,19 @@ package acg_dma_pkg;
   // Queue, tracker and crossing depths
   // -------------------------------------------------------------------------------------------
   localparam int unsigned EpochQueueBeats = 64;  // epoch ring queue: eight handset records
-  localparam int unsigned MapQueueBeats = 32;  // correlation-map ring queue
-  localparam int unsigned SnapQueueBeats = 32;  // snapshot ring queue
+  // 64 beats of 128 bits: 8,192 bits, which the RAM mapping puts into macros (4,096 bits would
+  // stay in flops).
+  localparam int unsigned MapQueueBeats = 64;  // correlation-map ring queue
+  localparam int unsigned SnapQueueBeats = 64;  // snapshot ring queue
   localparam int unsigned RecLenDepth = 4;  // complete variable-length records queued
-  localparam int unsigned RingBurstsMax = 8;  // bursts in flight per ring
-  localparam int unsigned WrBurstsMax = 16;  // write bursts in flight, all rings
+  // Write bursts in flight: Cfg.dma_ring_bursts per ring, NumRings times that in all.
+  localparam int unsigned RingBurstsLimit = 64;  // largest Cfg.dma_ring_bursts
   localparam int unsigned AwCdcDepth = 4;  // core -> bus burst commands
   localparam int unsigned WCdcDepth = 16;  // core -> bus write beats
   localparam int unsigned BCdcDepth = 4;  // bus -> core write responses
   localparam int unsigned ArCdcDepth = 4;  // core -> bus read requests
   localparam int unsigned RCdcDepth = 16;  // bus -> core read beats
+  localparam int unsigned RdErrCdcDepth = 4;  // bus -> core read-burst errors
   localparam int unsigned WBufBeats = 32;  // bus-side write buffer: two whole bursts
   localparam int unsigned RdBurstsMax = 4;  // read bursts in flight
   localparam int unsigned RdReqsMax = 255;  // read requests outstanding at the core side
@@ -96,8 +100,22 @@ package acg_dma_pkg;
   localparam int unsigned StatusErrStopBit = 1;
   localparam int unsigned StatusRefusedBit = 2;
   localparam int unsigned StatusFullBit = 3;
-  // RING_ERR_RESP fields
+  // RING_ERR_RESP fields (and RD_ERR_RESP)
   localparam int unsigned ErrRespValidBit = 8;
+
+  // Read-channel error log: four words at window offset 0x100 (0x08100 .. 0x0810C)
+  localparam int unsigned RdErrBlockBits = 4;  // bytes 0x100 .. 0x10F
+  localparam logic [7:0] RdErrBlock = 8'h10;  // window offset [11:4]
+  localparam int unsigned NumRdErrRegs = 4;
+
+  typedef enum logic [1:0] {
+    RegRdErrAddrLo = 2'd0,  // RD_ERR_ADDR_LO, RO
+    RegRdErrAddrHi = 2'd1,  // RD_ERR_ADDR_HI, RO
+    RegRdErrResp   = 2'd2,  // RD_ERR_RESP, RO / W1C (bit 8)
+    RegRdErrCount  = 2'd3   // RD_ERR_COUNT, RO
+  } rd_err_reg_e;
+
+  typedef logic [NumRdErrRegs-1:0][31:0] rd_err_rdata_t;  // read value of every log register
 
   typedef logic [NumRingRegs-1:0][31:0] ring_rdata_t;  // read value of every ring register
 
@@ -145,6 +163,12 @@ package acg_dma_pkg;
     axi_addr_t                addr;
     logic [BurstLenWidth-1:0] len;   // beats - 1
   } ring_burst_t;
+
+  // A read burst that returned an error: its address and its first response not OKAY.
+  typedef struct packed {
+    axi_addr_t  addr;
+    logic [1:0] resp;
+  } rd_err_t;
 
   // A ring's burst in flight: its address for the error log and the records it completes.
   typedef struct packed {

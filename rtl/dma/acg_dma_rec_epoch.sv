@@ -4,11 +4,14 @@
 //
 // A record is taken in one cycle into the record register, which then sends one beat per
 // cycle; the next record is taken in the cycle its last beat leaves, so records follow each
-// other without a gap. A record is kept only when the epoch ring runs and its queue has room
-// for the whole record beside the beats still in the register; otherwise it is taken and
-// dropped in the same cycle without waiting for the register, and a drop while the ring runs is
-// counted (drop_o). The producer therefore waits only for the record ahead of it (at most
-// SlotBeats cycles per record); epoch_ready_o never depends on epoch_valid_i.
+// other without a gap. A record is kept (kept_o) when the epoch ring runs and its queue has
+// room for the whole record beside the beats still in the register. Otherwise, while the ring
+// runs, it waits (epoch_ready_o low) as long as the ring has a free slot for it (slot_room_i),
+// and is taken and dropped (drop_o) when it has none; while the ring does not run it is taken
+// and discarded at once, counted as dropped when the ring is stopped on an error (stopped_i).
+// epoch_ready_o never depends on epoch_valid_i. slot_room_i lags a kept record by three cycles
+// and a kept record holds the register for SlotBeats cycles, so the flag is current at every
+// decision.
 // Latency: the first beat of a kept record is at beat_o the cycle after it was taken.
 // Handshakes: epoch_* and beat_* valid/ready; drop_o a one-cycle pulse.
 `include "acg/registers.svh"
@@ -30,12 +33,15 @@ module acg_dma_rec_epoch #(
   // Epoch ring state
   input  logic                          ring_open_i,    // the ring takes records
   input  logic          [FreeWidth-1:0] queue_free_i,   // free beats in its queue
+  input  logic                          slot_room_i,    // a free slot for the next record
+  input  logic                          stopped_i,      // stopped on an error
   // Record beats to the epoch ring
   output logic                          beat_valid_o,   // a beat is offered
   input  logic                          beat_ready_i,   // the ring takes it
   output rec_beat_t                     beat_o,         // the beat
   // Status
-  output logic                          drop_o,         // a record dropped: ring queue full
+  output logic                          kept_o,         // a record kept (pulse)
+  output logic                          drop_o,         // a record dropped (pulse)
   output logic                          idle_o          // no record held
 );
 
@@ -90,6 +96,7 @@ module acg_dma_rec_epoch #(
   rec_beats_t               beats_q;
   logic                     load;
   logic                     keep;
+  logic                     hold;
   logic                     reg_free;
   logic                     last_beat;
   logic                     beat_hs;
@@ -107,12 +114,15 @@ module acg_dma_rec_epoch #(
     beats_owed = held_q ? ((FreeWidth + 1)'(SlotBeats) - (FreeWidth + 1)'(beat_idx_q)) : '0;
     keep       = ring_open_i
               && ((FreeWidth + 1)'(queue_free_i) >= beats_owed + (FreeWidth + 1)'(SlotBeats));
+    // No queue room but a free slot: the queue drains as memory takes the bursts, so wait.
+    hold = ring_open_i && !keep && slot_room_i;
   end
 
   // epoch_ready_o never depends on epoch_valid_i.
-  assign epoch_ready_o = !keep || reg_free;
+  assign epoch_ready_o = keep ? reg_free : !hold;
   assign load = epoch_valid_i && keep && reg_free;
-  assign drop_o = epoch_valid_i && !keep && ring_open_i;
+  assign kept_o = load;
+  assign drop_o = epoch_valid_i && !keep && (ring_open_i ? !slot_room_i : stopped_i);
 
   // ---------------------------------------------------------------------------------------------
   // Record register and beat counter
@@ -161,8 +171,22 @@ module acg_dma_rec_epoch #(
   `ACG_ASSERT(epoch_valid_known, !$isunknown(epoch_valid_i), clk_i, rst_ni)
   `ACG_ASSUME(epoch_valid_held, epoch_valid_i && !epoch_ready_o |=> epoch_valid_i, clk_i, rst_ni)
   `ACG_ASSUME(epoch_stable, epoch_valid_i && !epoch_ready_o |=> $stable(epoch_i), clk_i, rst_ni)
-  // A drop happens only when the ring runs and the record does not fit, and never with a load.
+  // A drop never comes with a load; while the ring runs only when no slot is free for the record
+  // and the queue has no room; otherwise only when the ring is stopped on an error. A record
+  // with a free slot is held, never dropped.
   `ACG_ASSERT(drop_not_load, !(drop_o && load), clk_i, rst_ni)
+  logic chk_no_queue_room;
+
+  assign chk_no_queue_room = (FreeWidth + 1)'(queue_free_i)
+                           < beats_owed + (FreeWidth + 1)'(SlotBeats);
+
+  `ACG_ASSERT(drop_only_without_room, drop_o && ring_open_i |-> !slot_room_i && chk_no_queue_room,
+              clk_i, rst_ni)
+  `ACG_ASSERT(drop_stopped, drop_o && !ring_open_i |-> stopped_i, clk_i, rst_ni)
+  `ACG_ASSERT(held_with_room,
+              epoch_valid_i && !epoch_ready_o |-> ring_open_i && (slot_room_i || !reg_free), clk_i,
+              rst_ni)
+  `ACG_COVER(cover_hold, epoch_valid_i && hold, clk_i, rst_ni)
   `ACG_COVER(cover_drop, drop_o, clk_i, rst_ni)
   `ACG_COVER(cover_back_to_back, load && held_q, clk_i, rst_ni)
 `endif

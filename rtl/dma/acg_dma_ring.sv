@@ -1,19 +1,18 @@
 // One DMA ring: record input, beat queue, burst planning over the ring's slots, the bursts in
 // flight and their completions; the registers and run state are in acg_dma_ring_regs.
-//
-// Records: a record is kept when the ring runs at its first beat (else it is taken and
-// dropped); if the ring stops inside a record the rest is dropped. FixedRecords: every record
-// fills its slot (SlotBeats beats, the epoch ring), so slots follow each other without a gap and
-// a burst may span records. Otherwise a record may be shorter than its slot (it ends at `last`)
-// or longer (it is cut at SlotBeats beats); a burst then never passes a record end and the next
-// record starts at the next slot.
-// Bursts: INCR of up to 16 beats that never cross 4 KiB, the ring end, a record end (variable
-// records) or into a slot the host has not freed (slot i is free while i - RING_RD < size). A
-// burst is requested when it has its full length, or (FixedRecords) when the input paused
-// after the end of a record. The plan is three register stages behind the issue position (one
-// add or compare chain each), so a new request comes four cycles after a grant.
-// Completions: B responses of this ring's ID come in issue order; each completes the oldest
-// burst in flight; its records are exposed by acg_dma_ring_regs.
+// Records: kept when the ring runs at the first beat, else discarded (a drop when the ring is
+// stopped on an error); the rest of a record the ring stopped in is discarded (counted at the
+// run's end). FixedRecords (epoch ring): the assembly upstream keeps or drops whole records
+// (kept_i, drop_i); every record fills its slot, slots follow each other and a burst may span
+// records. Otherwise a record ends at `last` or is cut at SlotBeats beats, a burst never passes
+// a record end and the next record starts at the next slot. slot_room_o: the next record has
+// a free slot. Bursts: INCR of up to 16 beats that never cross 4 KiB, the ring end, a record end
+// (variable records) or into a slot the host has not freed (slot i while i - RING_RD < size);
+// requested when it has its full length, or (FixedRecords) when the input paused after a
+// record end, with fewer than BurstsMax in flight. The plan is three register stages behind the
+// issue position, so a new request comes four cycles after a grant.
+// Completions: B responses of this ring's ID come in issue order, each completing the oldest
+// burst in flight; acg_dma_ring_regs exposes its records.
 // Latency: a kept beat reaches beat_data_o three cycles after it was taken at the earliest.
 // Handshakes: in_* and beat_* valid/ready; burst_req_o / burst_gnt_i same-cycle grant;
 // b_valid_i a one-cycle pulse; events one-cycle pulses.
@@ -24,6 +23,7 @@ module acg_dma_ring #(
   parameter int unsigned SlotBeats = 8,  // beats per slot
   parameter int unsigned QueueBeats = 64,  // beat queue depth, 2^n
   parameter bit FixedRecords = 1'b1,  // every record fills its slot
+  parameter int unsigned BurstsMax = 24,  // bursts in flight (Cfg.dma_ring_bursts)
   parameter type rec_beat_t = logic,  // record beat with end-of-record marker
   localparam int unsigned QLevelWidth = $clog2(QueueBeats + 1)
 ) (
@@ -35,7 +35,10 @@ module acg_dma_ring #(
   input rec_beat_t in_beat_i,  // the beat
   output logic open_o,  // the ring takes records
   output logic [QLevelWidth-1:0] queue_free_o,  // free beats in the queue
-  input logic drop_i,  // a record dropped upstream
+  input logic drop_i,  // a record dropped upstream (FixedRecords)
+  input logic kept_i,  // a record kept upstream (FixedRecords)
+  output logic slot_room_o,  // the next record has a free slot
+  output logic stopped_o,  // stopped on an error, not running
   // Register access
   input logic reg_wr_valid_i,  // a write to this ring
   input acg_dma_pkg::ring_reg_wr_t reg_wr_i,  // register and data
@@ -64,7 +67,10 @@ module acg_dma_ring #(
   localparam int unsigned CntWidth = $clog2(SlotBeats + 1);  // beats of the input record
   localparam int unsigned ExtraMax = (BurstBeatsMax - 2 + SlotBeats) / SlotBeats;
   localparam int unsigned FreeWidth = $clog2(ExtraMax + 2);
-  localparam int unsigned TrackLevelWidth = $clog2(RingBurstsMax + 1);
+  localparam int unsigned TrackLevelWidth = $clog2(BurstsMax + 1);
+  // Records the queue (and, FixedRecords, the assembly register) can hold beyond the slots.
+  localparam int unsigned QueueRecordsMax = FixedRecords ? (QueueBeats / SlotBeats + 1)
+                                                         : (RecLenDepth + 1);
   localparam int unsigned LenLevelWidth = $clog2(RecLenDepth + 1);
   // Limits saturate at Unlimited, which is more than any burst.
   localparam logic [BurstCntWidth-1:0] Unlimited = BurstCntWidth'(BurstBeatsMax + 1);
@@ -120,6 +126,8 @@ module acg_dma_ring #(
   logic                               len_ready;
   logic                               len_fifo_ready;
   logic                               in_push_q;
+  logic                               rec_kept;
+  logic                               rec_drop;
   // Queue and counters
   logic                               q_flush;
   logic                               q_valid;
@@ -184,7 +192,8 @@ module acg_dma_ring #(
   // Registers and run state
   // ---------------------------------------------------------------------------------------------
   acg_dma_ring_regs #(
-    .SlotBeats(SlotBeats)
+    .SlotBeats      (SlotBeats),
+    .QueueRecordsMax(QueueRecordsMax)
   ) u_regs (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -202,7 +211,10 @@ module acg_dma_ring #(
     .done_resp_i    (b_resp_i),
     .done_ends_i    (track_head.ends),
     .done_addr_i    (track_head.addr),
-    .drop_i         (drop_i),
+    .drop_i         (rec_drop),
+    .kept_i         (rec_kept),
+    .slot_room_o    (slot_room_o),
+    .stopped_o      (stopped_o),
     .evt_threshold_o(evt_threshold_o),
     .evt_error_o    (evt_error_o)
   );
@@ -236,6 +248,18 @@ module acg_dma_ring #(
   `ACG_FF(in_keep_q, in_keep_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(in_cnt_q, in_cnt_d, '0, clk_i, rst_ni)
   `ACG_FF(in_push_q, q_push, 1'b0, clk_i, rst_ni)
+
+  // Kept and dropped records: decided upstream for fixed records; here, at the first beat, for
+  // variable records (kept while running; dropped when offered to a ring stopped on an error).
+  if (FixedRecords) begin : gen_count_upstream
+    assign rec_kept = kept_i;
+    assign rec_drop = drop_i;
+  end else begin : gen_count_first_beat
+    logic unused_upstream;
+    assign unused_upstream = kept_i ^ drop_i;
+    assign rec_kept = q_push && !in_active_q;
+    assign rec_drop = in_hs && !in_active_q && stopped_o;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Beat queue. Unissued beats are flushed once the ring no longer runs and every beat of its
@@ -453,7 +477,7 @@ module acg_dma_ring #(
   `ACG_FF(hold_q, hold_d, '0, clk_i, rst_ni)
 
   assign burst_req_o  = plan_q.valid && open_o && !start && (hold_q == '0)
-                     && (32'(track_level) < RingBurstsMax);
+                     && (32'(track_level) < BurstsMax);
   assign burst_o.addr = plan_q.addr;
   assign burst_o.len = BurstLenWidth'(plan_q.len - 1'b1);
 
@@ -462,7 +486,7 @@ module acg_dma_ring #(
   // ---------------------------------------------------------------------------------------------
   acg_fifo_sync #(
     .data_t(burst_track_t),
-    .Depth (RingBurstsMax)
+    .Depth (BurstsMax)
   ) u_track (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -487,6 +511,7 @@ module acg_dma_ring #(
                    (QueueBeats >= 2 * BurstBeatsMax) && ((QueueBeats & (QueueBeats - 1)) == 0))
   `ACG_ASSERT_INIT(check_ends_width, (BurstBeatsMax - 1) / SlotBeats + 1 <= 3)
   `ACG_ASSERT_INIT(check_beat_width, $bits(rec_beat_t) == AxiDataWidth + 1)
+  `ACG_ASSERT_INIT(check_bursts, (BurstsMax >= 4) && (BurstsMax <= RingBurstsLimit))
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -495,19 +520,20 @@ module acg_dma_ring #(
   // Exposure: the write index never passes the slots whose beats were all issued, and (fixed
   // records) never passes the records whose beats were all acknowledged with OKAY. The beats of
   // each burst in flight are kept here apart from the design's tracker.
-  localparam int unsigned ChkPtrWidth = $clog2(RingBurstsMax);
+  localparam int unsigned ChkPtrWidth = $clog2(BurstsMax);
+  localparam int unsigned ChkDepth = 2 ** ChkPtrWidth;
 
-  bcnt_t     [RingBurstsMax-1:0] chk_len_q;
-  logic      [  ChkPtrWidth-1:0] chk_wr_d;
-  logic      [  ChkPtrWidth-1:0] chk_wr_q;
-  logic      [  ChkPtrWidth-1:0] chk_rd_d;
-  logic      [  ChkPtrWidth-1:0] chk_rd_q;
-  logic      [             63:0] chk_acked_d;
-  logic      [             63:0] chk_acked_q;
-  logic                          chk_ok_d;
-  logic                          chk_ok_q;
-  slot_idx_t                     last_slot;
-  slot_idx_t                     slots_left;
+  bcnt_t     [   ChkDepth-1:0] chk_len_q;
+  logic      [ChkPtrWidth-1:0] chk_wr_d;
+  logic      [ChkPtrWidth-1:0] chk_wr_q;
+  logic      [ChkPtrWidth-1:0] chk_rd_d;
+  logic      [ChkPtrWidth-1:0] chk_rd_q;
+  logic      [           63:0] chk_acked_d;
+  logic      [           63:0] chk_acked_q;
+  logic                        chk_ok_d;
+  logic                        chk_ok_q;
+  slot_idx_t                   last_slot;
+  slot_idx_t                   slots_left;
 
   always_comb begin : exposure_model
     chk_wr_d    = chk_wr_q + ChkPtrWidth'(burst_gnt_i);
@@ -529,7 +555,7 @@ module acg_dma_ring #(
   `ACG_FF(chk_rd_q, chk_rd_d, '0, clk_i, rst_ni)
   `ACG_FF(chk_acked_q, chk_acked_d, '0, clk_i, rst_ni)
   `ACG_FF(chk_ok_q, chk_ok_d, 1'b1, clk_i, rst_ni)
-  for (genvar e = 0; e < RingBurstsMax; e++) begin : gen_chk_entry
+  for (genvar e = 0; e < ChkDepth; e++) begin : gen_chk_entry
     `ACG_FFLNR(chk_len_q[e], plan_q.len, burst_gnt_i && (32'(chk_wr_q) == e), clk_i)
   end
 
@@ -563,6 +589,8 @@ module acg_dma_ring #(
   `ACG_ASSERT(beat_only_when_owed, beat_ready_i |-> (owed_q != '0), clk_i, rst_ni)
   `ACG_ASSERT(gnt_when_not_owed, burst_gnt_i |-> (owed_q == '0), clk_i, rst_ni)
   `ACG_ASSERT(track_no_overflow, burst_gnt_i |-> track_ready, clk_i, rst_ni)
+  `ACG_ASSERT(track_bounded, 32'(track_level) <= BurstsMax, clk_i, rst_ni)
+  `ACG_ASSERT(kept_not_dropped, !(rec_kept && rec_drop), clk_i, rst_ni)
   `ACG_ASSERT(b_expected, b_valid_i |-> track_valid, clk_i, rst_ni)
   `ACG_ASSERT(len_level_bounded, 32'(len_level) <= RecLenDepth, clk_i, rst_ni)
   `ACG_ASSERT(len_push_fits, rec_end |-> len_fifo_ready, clk_i, rst_ni)

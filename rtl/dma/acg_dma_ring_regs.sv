@@ -1,25 +1,28 @@
-// Registers and run state of one DMA ring: RING_BASE, RING_CTRL, RING_TIMEOUT, RING_WR, RING_RD,
-// RING_STATUS, the error log and RING_DROPPED of doc/interfaces.rst, the enable checks, the
-// write-index update from the ring's completed bursts and the coalesced threshold event.
-//
-// States: Idle -> Check on an enable whose base is 4 KiB aligned with no bit above bit 39 and
-// whose size code is 1..16 (the base and size are taken for the run); Check -> Run when the
-// ring's last byte is below 2^40 (RING_WR and RING_RD cleared), else back to Idle, refused;
-// Run -> Drain on a disable or on the first error response; Drain -> Idle once no burst is in
-// flight. An enable while checking or draining is refused. start_o pulses in the cycle after
-// Check.
-// Write index: a completed burst with OKAY adds the records it completes, unless an error came
-// first in this run; the first non-OKAY response logs its burst address and response, sets the
-// stopped-on-error status and pulses evt_error_o. Coalescing: evt_threshold_o pulses once per
-// count records exposed (1 when the count is 0), the rest carried to the next event, or when
-// the oldest pending record has waited RING_TIMEOUT cycles (0 = off), covering all pending.
-// Latency: a write takes effect at the end of its cycle; RING_WR follows a completion by one
-// cycle, limit_o follows RING_RD by one cycle. Handshakes: none (one-cycle pulses).
+// Registers and run state of one DMA ring (RING_* of doc/registers.rst): enable checks, write
+// index from the completed bursts, error log, drop count and the coalesced threshold event.
+// States: Idle -> Check on an enable with a 4 KiB aligned base below 2^40 and a size code of
+// 1..16 (base and size taken for the run); Check lasts two cycles: the ring's end (shift and
+// 41-bit add) is registered in the first, the second goes to Run (RING_WR, RING_RD and kept
+// cleared, start_o in the next cycle) when the ring ends at or below 2^40, else to Idle,
+// refused; Run -> Drain on a disable or the first error response; Drain -> Idle once nothing is
+// in flight. An enable while checking or draining is refused.
+// Write index: an OKAY completion adds the records it ends unless an error came first in the
+// run; the first error logs its burst address and response, sets stopped-on-error and pulses
+// evt_error_o. Drops (saturating): drop_i, and one cycle after Drain -> Idle the records kept
+// and not exposed (kept - RING_WR, registered). kept counts kept_i; slot_room_o: the next
+// record has a free slot (kept - RING_RD < 2^size, registered); stopped_o: stopped on an error,
+// not running. Coalescing: evt_threshold_o once per count records exposed (0 counts as 1), the
+// rest carried over, or when the oldest pending record has waited RING_TIMEOUT cycles (0 =
+// off), covering all pending.
+// Latency: a write takes effect at the end of its cycle; RING_WR follows a completion and
+// limit_o follows RING_RD by one cycle, slot_room_o follows kept_i and limit_o by two.
+// Handshakes: none (one-cycle pulses).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
 module acg_dma_ring_regs #(
-  parameter int unsigned SlotBeats = 8  // beats per slot of this ring
+  parameter int unsigned SlotBeats = 8,  // beats per slot of this ring
+  parameter int unsigned QueueRecordsMax = 64  // records the ring's queue can hold ahead
 ) (
   input logic clk_i,  // core clock
   input logic rst_ni,  // core reset
@@ -41,6 +44,9 @@ module acg_dma_ring_regs #(
   input logic [1:0] done_ends_i,  // records it completes
   input acg_dma_pkg::axi_addr_t done_addr_i,  // its address
   input logic drop_i,  // a record dropped
+  input logic kept_i,  // a record kept (it will take slot kept)
+  output logic slot_room_o,  // the next record has a free slot
+  output logic stopped_o,  // stopped on an error and not running
   // Events (one-cycle pulses)
   output logic evt_threshold_o,  // coalesced threshold
   output logic evt_error_o  // stopped on an error
@@ -105,6 +111,17 @@ module acg_dma_ring_regs #(
   logic                             load_size;
   logic        [      EndWidth-1:0] ring_end;
   logic                             end_ok;
+  logic                             end_ok_q;
+  logic                             check_first_d;
+  logic                             check_first_q;
+  slot_idx_t                        kept_d;
+  slot_idx_t                        kept_q;
+  slot_idx_t                        room_left;
+  logic                             slot_room_d;
+  logic                             drain_end;
+  slot_idx_t                        lost_q;
+  logic                             add_lost_q;
+  logic        [              32:0] dropped_sum;
   logic        [  PendingWidth-1:0] pending_sum;
   logic        [  PendingWidth-1:0] pending_rem;
   logic        [    PendingWidth:0] pending_sub;
@@ -133,17 +150,22 @@ module acg_dma_ring_regs #(
   // Run state and enable checks
   // ---------------------------------------------------------------------------------------------
   // One past the ring's last byte, from the base and size taken in the Idle -> Check write: a
-  // 41-bit add of the shifted slot size, one cycle after the write.
+  // 41-bit add of the shifted slot size in the first Check cycle, ending in end_ok_q; only the
+  // flop feeds the run start and its clears.
   always_comb begin : end_check
     ring_end = {1'b0, base_run_q} + (SlotBytes << size_code_q);
     end_ok   = !ring_end[AxiAddrWidth] || (ring_end[AxiAddrWidth-1:0] == '0);
   end
 
+  `ACG_FF(end_ok_q, end_ok, 1'b0, clk_i, rst_ni)
+
   always_comb begin : run_state
-    state_d   = state_q;
-    start     = 1'b0;
-    refused_d = refused_q;
-    load_size = 1'b0;
+    state_d       = state_q;
+    start         = 1'b0;
+    refused_d     = refused_q;
+    load_size     = 1'b0;
+    check_first_d = 1'b0;
+    drain_end     = 1'b0;
     if (wr_status && reg_wr_i.wdata[StatusRefusedBit]) begin
       refused_d = 1'b0;
     end
@@ -152,7 +174,8 @@ module acg_dma_ring_regs #(
         if (wr_ctrl) begin
           load_size = 1'b1;
           if (ctrl_en && enable_ok) begin
-            state_d = RingCheck;
+            state_d       = RingCheck;
+            check_first_d = 1'b1;
           end else if (ctrl_en) begin
             refused_d = 1'b1;
           end
@@ -162,7 +185,9 @@ module acg_dma_ring_regs #(
         if (wr_ctrl && ctrl_en) begin
           refused_d = 1'b1;
         end
-        if (end_ok) begin
+        if (check_first_q) begin
+          state_d = RingCheck;
+        end else if (end_ok_q) begin
           state_d = RingRun;
           start   = 1'b1;
         end else begin
@@ -183,7 +208,8 @@ module acg_dma_ring_regs #(
           refused_d = 1'b1;
         end
         if (quiet_i) begin
-          state_d = RingIdle;
+          state_d   = RingIdle;
+          drain_end = 1'b1;
         end
       end
       default: state_d = RingIdle;
@@ -192,6 +218,7 @@ module acg_dma_ring_regs #(
 
   `ACG_FF(state_q, state_d, RingIdle, clk_i, rst_ni)
   `ACG_FF(start_o, start, 1'b0, clk_i, rst_ni)
+  `ACG_FF(check_first_q, check_first_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(refused_q, refused_d, 1'b0, clk_i, rst_ni)
   `ACG_FFL(base_lo_q, reg_wr_i.wdata, wr_base_lo, '0, clk_i, rst_ni)
   `ACG_FFL(base_hi_q, reg_wr_i.wdata, wr_base_hi, '0, clk_i, rst_ni)
@@ -222,11 +249,19 @@ module acg_dma_ring_regs #(
       wr_d       = '0;
       rd_d       = '0;
     end
-    dropped_d = dropped_q;
-    if (drop_i && (dropped_q != '1)) begin
-      dropped_d = dropped_q + 1'b1;
+    kept_d = kept_q + slot_idx_t'(kept_i);
+    if (start) begin
+      kept_d = '0;
     end
+    // Drops: the pulse and, one cycle after the run's end, the records it did not expose.
+    dropped_sum = {1'b0, dropped_q} + 33'(add_lost_q ? lost_q : '0) + 33'(drop_i);
+    dropped_d   = dropped_sum[32] ? '1 : dropped_sum[31:0];
   end
+
+  `ACG_FF(kept_q, kept_d, '0, clk_i, rst_ni)
+  // No record is kept or exposed once Drain ends: kept_q - wr_q is final in that cycle.
+  `ACG_FFL(lost_q, kept_q - wr_q, drain_end, '0, clk_i, rst_ni)
+  `ACG_FF(add_lost_q, drain_end, 1'b0, clk_i, rst_ni)
 
   `ACG_FF(err_seen_q, err_seen_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(err_stop_q, err_stop_d, 1'b0, clk_i, rst_ni)
@@ -247,10 +282,18 @@ module acg_dma_ring_regs #(
     size_mask_hi = '1 << size_code_q;
     limit_d      = rd_q + (slot_idx_t'(1) << size_code_q);
     full_d       = ((wr_q - rd_q) & size_mask_hi) != '0;
+    // The next record takes slot kept: free while limit - kept is above 0 (kept runs ahead of
+    // the limit by the records queued without a slot, so the difference is small when
+    // negative).
+    room_left    = limit_q - kept_q;
+    slot_room_d  = !room_left[SlotIdxWidth-1] && (room_left != '0);
   end
 
   `ACG_FF(limit_q, limit_d, '0, clk_i, rst_ni)
   `ACG_FF(full_q, full_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(slot_room_o, slot_room_d, 1'b0, clk_i, rst_ni)
+
+  assign stopped_o = err_stop_q && ((state_q == RingIdle) || (state_q == RingDrain));
 
   // ---------------------------------------------------------------------------------------------
   // Coalescing: count and timeout
@@ -328,7 +371,23 @@ module acg_dma_ring_regs #(
   `ACG_ASSERT(state_legal, state_q inside {RingIdle, RingCheck, RingRun, RingDrain}, clk_i, rst_ni)
   // A run never starts with a ring that passes the end of the 40-bit address space.
   `ACG_ASSERT(run_within_40_bits, start |-> end_ok, clk_i, rst_ni)
-  `ACG_ASSERT(check_one_cycle, (state_q == RingCheck) |=> (state_q != RingCheck), clk_i, rst_ni)
+  `ACG_ASSERT(check_two_cycles,
+              (state_q == RingCheck) && !check_first_q |=> (state_q != RingCheck), clk_i, rst_ni)
+  `ACG_ASSERT(check_first_in_check, check_first_q |-> (state_q == RingCheck), clk_i, rst_ni)
+  // Kept records: never behind the exposed ones, never more than the slots and a queue ahead
+  // of the host; the run's loss is counted once, after the ring is idle.
+  `ACG_ASSERT(kept_not_behind_wr, (kept_q - wr_q) <= slot_idx_t'(2 ** SizeCodeMax), clk_i, rst_ni)
+  // (RING_RD may lie up to 2^size behind RING_WR, which runs up to 2^size plus the queue behind
+  // kept.)
+  slot_idx_t chk_kept_max;
+
+  assign chk_kept_max = (slot_idx_t'(2) << size_code_q) + slot_idx_t'(QueueRecordsMax);
+
+  `ACG_ASSERT(kept_bounded, (state_q == RingRun) |-> ((kept_q - rd_q) <= chk_kept_max), clk_i,
+              rst_ni)
+  `ACG_ASSERT(lost_when_idle, add_lost_q |-> (state_q == RingIdle) || (state_q == RingCheck),
+              clk_i, rst_ni)
+  `ACG_ASSERT(kept_only_running, kept_i |-> (state_q == RingRun), clk_i, rst_ni)
   // A run starts only with nothing in flight; nothing completes while idle.
   `ACG_ASSERT(start_when_quiet, start |-> quiet_i, clk_i, rst_ni)
   `ACG_ASSERT(no_done_when_idle, (state_q == RingIdle) |-> !done_valid_i, clk_i, rst_ni)

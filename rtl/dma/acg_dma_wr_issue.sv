@@ -16,8 +16,8 @@
 `include "acg/assertions.svh"
 
 module acg_dma_wr_issue #(
-  parameter int unsigned NumRings  = acg_dma_pkg::NumRings,
-  parameter int unsigned BurstsMax = acg_dma_pkg::WrBurstsMax
+  parameter int unsigned NumRings = acg_dma_pkg::NumRings,
+  parameter int unsigned BurstsMax = 72  // write bursts in flight, all rings
 ) (
   input  logic                                    clk_i,         // core clock
   input  logic                                    rst_ni,        // core reset

@@ -31,6 +31,7 @@ package acg_pkg;
     int unsigned integ_mem_bytes;   // post-integrator memory, bytes (16 per search bin)
     int unsigned integ_mem_rams;    // post-integrator memory, RAM instances
     int unsigned num_rings;         // DMA rings: epoch records, correlation maps, snapshots
+    int unsigned dma_ring_bursts;   // DMA write bursts in flight per ring (response latency)
   } acg_cfg_t;
 
   // Handset dual-band, the main configuration.
@@ -53,7 +54,8 @@ package acg_pkg;
     acq_code_chips:   16384,
     integ_mem_bytes:  262144,
     integ_mem_rams:   6,
-    num_rings:        3
+    num_rings:        3,
+    dma_ring_bursts:  24
   };
 
   // Wearable L1, the smallest configuration.
@@ -76,7 +78,8 @@ package acg_pkg;
     acq_code_chips:   4096,
     integ_mem_bytes:  8192,
     integ_mem_rams:   6,
-    num_rings:        3
+    num_rings:        3,
+    dma_ring_bursts:  24
   };
 
   // The configuration a file list selects (rtl/acg_wearable.f defines ACG_CFG_WEARABLE).
@@ -122,7 +125,8 @@ package acg_pkg;
         && (cfg.acq_code_chips <= 16384)
         && (cfg.integ_mem_bytes == 16 * cfg.gc_sections * cfg.gc_taps * cfg.doppler_bins)
         && (cfg.integ_mem_rams == 6)
-        && (cfg.num_rings == 3);
+        && (cfg.num_rings == 3)
+        && (cfg.dma_ring_bursts inside {[4 : 64]});
   endfunction
 
   // -------------------------------------------------------------------------------------------
