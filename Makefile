@@ -91,7 +91,10 @@ ASAP7_MACROS := $(addprefix rtl/tech/asap7/,fakeram_256x64.sv fakeregfile_32x46.
 ASAP7_LINT   := acg_tech_ram_1p: acg_tech_ram_1p:-GWords=1024,-GDataWidth=320,-GMaskWidth=4 \
                 acg_tech_ram_2p: acg_tech_ram_2p:-GWords=16,-GDataWidth=578 \
                 acg_tech_ram_2p:-GWords=64,-GDataWidth=128 \
-                acg_tech_ram_2p:-GWords=1024,-GDataWidth=32,-GMaskWidth=2
+                acg_tech_ram_2p:-GWords=1024,-GDataWidth=32,-GMaskWidth=2 \
+                acg_tech_ram_2clk: acg_tech_ram_2clk:-GWords=16,-GDataWidth=131 \
+                acg_tech_ram_2clk:-GWords=64,-GDataWidth=100 \
+                acg_tech_ram_2clk:-GWords=128,-GDataWidth=64
 
 lint-asap7:
 	@for run in $(ASAP7_LINT); do \
