@@ -86,9 +86,14 @@ lint-cells:
 
 # ASAP7 RAM mapping (synthesis only): each wrapper with the macro port declarations, at the
 # default size (flops) and at sizes that map to every macro.
-ASAP7_MACROS := $(addprefix rtl/tech/asap7/,fakeram_256x64.sv fakeregfile_32x46.sv \
+ASAP7_MACROS := $(addprefix rtl/tech/asap7/,fakeram_32x46.sv fakeram7_64x21.sv \
+                fakeram7_128x64.sv fakeram_256x64.sv fakeram7_256x256.sv fakeregfile_32x46.sv \
                 fakeregfile_64x64.sv fakeregfile_128x64.sv)
 ASAP7_LINT   := acg_tech_ram_1p: acg_tech_ram_1p:-GWords=1024,-GDataWidth=320,-GMaskWidth=4 \
+                acg_tech_ram_1p:-GWords=64,-GDataWidth=6144,-GReadHold=0 \
+                acg_tech_ram_1p:-GWords=32,-GDataWidth=200,-GMaskWidth=2 \
+                acg_tech_ram_1p:-GWords=128,-GDataWidth=100 \
+                acg_tech_ram_1p:-GWords=512,-GDataWidth=512 \
                 acg_tech_ram_2p: acg_tech_ram_2p:-GWords=16,-GDataWidth=578 \
                 acg_tech_ram_2p:-GWords=64,-GDataWidth=128 \
                 acg_tech_ram_2p:-GWords=1024,-GDataWidth=32,-GMaskWidth=2 \
@@ -147,8 +152,11 @@ test: $(VENV)/.installed
 # 40,000 cells, is synthesized unit by unit by default (synth-units: every unit, a repeated one
 # once, SYNTH_PARALLEL runs at a time of SYNTH_JOBS cores each). Products of one run in
 # $(BUILD)/synth/<config>/<unit>/ (reports/asap7/<nickname>/base/: synth_stat.txt,
-# acg_timing.rpt, acg_summary.txt); synth-units collects the summary lines in
-# $(BUILD)/synth/<config>/summary.txt.
+# acg_timing.rpt, acg_summary.txt, copied to acg_summary.txt of the unit's folder);
+# synth-units collects the summary lines in $(BUILD)/synth/<config>/summary.txt.
+# A unit with parts (ACG_PARTS_<unit> of syn/config.mk: the acquisition engine) is one flow run
+# per part, SYNTH_PARALLEL at a time, in $(BUILD)/synth/<config>/<unit>/<part>/, and its
+# summary (syn/acg_parts.tcl) sums them.
 CONFIG         ?= wearable
 FLOW_HOME      ?= /opt/orfs/flow
 SYNTH_JOBS     ?= 3
@@ -156,14 +164,37 @@ SYNTH_PARALLEL ?= 2
 # Units under acg_top, largest first so that the parallel runs end together.
 SYNTH_UNITS    := $(if $(wildcard rtl/acq/acg_acq.sv),acg_acq) acg_lane acg_loop acg_dma \
                   acg_frontend acg_sched acg_sbuf acg_regs acg_axil_sub acg_qch
+# Units synthesized as parts (the same lists as syn/config.mk).
+SYNTH_PARTS_acg_acq := front back rest
 UNIT           ?= $(if $(filter handset,$(CONFIG)),all,acg_top)
 SYNTH_DIR      := $(BUILD)/synth/$(CONFIG)
+# Flow call of unit $(1) in work folder $(2) (part $(3), or none).
 synth_flow      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-                  ACG_CONFIG=$(CONFIG) ACG_UNIT=$(1) WORK_HOME=$(abspath $(SYNTH_DIR)/$(1)) \
-                  NUM_CORES=$(SYNTH_JOBS)
+                  ACG_CONFIG=$(CONFIG) ACG_UNIT=$(1) ACG_PART=$(3) \
+                  WORK_HOME=$(abspath $(2)) NUM_CORES=$(SYNTH_JOBS)
+# Recipe of one flow run: unit $(1), work folder $(2), part $(3). The flow's Yosys steps are
+# called one by one: its rule for the netlist and its SDC copy has two targets, and `make synth`
+# alone runs the whole Yosys synthesis once for each.
+define synth_run
+@test -f $(FLOW_HOME)/Makefile || { echo "synth: no OpenROAD flow in FLOW_HOME"; exit 1; }
+@mkdir -p $(2)
+@rm -f $(2)/acg_summary.txt
+@date +%s > $(2)/start_time
+TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) do-yosys-canonicalize > $(2)/synth.log 2>&1 \
+  && TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) do-yosys >> $(2)/synth.log 2>&1 \
+  && TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) synth >> $(2)/synth.log 2>&1 \
+  || { tail -20 $(2)/synth.log; echo "synth $(1) $(3): failed"; exit 1; }
+TMPDIR=/tmp ACG_START_TIME=$$(cat $(2)/start_time) $(call synth_flow,$(1),$(2),$(3)) \
+  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=acg_timing run \
+  > $(2)/timing.log 2>&1 \
+  || { tail -20 $(2)/timing.log; echo "synth $(1) $(3): timing failed"; exit 1; }
+@sed -n '/worst setup slack [-+0-9.]*$$/p' $(2)/reports/asap7/*/base/acg_timing.rpt
+@cp $(2)/reports/asap7/*/base/acg_summary.txt $(2)/acg_summary.txt
+@cat $(2)/acg_summary.txt
+endef
 
-# synth-unit-<unit> is a pattern rule and therefore not declared phony (make skips the rule
-# search for phony targets); it names no file, so it always runs.
+# synth-unit-<unit> and synth-part-<unit>-<part> are pattern rules and therefore not declared
+# phony (make skips the rule search for phony targets); they name no file, so they always run.
 .PHONY: synth-units
 
 synth: $(if $(filter all,$(UNIT)),synth-units,synth-unit-$(UNIT))
@@ -171,26 +202,29 @@ synth: $(if $(filter all,$(UNIT)),synth-units,synth-unit-$(UNIT))
 synth-units:
 	@rm -f $(SYNTH_DIR)/summary.txt
 	$(MAKE) -k -j$(SYNTH_PARALLEL) CONFIG=$(CONFIG) $(addprefix synth-unit-,$(SYNTH_UNITS))
-	@cat $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/reports/asap7/*/base/acg_summary.txt) \
+	@cat $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/acg_summary.txt) \
 	  | tee $(SYNTH_DIR)/summary.txt
 	@test -f rtl/acq/acg_acq.sv || echo "synth-units: acg_acq not run (rtl/acq/acg_acq.sv absent)"
 
-# The flow's Yosys steps are called one by one: its rule for the netlist and its SDC copy has
-# two targets, and `make synth` alone runs the whole Yosys synthesis once for each.
 synth-unit-%:
-	@test -f $(FLOW_HOME)/Makefile || { echo "synth: no OpenROAD flow in FLOW_HOME"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)/$*
-	@date +%s > $(SYNTH_DIR)/$*/start_time
-	TMPDIR=/tmp $(call synth_flow,$*) do-yosys-canonicalize > $(SYNTH_DIR)/$*/synth.log 2>&1 \
-	  && TMPDIR=/tmp $(call synth_flow,$*) do-yosys >> $(SYNTH_DIR)/$*/synth.log 2>&1 \
-	  && TMPDIR=/tmp $(call synth_flow,$*) synth >> $(SYNTH_DIR)/$*/synth.log 2>&1 \
-	  || { tail -20 $(SYNTH_DIR)/$*/synth.log; echo "synth $*: failed"; exit 1; }
-	TMPDIR=/tmp ACG_START_TIME=$$(cat $(SYNTH_DIR)/$*/start_time) $(call synth_flow,$*) \
-	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=acg_timing run \
-	  > $(SYNTH_DIR)/$*/timing.log 2>&1 \
-	  || { tail -20 $(SYNTH_DIR)/$*/timing.log; echo "synth $*: timing failed"; exit 1; }
-	@sed -n '/worst setup slack [-+0-9.]*$$/p' $(SYNTH_DIR)/$*/reports/asap7/*/base/acg_timing.rpt
-	@cat $(SYNTH_DIR)/$*/reports/asap7/*/base/acg_summary.txt
+	$(if $(SYNTH_PARTS_$*),$(call synth_parts,$*),$(call synth_run,$*,$(SYNTH_DIR)/$*,))
+
+# The parts of unit $(1), then their sum.
+define synth_parts
+@mkdir -p $(SYNTH_DIR)/$(1)
+@rm -f $(SYNTH_DIR)/$(1)/acg_summary.txt
+@date +%s > $(SYNTH_DIR)/$(1)/start_time
+$(MAKE) -k -j$(SYNTH_PARALLEL) CONFIG=$(CONFIG) \
+  $(foreach p,$(SYNTH_PARTS_$(1)),synth-part-$(1)-$(p))
+tclsh syn/acg_parts.tcl $(CONFIG) $(1) $$(cat $(SYNTH_DIR)/$(1)/start_time) \
+  $(SYNTH_DIR)/$(1)/acg_summary.txt \
+  $(foreach p,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(1)/$(p)/acg_summary.txt)
+@cat $(SYNTH_DIR)/$(1)/acg_summary.txt
+endef
+
+# One part: the stem is <unit>-<part>.
+synth-part-%:
+	$(call synth_run,$(firstword $(subst -, ,$*)),$(SYNTH_DIR)/$(subst -,/,$*),$(lastword $(subst -, ,$*)))
 
 # ---- Main top-level scenario ------------------------------------------------------------------
 # GPS L1 C/A satellites through the whole block with closed loops

@@ -31,13 +31,26 @@ ifeq ($(filter $(ACG_UNIT),acg_top $(ACG_UNITS)),)
 endif
 ACG_WRAPPER := $(wildcard $(ACG_ROOT)/syn/wrap/acg_syn_$(patsubst acg_%,%,$(ACG_UNIT)).sv)
 
+# Parts: a unit too large for one flow run on this machine is synthesized as parts, each a run
+# of its own with these sources and SDC (syn/acg_unit.tcl): every part but "rest" is the unit's
+# instance u_<part>, "rest" the unit without them. ACG_PART selects one (empty: the whole unit).
+ACG_PARTS_acg_acq := front back rest
+ACG_PART          ?=
+ACG_PARTS         := $(ACG_PARTS_$(ACG_UNIT))
+export ACG_PART ACG_PARTS
+ifneq ($(ACG_PART),)
+  ifeq ($(filter $(ACG_PART),$(ACG_PARTS)),)
+    $(error ACG_PART of $(ACG_UNIT) must be one of '$(ACG_PARTS)', not '$(ACG_PART)')
+  endif
+endif
+
 export PLATFORM = asap7
 ifeq ($(ACG_UNIT),acg_top)
   export DESIGN_NAME     = acg_top
   export DESIGN_NICKNAME = acg_$(ACG_CONFIG)
 else ifneq ($(ACG_WRAPPER),)
   export DESIGN_NAME            = $(basename $(notdir $(ACG_WRAPPER)))
-  export DESIGN_NICKNAME        = $(DESIGN_NAME)_$(ACG_CONFIG)
+  export DESIGN_NICKNAME        = $(DESIGN_NAME)_$(ACG_CONFIG)$(if $(ACG_PART),_$(ACG_PART))
   export SYNTH_CANONICALIZE_TCL = $(ACG_ROOT)/syn/acg_unit.tcl
 else
   export DESIGN_NAME     = $(ACG_UNIT)
@@ -63,7 +76,8 @@ acg_map_tech    = $(if $(filter $(notdir $(1)),$(ACG_ASAP7_SRCS)),$\
 
 # The macro port declarations of rtl/tech/asap7/ come first (black boxes: the flow reads the
 # macros from their Liberty views).
-ACG_MACROS     := fakeram_256x64 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+ACG_MACROS     := fakeram_32x46 fakeram7_64x21 fakeram7_128x64 fakeram_256x64 fakeram7_256x256 \
+                  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 ACG_WRAP_SRCS  := $(if $(ACG_WRAPPER),$(ACG_ROOT)/syn/wrap/acg_syn_pkg.sv $(ACG_WRAPPER))
 export VERILOG_FILES        = $(foreach m,$(ACG_MACROS),$(ACG_ROOT)/rtl/tech/asap7/$(m).sv) \
                               $(foreach f,$(ACG_LIST_FILES),$(ACG_ROOT)/$(call acg_map_tech,$(f))) \

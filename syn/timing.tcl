@@ -232,8 +232,17 @@ proc acg_stat {file} {
 }
 
 lassign [acg_stat $::env(REPORTS_DIR)/synth_stat.txt] cells area macro_area flops
+# A part of a unit (syn/config.mk, ACG_PART) is named <unit>.<part>.
+set part ""
+if {[info exists ::env(ACG_PART)]} {
+  set part $::env(ACG_PART)
+}
+set run_name $::env(ACG_UNIT)
+if {$part ne ""} {
+  append run_name ".$part"
+}
 set line [format "SYNTH %s %s cells %d area_um2 %.1f macro_area_um2 %.1f flops %d" \
-  $::env(ACG_CONFIG) $::env(ACG_UNIT) $cells $area $macro_area $flops]
+  $::env(ACG_CONFIG) $run_name $cells $area $macro_area $flops]
 dict for {group slack} $summary_slack {
   append line [format " slack_%s %s" [string map {" " _} $group] $slack]
 }
@@ -251,6 +260,8 @@ set lines [list $line]
 # (gc_sections * gc_taps * doppler_bins of the configuration, read from rtl/pkg/acg_pkg.sv).
 # Target: the group-correlator architecture's 0.021 kilo-gates per bin (Design and silicon area
 # optimization of time-domain GNSS receiver baseband architectures, section 5.2, Table 14).
+# A part's run gives the NAND2 area and the bins on its summary line instead; the unit's figure
+# is formed from the sum of its parts (syn/acg_parts.tcl).
 if {$::env(ACG_UNIT) eq "acg_acq"} {
   set nand2 [get_property [lindex [get_lib_cells */NAND2x1_ASAP7_75t_R] 0] area]
   set pkg [open [file join $::env(ACG_ROOT) rtl pkg acg_pkg.sv] r]
@@ -269,11 +280,15 @@ if {$::env(ACG_UNIT) eq "acg_acq"} {
     }
     set bins [expr {$bins * $value}]
   }
-  set ge_per_bin [expr {$area / $nand2 / $bins}]
-  lappend lines [format "FIGURE acq_ge_per_bin %.2f GE target <21" $ge_per_bin]
-  lappend lines [format "  (%.1f um^2 / %.5f um^2 NAND2x1_ASAP7_75t_R / %d bins; macros %.1f um^2,\
- %.2f GE per bin without them)" $area $nand2 $bins $macro_area \
-    [expr {($area - $macro_area) / $nand2 / $bins}]]
+  if {$part ne ""} {
+    lset lines 0 "[lindex $lines 0] [format "nand2_um2 %.5f bins %d" $nand2 $bins]"
+  } else {
+    set ge_per_bin [expr {$area / $nand2 / $bins}]
+    lappend lines [format "FIGURE acq_ge_per_bin %.2f GE target <21" $ge_per_bin]
+    lappend lines [format "  (%.1f um^2 / %.5f um^2 NAND2x1_ASAP7_75t_R / %d bins; macros %.1f\
+ um^2, %.2f GE per bin without them)" $area $nand2 $bins $macro_area \
+      [expr {($area - $macro_area) / $nand2 / $bins}]]
+  }
 }
 
 set summary [open $::env(REPORTS_DIR)/acg_summary.txt w]
