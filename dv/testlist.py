@@ -580,3 +580,24 @@ TESTS += [
     acq_test("four_signals", "handset"),
     acq_test("priorities_composite", "handset"),
 ]
+
+# ==== Lock, C/N0 and bit-sync unit (acg_lock) in its unit harness dv/tb/lock/acg_tb_lock.sv ====
+# Expected values from the reference model's lock part (dv/model/acg_model/lock.py); the
+# figures against the signal's truth and the independent floating-point reference
+# (dv/model/acg_indep/lock_float.py). The unit's sources in the file list's order once it lists
+# them; until then its packages first and every other file of rtl/lock/.
+LOCK_RTL = rtl_group("rtl/lock/") or ["rtl/lock/acg_lock_log_pkg.sv", "rtl/lock/acg_lock_pkg.sv"] \
+    + sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl" / "lock").glob("acg_lock_*.sv")
+             if not p.name.endswith("_pkg.sv")) + ["rtl/lock/acg_lock.sv"]
+LOCK_TB = LOCK_RTL + [CLK_GEN, "dv/tb/lane/acg_tb_lane_pkg.sv", "dv/tb/lock/acg_tb_lock.sv"]
+LK = "dv/tests/lock/"
+LOCK_TESTS = ("random", "backpressure", "states", "cn0", "bitsync", "bitsync_time", "false_lock",
+              "false_lock_40", "phase_count", "restart", "irq", "regs", "all_close",
+              "reset_traffic", "cmd_traffic")
+TESTS += [
+    *[unit_test(f"lock_{t}", "acg_tb_lock", LOCK_TB, LK + f"test_lock_{t}.py", cfg, timeout=900)
+      for cfg in CONFIG_FILES for t in LOCK_TESTS],
+    # The scoreboard itself fails on a planted difference between model and design.
+    unit_test("lock_sb_fires", "acg_tb_lock", LOCK_TB, LK + "test_lock_sb_fires.py", "handset",
+              expect_log=r"channel \d+ epoch \d+ \(cycle \d+\): cn0 = \d+, model \d+"),
+]

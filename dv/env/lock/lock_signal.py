@@ -128,8 +128,8 @@ class LockSignal:
         """[(last epoch, bit)] of every whole bit inside the epochs: the bit that ends at the
         end of that epoch."""
         out = []
-        first = self.bit_offset if self.bit_offset else 0
-        for start in range(first, self.n_epochs - self.bit_epochs + 1, self.bit_epochs):
+        for start in range(self.bit_offset, self.n_epochs - self.bit_epochs + 1,
+                           self.bit_epochs):
             out.append((start + self.bit_epochs - 1, int(self.bit_values[self.bit_index[start]])))
         return out
 
@@ -138,24 +138,25 @@ class LockSignal:
 
     # ---- epoch_out_t dicts -----------------------------------------------------------------
     def epochs(self, chan: int, *, gen: int = 0, band: int = 0, first_idx: int = 0,
-               start_sample: int = 1 << 20, carr_hz: float = 1500.0, flags0: int = 0):
-        """The epochs first_idx .. n_epochs - 1 as epoch_out_t fields (flags packed): sample
-        indices of a channel that reads fs_hz samples per second, NCO words of a carrier
-        Doppler carr_hz, epoch index counted from first_idx (the epoch at index 0 gets flags0,
-        for example partial)."""
+               last_idx: int | None = None, idx_base: int = 0, start_sample: int = 1 << 20,
+               carr_hz: float = 1500.0, flags0: int = 0):
+        """The epochs first_idx .. last_idx - 1 (default: to the end) as epoch_out_t fields
+        (flags packed): sample indices of a channel that reads fs_hz samples per second, NCO
+        words of a carrier Doppler carr_hz, epoch index idx_base + k - first_idx (the first
+        epoch gets flags0, for example partial)."""
         n_samp = int(round(self.fs_hz * self.T))
         code_rate = int(round(CHIP_HZ * (1 + carr_hz / 1.57542e9) / self.fs_hz * 2 ** 32))
         carr_rate = int(round(carr_hz / self.fs_hz * 2 ** 32)) & MASK32
         nf = len(self.offsets)
         out = []
-        for k in range(first_idx, self.n_epochs):
-            idx = k - first_idx
+        for k in range(first_idx, self.n_epochs if last_idx is None else last_idx):
+            idx = idx_base + k - first_idx
             theta = carr_hz * (idx + 1) * self.T
             out.append({
                 "chan": chan, "band": band, "gen": gen & 0xF, "epoch_idx": idx & MASK32,
                 "start_idx": start_sample + idx * n_samp,
                 "end_idx": start_sample + (idx + 1) * n_samp,
-                "flags": flags0 if idx == 0 else 0,
+                "flags": flags0 if k == first_idx else 0,
                 "code_chip": 0, "code_frac": 0,
                 "carr_phase": int((theta % 1.0) * 2 ** 32) & MASK32,
                 "carr_cycles": int(math.floor(theta)) & MASK32,

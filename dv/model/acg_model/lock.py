@@ -286,7 +286,7 @@ class LockUnit:
         self.ien = [False] * nc
         self.epochs_taken = 0
         self.events = 0            # evt_lock_o pulses
-        self.event_log = []        # (chan, epoch_idx) of each event
+        self.event_log = []        # (chan, epoch_idx, epochs taken so far) of each event
         self.change_log = []       # (chan, epoch_idx, old status, new status) of each change
 
     # ---- global parameters ---------------------------------------------------------------------
@@ -329,7 +329,7 @@ class LockUnit:
             (st.k % m) | (st.edge << 8) | (st.cand << 16) | (st.stab << 24),
         ]
 
-    # ---- one epoch ---------------------------------------------------------------------------------
+    # ---- one epoch -------------------------------------------------------------------------------
     def process(self, epoch: dict) -> dict:
         """lock_info_t fields of one epoch of its channel."""
         c = int(epoch["chan"])
@@ -359,7 +359,7 @@ class LockUnit:
         if changed:
             if self.ien[c] and not self.chg[c]:
                 self.events += 1
-                self.event_log.append((c, int(epoch["epoch_idx"])))
+                self.event_log.append((c, int(epoch["epoch_idx"]), self.epochs_taken))
             self.chg[c] = True
 
     def _epoch(self, st: ChanState, p: dict, epoch: dict, restarting: bool) -> dict:
