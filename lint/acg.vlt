@@ -25,6 +25,11 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*unused_*"
 lint_off -rule UNUSEDPARAM -file "*rtl/acq/acg_acq_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/acg_acq_pkg.sv" -match "*function variable*"
 
+// The lock unit's packages are the vocabulary of its modules and of its testbench (formats,
+// schedule, table sizes); the staging function reads the fields of whole register words.
+lint_off -rule UNUSEDPARAM -file "*rtl/lock/acg_lock_*pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lock/acg_lock_pkg.sv" -match "*function variable*"
+
 // Acquisition unit: Verilator orders each always_comb block as a whole, so a block that reads a
 // ready and also drives a signal that ready depends on looks circular; bit by bit there is no
 // loop (make elab: Yosys check -assert finds none).

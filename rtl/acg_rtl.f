@@ -72,6 +72,15 @@ rtl/sched/acg_sched_cmd.sv
 rtl/sched/acg_sched.sv
 rtl/sched/acg_sched_cmd_arb.sv
 
+// Lock, C/N0 and bit-sync unit
+rtl/lock/acg_lock_log_pkg.sv
+rtl/lock/acg_lock_pkg.sv
+rtl/lock/acg_lock_regs.sv
+rtl/lock/acg_lock_front.sv
+rtl/lock/acg_lock_srch.sv
+rtl/lock/acg_lock_cn0.sv
+rtl/lock/acg_lock.sv
+
 // Tracking-loop engine
 rtl/loop/acg_loop_pkg.sv
 rtl/loop/acg_loop_delay.sv
