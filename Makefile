@@ -163,7 +163,7 @@ SYNTH_JOBS     ?= 3
 SYNTH_PARALLEL ?= 2
 # Units under acg_top, largest first so that the parallel runs end together.
 SYNTH_UNITS    := $(if $(wildcard rtl/acq/acg_acq.sv),acg_acq) acg_lane acg_loop acg_dma \
-                  acg_frontend acg_sched acg_sbuf acg_regs acg_axil_sub acg_qch
+                  acg_frontend acg_lock acg_sched acg_sbuf acg_regs acg_axil_sub acg_qch
 # Units synthesized as parts (the same lists as syn/config.mk).
 SYNTH_PARTS_acg_acq := front back rest
 UNIT           ?= $(if $(filter handset,$(CONFIG)),all,acg_top)

@@ -25,7 +25,7 @@ endif
 # Units: the instances under acg_top, a repeated one (band buffer, scheduler, lane) once, and
 # the acquisition engine once its source exists.
 ACG_UNITS := acg_frontend acg_sbuf acg_sched acg_lane acg_loop acg_dma acg_regs acg_axil_sub \
-             acg_qch acg_acq
+             acg_qch acg_acq acg_lock
 ifeq ($(filter $(ACG_UNIT),acg_top $(ACG_UNITS)),)
   $(error ACG_UNIT must be acg_top or one of $(ACG_UNITS), not '$(ACG_UNIT)')
 endif
