@@ -22,7 +22,17 @@ Features not yet built
 Failing tests
 -------------
 
-None at the time of writing (see :doc:`testplan`, "What was run").
+- ``acq_busy_short_w``: 80.8 % of the job cycles against the 90 % target (on the RTL of
+  commit ``af45bf1``), with 24 jobs of 3 to 10 blocks: every job's cycles exceed its
+  correlator's running cycles by 76 to 87 cycles, the wait between two dwells (the prefill of
+  the data register and code chains, longer than the unit page's C T / 8 cycles for the chains
+  alone), which such short dwells do not hide. test: acq_busy_short_w
+- ``acq_busy_handover_w``, ``acq_busy_handover``: 62.5 % and 62.2 % against the 90 % target
+  (same RTL): a handover job holds the correlator until its detection is decided (one final
+  dump) and each of its two dwells waits for its prefill. test: acq_busy_handover_w,
+  test: acq_busy_handover
+
+Other tests: see :doc:`testplan`, "What was run".
 
 Limits of the implementation
 ----------------------------
@@ -61,12 +71,14 @@ Limits of the implementation
 - Acquisition, memory-code chips past ``code_len``: a memory code is written to the code RAM
   as whole 128-bit beats, so the chips after ``code_len`` in the last beat are whatever system
   memory holds; they are never used.
-- Acquisition, ``acq_pd_30dbhz``: the sensitivity test's 10 ms dwell (1 ms coherent x 10)
-  cannot reach 30 dB-Hz, so that figure is reported with a target of 0 and cannot fail; a
-  longer dwell for the 30 dB-Hz point is not yet in the test.
-- Run generation: a loop update of an earlier run is dropped by the channel state RAM, but no
-  test yet sends one (the top-level race tests check that records of a new run carry the new
-  generation, not the drop itself); dropped updates are not counted.
+- Run generation: dropped loop updates (of an earlier run, or arriving in the cycle of their
+  channel's START) are not counted; only the missing ``shadow_loop`` flag of a record shows
+  them (the drop itself is tested in the lane harness, ``lane_stale_update``).
+- Acquisition, ACQ_TAIL after a failed descriptor read: the unit page ("Job queue") has the
+  queue increment TAIL after a fetch, the register page counts in ACQ_TAIL the descriptors
+  copied into the queue; the RTL leaves it at the failing slot, the reference model
+  increments it. ``top_acq_irq_*`` accepts either and checks that nothing is fetched after the
+  failing read; the two pages should say the same.
 - Top-level simulation time: with the acquisition unit instantiated in ``acg_top`` the
   handset's top-level tests run 2.3 to 3.3 times longer, measured with eight tests in parallel:
   ``top_open_loop_handset`` 416 to 515 s (180 s before), ``top_reset_records_handset`` 644 to
@@ -126,9 +138,7 @@ Verification gaps
 - Not yet covered by a test: a band stop at the top level stopping its running channels, a
   start write racing a quiesce request, QACTIVE rising after a write refused while quiesced,
   the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle, the
-  lock-change interrupt (unit not built), the acquisition error interrupt (IRQ_STATUS bit 5)
-  at the top level (it is tested in the unit harness), an ``ACQ_HEAD`` write refused while
-  quiesced.
+  lock-change interrupt (unit not built).
 - The design-review items of the register decode (raw offsets and bit slices in
   ``acg_regs_chan``) are not yet reworked.
 
@@ -139,9 +149,13 @@ Targets not yet measured
   most 50 %): not measured (the scheduler's ``sched_full_rate`` measures the grants of one
   handset lane's 64 channels against a lane model in the unit harness: busy 26.5 % of the
   cycles, no overrun).
-- Handover latency at the top level (``top_acq_handover``): measured only with lightly loaded
-  lanes (four channels started behind the writer, 21 cycles against one epoch plus 200); the
-  worst case with every channel running is not measured.
+- Handover latency at the top level: measured with lightly loaded lanes (``top_acq_handover``:
+  four channels started behind the writer, ACQ_HO_LATENCY 21 cycles against one epoch plus
+  200) and with both lanes busy (``top_acq_handover_loaded``: 120 more channels running on
+  noise at the writer, lanes busy 66 to 69 % of the cycles, confirmation to first prompt
+  accumulation at most 59 cycles); the worst case of the scheduler's choice (lanes filled
+  with long slots of channels catching up, every channel of the lane eligible at once) is not
+  measured.
 - Epoch close to NCO write-back: measured in the loop engine's unit harness only
   (``make test TESTS=loop_latency``: all 128 channels closing together, worst 971 core cycles
   against the target of 1,500), not at the top level.

@@ -572,6 +572,10 @@ TESTS += [
     acq_test("sb_fires", expect_log=r"tag \d+ \(planted\): job-done record: peak 0 expected"),
     # The harness's output protocol checker fails on a map valid withdrawn without a transfer.
     acq_test("checker_fires", expect_log=r"Assertion failed in \S*u_checker\.acq_map_valid_held"),
+    # Busy fraction of short jobs (a few blocks, every priority) and of handover jobs
+    # (detection, confirmation, handover), both configurations, against the 90 % target.
+    *[acq_test(t, cfg, timeout=900) for cfg in CONFIG_FILES
+      for t in ("busy_short", "busy_handover")],
     # Sensitivity: the unit's peak against the independent floating-point search at 45 and
     # 35 dB-Hz (doc/testplan.rst, "Acquisition sensitivity"); the dwell is the handset's.
     acq_test("sens", "handset", timeout=900),
