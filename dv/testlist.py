@@ -404,6 +404,14 @@ TESTS += [
       for kind in ("directed", "random")],
     top_test("top_acq_busy", "test_top_acq_busy.py", "handset", plusargs=["+rf0_period_ps=3000"],
              timeout=900),
+    # The handover latency to the first prompt accumulation with 120 more channels running on
+    # noise on both lanes.
+    top_test("top_acq_handover_loaded", "test_top_acq_handover_loaded.py", "handset",
+             plusargs=RF_BAND_RATE, timeout=2400),
+    # The acquisition error interrupt (descriptor read errors) and ACQ_HEAD refused while
+    # quiesced, at the nominal clocks.
+    *[top_test(f"top_acq_irq_{cfg}", "test_top_acq_irq.py", cfg, timeout=900)
+      for cfg in CONFIG_FILES],
 ]
 
 # ==== Correlation path: code generator, correlator lane, channel state RAM, scheduler ==========

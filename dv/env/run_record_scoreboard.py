@@ -3,7 +3,9 @@ acquisition handovers): each run of a channel is told apart by the record's run 
 Reads (ring index, bytes) from EpochRingHost through an analysis FIFO and compares every
 record bit for bit with the model's record of the same channel, generation and epoch (in epoch
 order). A record of a generation no run of the channel has, a record of an older run after one
-of the channel's newer run, or a record beyond the model's samples fails the test."""
+of the channel's newer run, or a record beyond the model's samples fails the test. Records of
+the channels in `ignored` (channels a test runs only as load, with no model) are counted per
+channel and not compared."""
 
 from __future__ import annotations
 
@@ -28,6 +30,8 @@ class RunRecordScoreboard(pyuvm.uvm_component):
         self.waiting: dict[tuple[int, int], list] = {}  # records of runs not yet announced
         self.errors: list[str] = []
         self.records = 0
+        self.ignored: set[int] = set()
+        self.ignored_count: dict[int, int] = {}
 
     def expect(self, chan: int, gen: int, records: list[bytes], required: int) -> None:
         """A run of the channel started with this generation (records from its first epoch)."""
@@ -52,6 +56,9 @@ class RunRecordScoreboard(pyuvm.uvm_component):
         nf = self.cfg["num_fingers"]
         fields = acg_model.unpack_epoch_record(data, nf)
         chan, gen = fields["chan"], fields["gen"]
+        if chan in self.ignored:
+            self.ignored_count[chan] = self.ignored_count.get(chan, 0) + 1
+            return
         key = (chan, gen)
         if not counted:
             self.records += 1

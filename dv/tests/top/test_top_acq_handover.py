@@ -34,6 +34,8 @@ CHAN_RUNNING = 2
 @pyuvm.test()
 class TopAcqHandoverTest(TopAcqTestBase):
     SEED = 71
+    FIGURE = "acq_handover_latency"
+    LATENCY_TEXT = "ACQ_HO_LATENCY"
 
     def float_best(self, prn: int, n0: int) -> dict:
         bins = [(b - 4) * BIN_HZ for b in range(8)]
@@ -82,7 +84,7 @@ class TopAcqHandoverTest(TopAcqTestBase):
             self.latencies.append(latency)
             self.report(f"acq handover: PRN {prn} tag {tag:#x} -> channel {ho.chan}, start "
                         f"{ho.start['start_idx']}, peak h {peak.h} bin {peak.b} (float h "
-                        f"{best['hyp']} bin {best['bin']}), ACQ_HO_LATENCY {latency} cycles")
+                        f"{best['hyp']} bin {best['bin']}), {self.LATENCY_TEXT} {latency} cycles")
         assert handed == sorted(self.POOL)[:self.SATS], f"channels taken {handed}"
         await self.wait_records()
         for chan in handed:
@@ -95,5 +97,5 @@ class TopAcqHandoverTest(TopAcqTestBase):
         assert rises == self.SATS, f"job-done interrupt rose {rises} times for {self.SATS} jobs"
         target = self.epoch_cycles + 200
         worst = max(self.latencies)
-        self.report(f"FIGURE acq_handover_latency {worst} cycles target <={target}")
+        self.report(f"FIGURE {self.FIGURE} {worst} cycles target <={target}")
         assert worst <= target, f"handover latency {worst} cycles, target {target}"
