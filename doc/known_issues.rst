@@ -7,8 +7,13 @@ by ``make test`` and reported as a known failure without failing the run.
 Features not yet built
 ----------------------
 
-- Lock, C/N0 and bit-sync unit: not yet built; the epoch-record fields it fills (``cn0``,
-  ``lock``) read 0 and no lock-change interrupt is raised.
+- Lock, C/N0 and bit-sync unit: built as a unit (``rtl/lock``, :doc:`units/lock`) but not yet
+  wired into ``acg_top`` (lanes -> ``acg_lock`` -> ``acg_loop`` waits for the loop engine's
+  ``lock_epoch_t`` input), so the epoch-record fields it fills (``cn0``, ``lock``) read 0 and no
+  lock-change interrupt is raised; ``acg_regs`` does not forward the window 0x0B000 yet (it
+  answers SLVERR there).
+- Lock unit throughput: one epoch per four cycles by its schedule; the figure for 128 channels
+  closing together (about 536 cycles) is computed, not measured.
 - Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
   the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
   built and tested in the DMA's unit harness).
