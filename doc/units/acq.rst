@@ -216,11 +216,14 @@ Start index
 Confirmation and handover
 -------------------------
 
-A job with ``handover`` set that detects runs a confirmation dwell at once, before any other
-job: the same descriptor with ``n1 = n0 + A N T`` as start index and ``rho_g`` replaced by
-``P_g(N T)`` (the replica continues where the detection dwell ended, so that a signal keeps its
-hypothesis index). The confirmation is another pass through the same correlator, with its own
-peak list and floor, and is part of the job. The job is confirmed when the confirmation
+A job with ``handover`` set that detects runs a confirmation dwell, the next dwell the unit
+issues once the detection is decided and before the dwell of any later job not yet issued (it
+runs after the one later dwell that may have started while the detection was being decided:
+"Job contexts, code buffers and dwell order" below): the same descriptor with
+``n1 = n0 + A N T`` as start index and ``rho_g`` replaced by ``P_g(N T)`` (the replica
+continues where the detection dwell ended, so that a signal keeps its hypothesis index). The
+confirmation is another pass through the same correlator, with its own peak list and floor,
+and is part of the job. The job is confirmed when the confirmation
 detects (the same threshold rule) and its peak 0 has the same code g, a hypothesis within 2 of
 the detection's peak 0 (``|h1 - h0| <= 2``) and a bin within 1 (``|b1 - b0| <= 1``). A job that
 does not confirm ends with status ``NotConfirmed``; one confirmation per job.
@@ -323,9 +326,62 @@ flight when the queue stops completes and is dropped (its error is still logged 
 no record). A job already dispatched when the queue stops, by a disable or an error, runs to
 its record.
 
-The unit holds two jobs, each with its own code-RAM buffer: a descriptor is dispatched when the
-job context after the last accepted job is free, that is job k + 2 once job k has sent its
-record and job k + 1 has its codes loaded.
+Job contexts, code buffers and dwell order
+   The unit holds up to three jobs (job contexts) and has two code-RAM buffers. A job takes a
+   context and a buffer at its dispatch, so a descriptor is dispatched when a context and a
+   buffer are both free (the lowest-numbered of each is taken; a failed descriptor read needs
+   neither). The context is the job's until its job-done record has been sent; the buffer
+   only until no dwell of the job reads it any more:
+
+   * a job without ``handover``: until its detection dwell's last item has left the front end
+     (``run_done``);
+   * a job with ``handover``: until its detection is decided without a confirmation, or its
+     confirmation dwell's last item has left the front end;
+   * a job that ends before (refused, ``StartInvalid``, a code-load error, an aborted dwell):
+     at that end.
+
+   Job k + 2 is therefore dispatched, checked and has its codes loaded while job k waits for
+   its final dump, its decision or its record port, and job k + 1 runs.
+
+   Code-load overlap rule. A code load writes only the buffer of the job it loads for, and no
+   issued dwell reads that buffer: a buffer is free only once every dwell that read it has left
+   the front end, and a job's dwells are issued only after its load has ended. Loads run one
+   at a time, the oldest job (in dispatch order) first, while the correlator runs other jobs'
+   dwells.
+
+   Dwell order. A pending confirmation dwell issues first (the oldest job's first); else the
+   detection dwell of the oldest job that has not yet issued it, once that job's codes are
+   loaded: detection dwells issue in dispatch order, and no job overtakes an older one still
+   at its checks or code load.
+
+   Speculative start. A handover job's detection is undecided from the issue of its detection
+   dwell to its decision, which needs the final map's peak list and floor (one final dump of
+   about ``T P`` cycles and the threshold product: some 1,070 cycles after the dwell's last
+   item on the handset, 110 on the wearable). The next
+   job's detection dwell issues during that time as after any other job, so the correlator
+   runs it instead of waiting for the decision. While any handover detection is undecided, a
+   further dwell issues only when the front end holds no dwell other than the detection dwell
+   of the oldest undecided job: when a detection is decided, at most one dwell of a later job
+   is in flight (issued, its last item not yet taken), and a confirmation decided then runs
+   right after that dwell, before every dwell not yet issued. The dwell at most one behind is
+   thus the only delay of a confirmation; its samples, ``n1`` onwards, must still be in the
+   band buffer when it reads them (else it ends with ``Overrun`` like any dwell). A job started
+   during a decision is never cancelled: it is an ordinary job that started early, and every
+   record of it is the one the model computes.
+
+   Integration memory. A dwell that starts while a detection is undecided is a new dwell in the
+   integrator's order ("Memories"). Its first coherent interval uses the other copy than the
+   detection's last interval (copy x, being dumped), because the copies alternate across
+   dwells; its second interval waits in the copy interlock until the final dump of the
+   detection has released copy x; its dumps start after that final dump has left its last step,
+   so the non-coherent entries it writes are never the ones the final dump still reads. The
+   undecided detection needs from the memories only that final dump (its peak list and floor
+   are held in the job context at ``res_valid_o``). The confirmation dwell needs no memory
+   content of the detection: it starts from ``n1`` and ``P_g(N T)``, held in the job context,
+   and integrates its own intervals in whichever copies the alternation gives it; its codes
+   stay in the job's code-RAM buffer, which the job holds until the confirmation has left the
+   front end. No dwell therefore writes a copy, a non-coherent entry or a code buffer that a
+   pending decision or a confirmation still reads.
 
 Job completion
    A job's results leave as one job-done record on the correlation-map ring after its map
@@ -334,6 +390,19 @@ Job completion
    has passed it. An aborted dwell, detection or confirmation, leaves the record without peaks
    (count 0; the detection's floor stays when only the confirmation was cut). With
    ``HoCfgError`` the record carries the channel and the start index sent, with handed-over 0.
+
+Record order
+   Job-done records leave in the order in which the jobs end (a job ends at its last decision,
+   its handover's answer, its refusal, or the end of a failed or aborted step), the oldest job
+   in dispatch order first among records waiting together. They can therefore leave out of
+   dispatch order: a refused descriptor's record before those of older jobs still running,
+   and the record of a job that ran while an older handover job's detection was undecided
+   before that job's record when the older job confirms (its confirmation and handover follow
+   the later job's dwell). Jobs without ``handover`` among themselves end in dispatch order.
+   A record names its job by ``tag`` and ``start_idx`` (``n0`` of the detection dwell);
+   the host gives queued jobs distinct tags to tell their records apart. The map records of a
+   job leave before its job-done record and in dwell order; the records of a later job may come
+   between a handover job's map records and its job-done record.
 
 Correlation-map records
    With ``map_dump`` set, the final map (amplitudes ``usat_16(floor(N / 2^map_shift))``) goes
@@ -354,20 +423,59 @@ Statuses
 Throughput and busy fraction
 ----------------------------
 
-The correlator forms ``S T`` products in every cycle it runs (a valid data window). A job's
-cycles count from the cycle it takes the correlator (the cycle after the previous job's last
-block, or its dispatch when the correlator was idle) to the cycle of its last block;
+The correlator forms ``S T`` products in every cycle it runs (a valid data window). Every
+core cycle in which the unit has work for the correlator is a job cycle of exactly one job:
+
+#. the job of the dwell in progress, the oldest dwell issued to the front end whose last item
+   has not yet been taken (from the cycle after the previous dwell's last item, its prefill
+   and waits included, to the cycle of its own last item);
+#. else the oldest job that still needs the correlator: at its checks or code load, with its
+   detection dwell or its confirmation dwell waiting to issue, or a handover job whose
+   detection is undecided;
+#. else, while the job queue offers a descriptor that the unit cannot yet take (no free
+   context or code buffer), the job next dispatched: these cycles are added to its count at
+   its dispatch, together with the dispatch cycle.
+
+A cycle in which none of these holds (no descriptor waits and no job needs the correlator) is
+idle and belongs to no job. A job's running cycles are its dwells' items with data.
 ``ACQ_CYC_JOB`` and ``ACQ_CYC_MAC`` accumulate the job cycles and the running cycles of all
-jobs, so their ratio is the busy fraction (target at least 90 %, moonshot 98 %) for jobs whose
-samples are already in the buffer. These counts, and the two cycle fields of the job-done
-record, depend on the implementation's timing and are not part of the bit-exact contract that
-the model reproduces; every other field of every record is. The correlator waits in the prefill (about ``C T / 8`` cycles
-for the code chains), while samples are not yet written, while the dump of interval q is
-still running when interval q + 2 needs its copy (only when ``ncoh`` is below about P blocks or
-the map ring back-pressures), and for the next job's code load when it is longer than the
-current job. A confirmation dwell counts as part of its job. A handover job holds the
-correlator until its detection is decided, so without a confirmation its job cycles end at that
-decision; a job that never runs (refused, ``StartInvalid``, ``ReadError``) reports 0 cycles.
+jobs from their job-done records, so their ratio is the busy fraction (target at least 90 %,
+moonshot 98 %) for jobs whose samples are already in the buffer. These counts, and the two
+cycle fields of the job-done record, depend on the implementation's timing and are not part of
+the bit-exact contract that the model reproduces; every other field of every record is.
+
+A confirmation dwell counts as part of its job: its cycles are those of rule 1 while it is in
+progress. While a handover job's detection is undecided, the correlator runs the next job's
+dwell and the cycles are that job's (rule 1); the handover job counts them only when no later
+job's dwell is in progress (rule 2), for example a single handover job, whose cycles then run
+on to its decision. A job that never runs (refused, ``StartInvalid``, ``ReadError``) reports
+0 cycles; the few cycles it held at its checks are counted to no job.
+
+The correlator waits:
+
+* between two dwells, in the front end's prefill of the next dwell: its core takes a dwell
+  once the one before has left, then shifts T - 1 correlator samples into the data register
+  while C code blocks enter the code chains (each about T / 8 cycles), and the integrator
+  drains its accumulation pipeline (four cycles) after a dwell's last item. Measured from a
+  dwell's last item to the next dwell's first item with one code per job (C = S): 80 to 82
+  cycles on the wearable (the data register, about T + 16), 267 to 270 on the handset (the
+  code chains, about C T / 8 + 15); with four codes on the handset 144 to 146 (the data
+  register). A dwell of N blocks therefore keeps the correlator busy
+  for at most ``N T / (N T + W)`` of its cycles with W that wait, whether or not the control
+  has the next dwell ready: on the wearable about 12 blocks per dwell reach 90 %, on the
+  handset about 19 with one code;
+* while samples are not yet written;
+* while the dump of interval q is still running when interval q + 2 needs its copy (only when
+  ``ncoh`` is below about P blocks or the map ring back-pressures);
+* for the next job's code load when it is longer than the jobs that run meanwhile.
+
+The control adds no wait of its own between two dwells whose jobs are dispatched and loaded:
+the next job is dispatched and loaded while the job before it waits for its final dump, its
+decision or its record (three contexts, "Job queue"), and a handover job's decision no longer
+holds the correlator (the speculative start). Measured in the unit harness with eight jobs
+queued at once, outside the test suite: every gap between dwells was the prefill above, for
+jobs of four to twelve blocks and for handover jobs with and without a confirmation, in both
+configurations.
 
 Memories
 --------
@@ -395,8 +503,10 @@ read and is not changed by a write:
    * - code RAM buffer
      - 2
      - K / 64 x 64: 256 x 64 / 64 x 64
-     - one job's codes; the replica generators read the active buffer, the code load writes the
-       other
+     - one job's codes, the buffer being the job's from its dispatch until no dwell of it reads
+       the buffer any more ("Job contexts, code buffers and dwell order"); the replica
+       generators read the buffer of the dwell in progress, the code load writes a buffer no
+       issued dwell reads
    * - descriptor queue
      - flops
      - ``AcqQueueDepth`` x 699 bits (the used fields of a descriptor, ``job_desc_t``)
@@ -439,10 +549,11 @@ Files: ``rtl/acq/acg_acq_pkg.sv``; front end ``acg_acq_front.sv`` with ``acg_acq
 ``acg_acq_codeload.sv``, ``acg_acq_replica.sv``, ``acg_acq_gc.sv``; integrator
 ``acg_acq_back.sv`` with ``acg_acq_mixer.sv``, ``acg_acq_coh.sv``, ``acg_acq_dump.sv``,
 ``acg_acq_peaks.sv``, ``acg_acq_maprec.sv``; control ``acg_acq_regs.sv``, ``acg_acq_queue.sv``,
-``acg_acq_ctrl.sv`` (with ``acg_acq_check.sv``, the descriptor checks, and ``acg_acq_job.sv``,
-one job context), ``acg_acq_handover.sv``, ``acg_acq_rec.sv``; unit top ``acg_acq.sv``
-(the three parts, and the arbiter that shares the DMA read client between the queue and the
-code load, returning each in-order response to the client that asked).
+``acg_acq_ctrl.sv`` (with ``acg_acq_check.sv``, the descriptor checks, ``acg_acq_job.sv``,
+one job context, and ``acg_acq_issue.sv``, the dwell issue), ``acg_acq_handover.sv``,
+``acg_acq_rec.sv``; unit top ``acg_acq.sv`` (the three parts, and the arbiter that shares the
+DMA read client between the queue and the code load, returning each in-order response to the
+client that asked).
 
 Control to front end
    * ``run_valid_i`` / ``run_ready_o``, ``run_job_i : acq_job_t``: one dwell with an absolute
@@ -460,7 +571,8 @@ Control to front end
      ``load_groups_i``, ``load_buf_i``: generate or fetch the G codes into code-RAM buffer
      ``load_buf_i`` (code g at chip ``g K / G``). ``load_done_o`` (pulse) with
      ``load_error_o``, ``load_err_addr_o``, ``load_err_resp_o``. A load never writes the
-     buffer a run is reading: the control alternates the buffers by job. A memory code is
+     buffer a run is reading: the control loads a buffer only when no issued dwell reads it
+     (the code-load overlap rule of "Job queue"). A memory code is
      written as whole beats, and chips past ``code_len`` in the buffer are not defined. After a
      read error the load issues no further request, drops the beats of those issued and ends
      after the last of them (its LFSR codes are still generated).
@@ -512,27 +624,34 @@ Integrator pipelines
 
 Control to the rest of the block
    The ports of :doc:`../interfaces`. The control resolves the start index, checks the
-   descriptor, asks for the code load of the next job while a job runs, runs the detection
-   dwell, waits for its result when the job has ``handover`` set, runs the confirmation dwell,
-   allocates the channel, and sends the map beats and then the job-done record to the map
-   port.
+   descriptor, asks for the code load of the next jobs while a job runs, runs the detection
+   dwell, starts the next job while a handover job's detection is decided, runs the
+   confirmation dwell, allocates the channel, and sends the map beats and the job-done records
+   to the map port.
 
 Control microarchitecture
    ``acg_acq_queue`` fetches one descriptor at a time (a request of 8 beats) into its four
    entries and offers the one of highest priority, then age (an age matrix over the entries);
-   ``acg_acq_ctrl`` takes it into one of two job contexts (``acg_acq_job``, context c owning
-   code-RAM buffer c). The descriptor checks (``acg_acq_check``) take one cycle; the code load
-   is requested three cycles after the dispatch (about 20 for a handover job, whose n1 takes the
-   shared 16-cycle shift-add product ``ncoh ncnc`` first). Dwells issue through one registered
-   request to the front end: a confirmation first, else the next detection dwell in dispatch
-   order, held back while a handover job waits for its detection decision. Dwell completions,
-   results and Z items reach their context through three 2-entry owner FIFOs filled in issue
-   order. A detection or confirmation is decided 16 cycles after its result plus three (the
-   product ``thr F`` against ``16 N``). ``acg_acq_handover`` computes the start values in four
+   ``acg_acq_ctrl`` takes it into the lowest free of three job contexts (``acg_acq_job``) with
+   the lowest free code-RAM buffer; an age matrix over the contexts keeps their dispatch order,
+   and every shared resource (checks, product unit, load port, run port, handover port, record
+   port) serves the oldest waiting context. The descriptor checks (``acg_acq_check``) take one
+   cycle on the context in its check state (one at a time: one dispatch per cycle); the code
+   load is offered through a registered request four cycles after the dispatch (about 20 for a
+   handover job, whose n1 takes the shared 16-cycle shift-add product ``ncoh ncnc`` first).
+   ``acg_acq_issue`` issues the dwells through one registered request to the front end in the
+   dwell order of "Job queue" (a confirmation first, else the oldest job's detection dwell,
+   with the speculative-start rule), routes dwell completions, results and Z items to their
+   context through three 3-entry owner FIFOs filled in issue order (a context has at most one
+   dwell issued and not yet reported), and names the context that each cycle's job cycle
+   belongs to. A detection or confirmation is decided 16 cycles after its result plus three
+   (the product ``thr F`` against ``16 N``). ``acg_acq_handover`` computes the start values in four
    cycles (three with four bins; one add each), chooses the channel through a three-stage
-   registered encoder (candidates, groups of 16, lowest group) and offers one command at a time;
+   registered encoder (candidates, groups of 16, lowest group) and offers one command at a time
+   (for the oldest confirmed job; a second confirmed job waits until the first one's answer);
    a refusal costs four cycles before the next candidate is offered. ``acg_acq_rec`` sends the
-   waiting job-done record (its beats formed from the job context's registers), else the
+   waiting job-done record (of the oldest job in its record state, its beats formed from the
+   job context's registers), else the
    integrator's next map record, one whole record at a time, through a registered output stage,
    and reports the record done when its last beat is taken. ``acg_acq_regs`` answers every
    access one cycle after the request.
