@@ -6,9 +6,11 @@ map).
 
 Each job searches as many codes as keep H hypotheses per code at least one code period (the
 satellite's code and codes of no satellite; four on the handset, one on the wearable), so that
-the prefill of the code chains is short (about C T / 8 cycles with C = S / G sections), with
+the filling of the code chains is short (about C T / 8 cycles with C = S / G sections), with
 one coherent interval of P + 1 blocks or more (longer than a dump: no copy interlock) that
-covers H hypotheses plus one code period, as the confirmation needs. A confirmation dwell is
+covers H hypotheses plus one code period, the shortest dwell a confirmation allows (9 blocks
+on the handset, 4 on the wearable: shorter than the dwells that the unit page gives as
+reaching 90 % against the front end's prefill between two dwells). A confirmation dwell is
 part of its job (unit page, "Throughput and busy fraction"), so a job's correlator time is
 two dwells. Every job-done record and every handover command must equal the model's with the
 channel states carried from job to job; ACQ_CYC_MAC must be 2 N T per job and the registers

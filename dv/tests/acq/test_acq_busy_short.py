@@ -3,16 +3,18 @@ published at once on samples already in the buffer, with the map port free (no m
 that the queue, the descriptor fetch, the checks, the code loads and the job-done records have
 to keep up with jobs that each take the correlator for only a few block times.
 
-The jobs are short, yet inside the unit page's own limits ("Throughput and busy fraction"):
-every coherent interval is longer than a dump (ncoh > P + 1 blocks: the copy interlock never
-waits), and each job's correlator time is long enough against the prefill of its code chains
-as the page quantifies it (about C T / 8 cycles; the prefill of the code chains and data
-register is the one wait between two jobs the page names) that this prefill alone would leave
-the correlator busy for at least 93 % of the job cycles. One or two intervals per job, random
-code groups and rates, priorities 0 to 7 (some equal). Every record must equal the model's; ACQ_CYC_MAC must be the jobs' N T and the registers the sums of the records'
-cycle fields; the busy fraction ACQ_CYC_MAC / ACQ_CYC_JOB must reach the unit page's 90 %
-target, printed as `FIGURE acq_busy_short_<configuration> <v> % target >=90` (the moonshot,
-98 %, is logged)."""
+The jobs are short, yet clear of the waits the unit page ("Throughput and busy fraction")
+lets a design have for reasons other than a dwell's length: every coherent interval is longer
+than a dump (ncoh > P + 1 blocks: the copy interlock never waits), and the code groups are
+drawn so that the filling of the code chains (about C T / 8 cycles per dwell) stays within 7 %
+of each job. The rest of the front end's prefill between two dwells (the data register, about
+T cycles) is not hidden behind such dwells: the page states the busy fraction a dwell of N
+blocks can reach with it, and the jobs here (wearable 3 to 10 blocks) are shorter than the
+page's 90 % length on the wearable. One or two intervals per job, random code groups and
+rates, priorities 0 to 7 (some equal). Every record must equal the model's; ACQ_CYC_MAC must
+be the jobs' N T and the registers the sums of the records' cycle fields; the busy fraction
+ACQ_CYC_MAC / ACQ_CYC_JOB must reach the unit page's 90 % target, printed as
+`FIGURE acq_busy_short_<configuration> <v> % target >=90` (the moonshot, 98 %, is logged)."""
 
 import pyuvm
 
@@ -21,7 +23,7 @@ from env.acq import acq_stim as st
 from env.acq.acq_test_base import AcqTestBase
 
 BUSY_TARGET = 90.0
-# The busy fraction the unit page's stated waits (the prefill of each job) leave to a job mix.
+# The share of each job that the filling of its code chains (C T / 8 cycles) may not exceed.
 SPEC_BOUND = 0.93
 JOBS = 24
 
@@ -32,12 +34,12 @@ class AcqBusyShortTest(AcqTestBase):
     WATCHDOG_CYCLES = 1_500_000
 
     def prefill_cycles(self, groups: int) -> int:
-        """The unit page's prefill of a job: about C T / 8 cycles for C = S / G sections."""
+        """The filling of a dwell's code chains: about C T / 8 cycles for C = S / G sections."""
         return (self.acq.S >> groups) * self.acq.T // 8
 
     def short_desc(self, tag: int, codes: list, band_len: int, dopp_hz: float):
-        """A short job: ncoh of P + 2 .. P + 4 blocks, one or two intervals, redrawn until its
-        prefill leaves the correlator at least SPEC_BOUND of the job."""
+        """A short job: ncoh of P + 2 .. P + 4 blocks, one or two intervals, redrawn until the
+        filling of its code chains leaves the correlator at least SPEC_BOUND of the job."""
         rng = self.rng
         acq = self.acq
         while True:
@@ -81,8 +83,8 @@ class AcqBusyShortTest(AcqTestBase):
         busy = 100.0 * cyc_mac / cyc_job
         self.logger.info(f"{len(descs)} short jobs of {min(int(d.N) for d in descs)} to "
                          f"{max(int(d.N) for d in descs)} blocks, priorities {prios}: "
-                         f"correlator {cyc_mac} of {cyc_job} job cycles; the prefills alone "
-                         f"would leave {100 * bound:.1f} %; moonshot 98 %")
+                         f"correlator {cyc_mac} of {cyc_job} job cycles; the code chains' "
+                         f"filling alone would leave {100 * bound:.1f} %; moonshot 98 %")
         self.logger.info(f"FIGURE acq_busy_short_{self.cfg_name} {busy:.1f} % target "
                          f">={BUSY_TARGET:.0f}")
         assert busy >= BUSY_TARGET, f"busy fraction of short jobs {busy:.1f} % ({cyc_mac} " \
