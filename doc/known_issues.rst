@@ -37,6 +37,31 @@ Failing tests
   dump) and each of its two dwells waits for its prefill. test: acq_busy_handover_w,
   test: acq_busy_handover
 
+- Results DMA unit harness against the revised DMA specification (:doc:`units/dma`): every test
+  stops at its first write burst, because the harness's copy of the manager attributes
+  (``AW_PROT`` of ``dv/env/regmap.py``) still expects AWPROT 0b000, while the unit page and
+  :doc:`integration` ("AXI4 manager attributes") now give 0b010 (unprivileged, Non-secure):
+  test: dma_epoch_records, test: dma_bursts, test: dma_ring_wrap, test: dma_coalesce_count,
+  test: dma_coalesce_timeout, test: dma_four_ids, test: dma_backpressure, test: dma_slverr,
+  test: dma_decerr, test: dma_ring_full, test: dma_refused, test: dma_reset_traffic,
+  test: dma_reset_core, test: dma_ordering, test: dma_utilization, test: dma_epoch_records_w,
+  test: dma_bursts_w, test: dma_ring_wrap_w, test: dma_coalesce_count_w,
+  test: dma_coalesce_timeout_w, test: dma_four_ids_w, test: dma_backpressure_w, test: dma_slverr_w,
+  test: dma_decerr_w, test: dma_ring_full_w, test: dma_refused_w, test: dma_reset_traffic_w,
+  test: dma_reset_core_w, test: dma_ordering_w, test: dma_utilization_w, test: dma_ordering_fires.
+  In a copy of the tree with that one value set to 0b010, 28 of the 31 pass (both
+  configurations); the other three contradict the revised specification as the next two entries
+  say.
+- ``dma_backpressure``, ``dma_backpressure_w``, ``dma_ordering``, ``dma_ordering_w`` (listed
+  above): the epoch driver fails a record held more than 64 core cycles (the former rule that a
+  full queue drops rather than holds); the specification now holds the epoch input while the
+  ring has a free slot, so a memory that holds W or B back holds the input as long (833 core
+  cycles measured in ``dma_backpressure``). With the limit lifted (same copy), all four pass,
+  every record matched and RING_DROPPED equal to the host's count.
+- ``dma_decerr``, ``dma_decerr_w`` (listed above): the scoreboard allows no more error events
+  than write error responses; a read burst answered DECERR now also pulses ``evt_error_o``
+  (IRQ_STATUS bit 3) and is logged in RD_ERR_*. With read errors counted (same copy), both pass.
+
 Other tests: see :doc:`testplan`, "What was run".
 
 Limits of the implementation
@@ -117,6 +142,31 @@ Limits of the implementation
   are within it).
 - DMA ring registers: an access that reaches the window in the first two core cycles of a bus
   reset can answer OKAY with a reset value or lose its write; the bus side drops that answer.
+- Results DMA, security: the manager's accesses are always Non-secure (AxPROT 0b010); no
+  register lets Secure software choose Secure accesses (that needs the AXI4-Lite AxPROT carried
+  from ``acg_axil_sub`` to the DMA window, which ignores it today).
+- Results DMA, protocol checkers: the DMA may have 24 write bursts of a ring, 72 in all, in
+  flight; ``acg_axi_checker`` is bound with ``MaxOutstanding`` 16 in the unit and top harnesses,
+  so a memory model that accepts more than 16 bursts before answering trips the checker's own
+  bound (not a protocol error); the binds need ``MaxOutstanding`` 128.
+- Results DMA, epoch input: records are held, not dropped, while the ring has a free slot, so a
+  memory that stalls W or B stalls the loop engine and, behind it, the lanes, which flag their
+  channels overrun; not measured at the top level.
+- Results DMA, wearable burst packing: the epoch ring sends a burst up to a slot end at every
+  pause of its input, and the loop engine's records arrive with gaps, so wearable bursts average
+  11.7 beats (``dma_utilization_w``) and more bursts are in flight for the same data.
+- Results DMA, RING_RD: a write that moves RING_RD backwards inside ``RING_WR - 2^size ..
+  RING_WR`` is accepted; it hands back slots the ring may already be writing (the host must only
+  move it forwards).
+- Results DMA, read path: RREADY is low for one cycle after each read burst that returned an
+  error while its report enters the error crossing.
+- ``acg_fifo_async_ram``: a reset of one side changes the other side's outputs asynchronously,
+  as ``acg_fifo_async`` does; its RAM access rule needs ``Stages`` source periods to exceed one
+  destination period (true for the core and bus clocks where it is used), which no assertion
+  checks.
+- Results DMA, synthesis: ``make synth`` not run after the queues and crossing storage moved to
+  RAM macros, the registered enable end check and the 24-entry burst trackers; the area and
+  slack of ``acg_dma`` in :doc:`integration` predate them.
 - Handset ``acg_top`` build: Verilator writes about 88 MB of C++ with the acquisition unit
   (per-channel scheduler logic of 128 channels, the unit's wide datapaths);
   ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. ``.ci/run`` took 30 minutes 35
@@ -165,8 +215,18 @@ Targets not yet measured
   (``make test TESTS=loop_latency``: all 128 channels closing together, worst 971 core cycles
   against the target of 1,500), not at the top level.
 - DMA write-data utilization: measured in the DMA's unit harness only
-  (``make test TESTS='dma_utilization*'``: handset 96.3 %, wearable 86.7 %), not at the top
-  level.
+  (``make test TESTS='dma_utilization*'``: handset 96.3 %, wearable 86.7 %, with a memory that
+  answers each burst at once), not at the top level. At the specified write-response latency
+  (up to 256 bus cycles, :doc:`units/dma`) it was measured only outside the suite, with a probe
+  in a copy of the tree that delays every B response by a fixed latency and raises AWREADY only
+  with WVALID (coalesced epoch records, 400 records): handset 96.3 % at 0, 100, 200, 256 and 320
+  cycles, 86.7 % at 400, 71.2 % at 500; wearable 87.1 % at 0, 86.9 % at 200, 85.1 % at 256,
+  83.2 % at 320; no record dropped. No test of the suite measures it yet.
+- Results DMA, not yet covered by a test of the suite: the read-channel error log (RD_ERR_*),
+  RING_RD refused outside its range, W offered before the AW handshake to a memory that waits
+  for WVALID, RING_DROPPED at the end of a run and for records offered to a ring stopped on an
+  error, the enable's start in the third cycle (the first three were checked outside the suite
+  with probes in a copy of the tree).
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 - Acquisition area, gate equivalents per parallel search bin (target below 21): not measured;
   ``make synth CONFIG=handset UNIT=acg_acq`` was started and stopped before its ABC mapping

@@ -177,8 +177,8 @@ memory: with the ring's slots free and memory accepting bursts at the bus rate, 
 empties faster than records arrive; a memory that holds bursts back holds the epoch stream, and
 through it the lanes, which then flag their channels as overrun rather than losing a record
 silently (:doc:`../architecture`, overrun and errors). ``slot_room`` lags a kept record by
-three cycles; a record keeps the register for at least ``SlotBeats`` (6) cycles, so the flag is
-current at every keep decision.
+two cycles (and a RING_RD write by two); a record keeps the register for at least ``SlotBeats``
+(6) cycles, so the flag is current at every keep decision.
 
 Layout reference (beat, bits: field; a beat is a little-endian 128-bit word at slot offset
 ``16 * beat``):
@@ -564,11 +564,33 @@ error report per failing burst, at its last beat.
 What was run
 ------------
 
-See the end of this page after the changes below are built; what was run before them:
+After the changes of this page (W independent of AWREADY, Non-secure AxPROT, read-error log,
+``Cfg.dma_ring_bursts``, the epoch input held while a slot is free and every drop counted, the
+RING_RD range check, the registered end check, RAM storage for the queues and crossings):
 
-* Lint: ``make lint-handset lint-wearable`` clean; Verible format and lint clean on every file
-  of ``rtl/dma``; ``make elab`` clean; the 31 ``dma_*`` tests passed in both configurations
-  (utilization 96.3 % handset, 86.7 % wearable, measured with the cocotbext-axi memory, which
-  answers each burst before it takes the next AW, so ``L`` there is a few cycles).
-* Not run: ``make synth`` and ``make pnr``, formal proofs, coverage and mutation runs;
-  the enable refusal of a ring that would pass 2^40 is not yet covered by a unit test.
+* Lint: Verilator 5.052 ``-Wall`` (lint and ``--cc`` of ``acg_top``, wearable; lint of the
+  handset), slang ``-Wextra -Werror`` on ``acg_top`` of both configurations (no finding in the
+  DMA, the package or the common cells), ``make lint-cells`` and ``make lint-asap7`` (with the
+  two-clock RAM at four sizes), Verible format and lint on every file of ``rtl/dma`` and the new
+  cells: clean. Yosys elaboration of the wearable ``acg_top`` and of the new cells: no latch,
+  loop or multiple driver.
+* ``dv/run_tests.py 'dma_*'`` on the committed tree: all 31 fail at their first write burst on
+  the harness's expectation AWPROT = 0b000 (:doc:`../known_issues`). In a copy of the tree with
+  that expectation at 0b010: 28 of 31 pass in both configurations (``dma_utilization`` 96.3 %
+  handset, 86.7 % wearable, now with no record dropped); ``dma_backpressure`` and
+  ``dma_ordering`` (both configurations) fail on the harness's 64-cycle limit for holding the
+  epoch input, and ``dma_decerr`` (both) on its rule that only write errors raise the error
+  event: both rules contradict this page. With the limit lifted and read errors counted, those
+  six pass too (``dma_backpressure``: 136 of 144 epoch records written, 8 dropped with the ring
+  full, all counted).
+* Outside the suite, probes in that copy: write-data utilization with every B response delayed
+  by ``L`` bus cycles and AWREADY raised only while WVALID is high (no deadlock at any ``L``):
+  handset 96.3 % for ``L`` up to 320, 86.7 % at 400, 71.2 % at 500 (the model
+  ``16 B / (L + 45)`` above gives 86.9 % and 70.7 %); wearable 85.1 % at 256, 83.2 % at 320.
+  The read-channel error log after a SLVERR burst (address, response, count, W1C) and RING_RD
+  refusals outside ``RING_WR - 2^size .. RING_WR`` behaved as specified.
+* Top level (committed tree): ``top_regs_irq_dma_wearable``, ``top_open_loop_wearable``,
+  ``top_regs_windows_wearable`` and ``top_regs_map_wearable`` pass.
+* Not run: ``make synth`` and ``make pnr`` after these changes, formal proofs, coverage and
+  mutation runs; the enable refusal of a ring that would pass 2^40 is not yet covered by a unit
+  test.
