@@ -55,7 +55,9 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
 - Results DMA: epoch-record ring (and the ring engine for the map and snapshot rings), 128-bit
   INCR bursts without 4 KiB crossings, four AXI IDs, interrupt coalescing, record data
   acknowledged before the ring index moves, per-ring stop on SLVERR/DECERR with the address
-  logged.
+  logged, read-burst errors logged and raised, W never waiting for AWREADY, Non-secure
+  accesses, 24 write bursts in flight per ring (sized for a 256-cycle write-response latency),
+  epoch records held rather than dropped while the ring has a free slot.
 - Group-correlator acquisition (`doc/units/acq.rst`): 16 sections of 128 taps on the handset
   (2,048 tap products per core cycle; two of 64 on the wearable) with code holding chains, run
   time one code over many phases or two or four codes over fewer; 1x, 2x and 4x correlator
