@@ -62,6 +62,44 @@ Failing tests
   than write error responses; a read burst answered DECERR now also pulses ``evt_error_o``
   (IRQ_STATUS bit 3) and is logged in RD_ERR_*. With read errors counted (same copy), both pass.
 
+- Lock unit RTL of commit ``90adf24`` against the model of its page (first failing output of
+  each test, design against model): a code-timed channel (mode 2) ends its symbols at the
+  offset another channel's ``sym_ofs`` gives (``lock_cn0_w``: channel 1 epoch 2, ``sym_end``
+  0, model 1; ``lock_states_w``: channel 1 epoch 4, ``sym_end`` 1, model 0; on
+  ``lock_states_w`` every channel's symbol ends follow the ``sym_ofs`` of the channel written
+  after it, the last one written its own); an energy-search channel (mode 1) ends its symbols
+  one epoch after the bit end it found (``lock_bitsync_w``: every channel's symbol ends at
+  ``offset mod 20`` instead of ``offset - 1``, channel 1 epoch 1021, ``sym_end`` 1, model 0);
+  ``sym_bit`` of a valid symbol is the hard decision of the next channel's symbol while
+  ``sym_soft`` is its own (``lock_false_lock_w``: channel 2 epoch 25, ``sym_bit`` 0, model 1,
+  ``sym_soft`` -2871; the bits of channel 2 equal the model's of channel 3); a channel's status
+  at its first epoch reads as the next, unwritten, channel's (``lock_restart_w``: channel 6
+  epoch 0, status 0x00, model 0x11); a channel at epoch 0 reports bit sync it does not have
+  (``lock_random_w``: channel 3 epoch 0, status 0x10, model 0x00); the unit's own assertion
+  ``e_not_negative`` (``acg_lock_cn0.sv``) fails under back-pressure (``lock_backpressure_w``
+  at 2,301 ns); ``lock_reset_traffic_w``: channel 0 epoch 0, ``sym_end`` 1, model 0;
+  ``lock_cmd_traffic_w``: channel 7 epoch 1, ``sym_end`` 1, model 0. Tests whose channels all
+  have the same parameters and the same prompts pass (``lock_phase_count``, ``lock_irq``,
+  ``lock_regs``, ``lock_all_close``, ``lock_sb_fires``), so results appear to be taken from a
+  neighbouring epoch of the time-shared pipeline. The handset runs fail at the same kind of
+  field. test: lock_random_w, test: lock_backpressure_w, test: lock_states_w,
+  test: lock_cn0_w, test: lock_bitsync_w, test: lock_bitsync_time_w, test: lock_false_lock_w,
+  test: lock_restart_w, test: lock_reset_traffic_w, test: lock_cmd_traffic_w,
+  test: lock_random, test: lock_backpressure, test: lock_states, test: lock_cn0,
+  test: lock_bitsync, test: lock_bitsync_time, test: lock_false_lock, test: lock_restart,
+  test: lock_reset_traffic, test: lock_cmd_traffic
+- ``lock_false_lock_40``, ``lock_false_lock_40_w``: the false-frequency-lock detector of the
+  unit page misses the 25 Hz sideband lock at 40 dB-Hz (see "Lock unit, false-frequency-lock
+  detection" below); the test also fails first on ``sym_bit`` as above (channel 1 epoch 28).
+  test: lock_false_lock_40, test: lock_false_lock_40_w
+- ``lock_bitsync_time``, ``lock_bitsync_time_w`` (listed above): with the page's bins (the
+  first round taken as one window's energy, then smoothed by 2^-6) and NCONF = 50 stable
+  rounds, the model finds bit sync at 35 dB-Hz after 1.0 to 2.9 s (``test_lock_vs_float``
+  signals and the test's own), while the page gives NCONF as "the one second of the thesis";
+  the page states no bit-sync time and no symbol error rate, so ``lock_bitsync_time`` measures
+  against that one second (from the first epoch: 1.02 s) and ``lock_bitsync`` against coherent
+  BPSK's error probability with 20 ms bits.
+
 Other tests: see :doc:`testplan`, "What was run".
 
 Limits of the implementation

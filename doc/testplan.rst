@@ -494,6 +494,77 @@ rules, pull-in sets, clamps and aiding, override, counters, the register window,
 hand), ``test_loop_pullin`` (closed loop: Costas lock, no slip on a data-bit change during
 pull-in, and a four-quadrant PLL that does slip, which proves the slip measure).
 
+Lock, C/N0 and bit-sync unit (``acg_lock``)
+-------------------------------------------
+
+``lock_*`` (handset) and ``lock_*_w`` (wearable) in ``acg_tb_lock`` (``dv/tb/lock/``): one epoch
+queue per lane that the test fills and releases (so that every lane can offer in the same
+cycle), with random gaps before an offer, an output sink with random back-pressure, the
+register window driven by the test; every handshake and lock-change event is logged with its
+cycle. The pyuvm environment (``dv/env/lock/``): epoch driver and sequence, a passive monitor of
+the log, a register agent (every answer against ``acg_model.lock.LockRegs``) and a scoreboard
+that runs ``acg_model.lock.LockUnit`` on the epochs in the order the design took them and
+compares every ``lock_info_t`` field per channel, the epoch unchanged, the outputs in the order
+taken and no second epoch of a channel taken while one is in the unit. The harness asserts that
+the output holds until taken, known valids and one answer per register request. Stimulus: the
+accumulator-level signal model ``dv/env/lock/lock_signal.py`` (prompt, early and late of 1 ms
+epochs from a data-bit sequence, residual phase and frequency, complex noise whose variance
+gives the stated C/N0, ``A^2 / (2 sigma^2) = C/N0 T``). Figures are measured against the
+signal's truth and the independent floating-point reference ``acg_indep.lock_float``.
+
+* ``lock_random``: 8 (wearable) or 24 (handset) channels on every lane, random parameters of
+  every mode, random global settings, three rounds with restarts by ``epoch_idx = 0`` and by a
+  new generation, WRITE, RESET and disabled channels, LOCK_IEN and LOCK_CHG changes; LOCK_STAT,
+  LOCK_CHG, LOCK_EPOCHS and the event count against the model.
+* ``lock_backpressure``: the same with 50 % output stalls and 30 % gaps in the offers.
+* ``lock_states``: locked signals at 40 and 35 dB-Hz, noise alone and a carrier an eighth of a
+  cycle off: the phase lock indicators against the float detector (99 % of the epochs), code
+  lock.
+* ``lock_cn0``: C/N0 at the 1,000th epoch at 25 to 45 dB-Hz against the truth and the float
+  estimator; ``FIGURE lock_cn0_err_<n>dbhz`` (target 1 dB at 30 to 45 dB-Hz, 25 dB-Hz reported).
+* ``lock_bitsync``: energy search at each of the 20 bit offsets at 35 dB-Hz (4,000 epochs): the
+  true edge found and kept (also by the float search), never before the page's earliest
+  decision, symbol ends on the bit ends, every valid symbol equal to the transmitted bit and the
+  float demodulation; ``FIGURE lock_ber_35dbhz`` against coherent BPSK's error probability.
+* ``lock_bitsync_time``: the longest time to bit sync over the 20 offsets against the one second
+  the page gives NCONF; ``FIGURE lock_bitsync_time_35dbhz``.
+* ``lock_false_lock``: the 25 Hz sideband lock at 50 dB-Hz flagged at epoch 1,005 with the
+  correction towards the float's residual frequency; a true lock and 5 Hz not flagged.
+  ``lock_false_lock_40``: the same lock at 40 dB-Hz (and 0.05 cycle off centre) must be flagged.
+* ``lock_phase_count``: the counting convention on the epoch it changes (defaults, LP = 3 /
+  LO = 5, LP = LO = 0), expected epochs written from the page's rule.
+* ``lock_restart``: restart by ``epoch_idx = 0``, a new generation, WRITE, RESET; disable and
+  enable; a code-timed channel restarted by RESET keeps no timing; an unwritten channel gives 0.
+* ``lock_irq``: events against the model's (coalescing, W1C re-arming, LOCK_IEN set while
+  pending, LOCK_IRQ_MASK), each event between its epoch's intake and output.
+* ``lock_regs``: all 1,024 offsets read at reset, writes to RO and unmapped offsets, partial
+  strobes, field masks, every LOCK_CMD refusal, WRITE, READ (staging and LOCK_RB), RESET, a
+  staging write and a command while busy behind epochs in flight, the answer one cycle after
+  the request.
+* ``lock_all_close``: every channel closes together: intake at most one epoch per four cycles,
+  lanes alternating, one channel's epochs back to back; ``FIGURE lock_all_close_<cfg>``
+  (target ``4 NC + LockLatency + 8`` cycles).
+* ``lock_reset_traffic``: reset with epochs queued, in flight and buffered (and once during a
+  command): reset values, idle, ``lock = 0`` until re-written, then the model again.
+* ``lock_cmd_traffic``: WRITE, READ and RESET of quiet channels while others stream; busy
+  cleared within ``LockLatency + 4`` cycles.
+* ``lock_sb_fires``: the model's ``cn0_ofs`` planted one unit off; the scoreboard must report the
+  first differing C/N0.
+
+Model self-checks (``dv/model/tests``, pytest): ``test_lock_model`` (hand-worked values of the
+page), ``test_lock_float`` (the float reference and the signal model against the truth),
+``test_lock_vs_float`` (the fixed-point model against the float reference and the truth: C/N0
+within 1 dB at 30 to 45 dB-Hz after one second, the 20 bit offsets, lock states, false lock;
+``test_false_lock_on_the_sideband`` is an expected failure, :doc:`known_issues`).
+
+What was run (lock unit): the pytest files above (86 passed, 1 expected failure); every
+``lock_*`` test of both configurations against the RTL of commit ``90adf24``. Passed:
+``lock_phase_count``, ``lock_irq``, ``lock_regs``, ``lock_all_close`` (both configurations;
+``FIGURE lock_all_close_wearable 58 cycles target <=67``) and ``lock_sb_fires``; the others fail
+on the first output that differs from the model (:doc:`known_issues`), so their figures were not
+reached. An earlier run against the unit's RTL before its commit printed
+``FIGURE lock_all_close_handset 538 cycles target <=542``.
+
 Group-correlator acquisition (``acg_acq``)
 ------------------------------------------
 
