@@ -14,6 +14,10 @@ Features not yet built
   answers SLVERR there).
 - Lock unit throughput: one epoch per four cycles by its schedule; the figure for 128 channels
   closing together (about 536 cycles) is computed, not measured.
+- Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gave 53,036 cells and 8,412
+  flops (setup slack +584.6 ps at the core clock), far above its share of the 40,000-cell and
+  6,000-flop target with the loop engine: its eight per-channel state RAMs of at most 4,096 bits
+  are flop arrays by the technology mapping rule and the two-port wrappers add their registers.
 - Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
   the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
   built and tested in the DMA's unit harness).
