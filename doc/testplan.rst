@@ -560,10 +560,10 @@ within 1 dB at 30 to 45 dB-Hz after one second, the 20 bit offsets, lock states,
 What was run (lock unit): the pytest files above (86 passed, 1 expected failure); every
 ``lock_*`` test of both configurations against the RTL of commit ``90adf24``. Passed:
 ``lock_phase_count``, ``lock_irq``, ``lock_regs``, ``lock_all_close`` (both configurations;
-``FIGURE lock_all_close_wearable 58 cycles target <=67``) and ``lock_sb_fires``; the others fail
-on the first output that differs from the model (:doc:`known_issues`), so their figures were not
-reached. An earlier run against the unit's RTL before its commit printed
-``FIGURE lock_all_close_handset 538 cycles target <=542``.
+``FIGURE lock_all_close_wearable 58 cycles target <=67``, ``FIGURE lock_all_close_handset 538
+cycles target <=547``) and ``lock_sb_fires``; the others fail on the first output that differs
+from the model or on the unit's own assertion (:doc:`known_issues`), so their figures were not
+reached.
 
 Group-correlator acquisition (``acg_acq``)
 ------------------------------------------
