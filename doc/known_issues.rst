@@ -86,7 +86,8 @@ Failing tests
   have the same parameters and the same prompts pass (``lock_phase_count``, ``lock_irq``,
   ``lock_regs``, ``lock_all_close``, ``lock_sb_fires``), so results appear to be taken from a
   neighbouring epoch of the time-shared pipeline. The handset runs fail at the same kind of
-  field (``lock_random`` on the assertion ``e_not_negative`` at 6,133 ns). test: lock_random_w, test: lock_backpressure_w, test: lock_states_w,
+  field (``lock_random`` on the assertion ``e_not_negative`` at 6,133 ns).
+  test: lock_random_w, test: lock_backpressure_w, test: lock_states_w,
   test: lock_cn0_w, test: lock_bitsync_w, test: lock_bitsync_time_w, test: lock_false_lock_w,
   test: lock_restart_w, test: lock_reset_traffic_w, test: lock_cmd_traffic_w,
   test: lock_random, test: lock_backpressure, test: lock_states, test: lock_cn0,
