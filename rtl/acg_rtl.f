@@ -113,6 +113,7 @@ rtl/acq/acg_acq_regs.sv
 rtl/acq/acg_acq_queue.sv
 rtl/acq/acg_acq_check.sv
 rtl/acq/acg_acq_job.sv
+rtl/acq/acg_acq_issue.sv
 rtl/acq/acg_acq_ctrl.sv
 rtl/acq/acg_acq_handover.sv
 rtl/acq/acg_acq_rec.sv

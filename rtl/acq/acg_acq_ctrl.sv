@@ -1,19 +1,17 @@
 // Job sequencer of the acquisition unit: takes dispatched descriptors, checks them, has their
 // codes loaded, runs the detection and confirmation dwells, decides detection and
-// confirmation, asks for the handover and offers the job-done record (the acquisition unit's
+// confirmation, asks for the handover and offers the job-done records (the acquisition unit's
 // specification, sections Confirmation and handover, Job queue, Microarchitecture).
-// Jobs: two job contexts; context c owns code-RAM buffer c. A descriptor is taken into the
-// context next_ctx_q when it is free; checks and the code load of one context overlap the
-// other's run, and the accepted jobs alternate contexts, so dwells issue in dispatch order. A
-// handover job holds the next job's detection dwell until its detection is decided; a
-// confirmation dwell issues first. Dwell completions, results and Z items reach their context
-// through three 2-entry owner FIFOs in issue order. The handover port has a registered owner,
-// set at the handover's acceptance and held until its done pulse.
+// Jobs: three job contexts and two code-RAM buffers; a descriptor is taken into the lowest free
+// context with the lowest free buffer, which the job holds until no dwell of it reads the buffer
+// any more. An age matrix keeps the contexts' dispatch order, and every shared port (checks,
+// product unit, code load, handover, record) serves the oldest context waiting for it, through
+// a registered choice held until the port's handshake. Dwells issue through acg_acq_issue (a
+// confirmation first, else detections in dispatch order; one later dwell may start while a
+// handover job's detection is decided), which also routes dwell events and names the job each
+// cycle counts for.
 // Decisions: 16 N >= thr F with a 16-step shift-add product (also N = ncoh ncnc for n1).
-// Cycles: a job owns the correlator from its dispatch (idle correlator) or from the cycle after
-// the previous owner's release, until the last Z item of its last dwell (a handover job without
-// confirmation: that decision); job cycles count while it owns it, MAC cycles its Z items.
-// Latency: dispatch to load request 3 cycles (21 with handover); from the later of a dwell's
+// Latency: dispatch to load offer 4 cycles (22 with handover); from the later of a dwell's
 // completion and result to its decision 19 cycles.
 // Handshakes: dispatch a same-cycle take; load, run, handover request and record valid held
 // with a stable payload until ready (record: until rec_done_i); all answers are pulses.
@@ -110,73 +108,73 @@ module acg_acq_ctrl #(
   import acg_pkg::*;
   import acg_acq_pkg::*;
 
-  localparam int unsigned NumCtx = 2;
+  localparam int unsigned NX = JobContexts;
   localparam int unsigned ProdWidth = 48;
   localparam int unsigned MulSteps = 16;
   localparam int unsigned MulCntWidth = $clog2(MulSteps);
+  localparam int unsigned OpenWidth = $clog2(NX + 2);
 
-  // Dwell owner in the completion FIFOs.
-  typedef struct packed {
-    logic conf;  // confirmation dwell
-    logic ctx;
-  } owner_t;
-
-  typedef logic [NumCtx-1:0] ctx_vec_t;
+  typedef logic [CodeBufs-1:0] buf_vec_t;
 
   // Per-context outputs.
-  job_desc_t   [NumCtx-1:0]                                  desc;
-  ctx_vec_t                                                  free;
-  ctx_vec_t                                                  check;
-  ctx_vec_t                                                  corr;
-  ctx_vec_t                                                  corr_end;
-  ctx_vec_t                                                  mul_req;
-  logic        [NumCtx-1:0][             15:0]               mul_a;
-  logic        [NumCtx-1:0][             31:0]               mul_b;
-  ctx_vec_t                                                  load_req;
-  ctx_vec_t                                                  load_wait;
-  ctx_vec_t                                                  ready;
-  ctx_vec_t                                                  conf_ready;
-  ctx_vec_t                                                  ho_block;
-  ctx_vec_t                                                  handover;
-  acq_job_t    [NumCtx-1:0]                                  job;
-  ctx_vec_t                                                  ho_req;
-  ctx_vec_t                                                  ho_wait;
-  sample_idx_t [NumCtx-1:0]                                  ho_n1;
-  logic        [NumCtx-1:0][             15:0]               ho_hyp;
-  logic        [NumCtx-1:0][              7:0]               ho_bin;
-  logic        [NumCtx-1:0][             31:0]               ho_wrap_m;
-  logic        [NumCtx-1:0][CodeChipWidth-1:0]               ho_wrap_chip;
-  logic        [NumCtx-1:0][CodeFracWidth-1:0]               ho_wrap_frac;
-  job_code_t   [NumCtx-1:0]                                  ho_code;
-  logic        [NumCtx-1:0][             31:0]               ho_conf_age;
-  ctx_vec_t                                                  rec_req;
-  logic        [NumCtx-1:0][     RecBeats-1:0][BeatBits-1:0] rec_beats;
-  logic        [NumCtx-1:0][              7:0]               job_tag;
-  acq_status_e [NumCtx-1:0]                                  job_status;
-  logic        [NumCtx-1:0][             15:0]               job_chan;
-  logic        [NumCtx-1:0][             31:0]               job_cycles;
-  logic        [NumCtx-1:0][             31:0]               job_mac;
-  ctx_vec_t                                                  job_refused;
+  job_desc_t   [NX-1:0]                                  desc;
+  ctx_vec_t                                              free;
+  ctx_vec_t                                              check;
+  ctx_vec_t                                              hold_buf;
+  logic        [NX-1:0]                                  ctx_buf;
+  ctx_vec_t                                              need;
+  ctx_vec_t                                              pre_issue;
+  ctx_vec_t                                              zpend;
+  ctx_vec_t                                              mul_req;
+  logic        [NX-1:0][             15:0]               mul_a;
+  logic        [NX-1:0][             31:0]               mul_b;
+  ctx_vec_t                                              load_req;
+  ctx_vec_t                                              load_wait;
+  ctx_vec_t                                              ready;
+  ctx_vec_t                                              conf_ready;
+  ctx_vec_t                                              ho_undecided;
+  ctx_vec_t                                              handover;
+  acq_job_t    [NX-1:0]                                  job;
+  ctx_vec_t                                              ho_req;
+  ctx_vec_t                                              ho_wait;
+  sample_idx_t [NX-1:0]                                  ho_n1;
+  logic        [NX-1:0][             15:0]               ho_hyp;
+  logic        [NX-1:0][              7:0]               ho_bin;
+  logic        [NX-1:0][             31:0]               ho_wrap_m;
+  logic        [NX-1:0][CodeChipWidth-1:0]               ho_wrap_chip;
+  logic        [NX-1:0][CodeFracWidth-1:0]               ho_wrap_frac;
+  job_code_t   [NX-1:0]                                  ho_code;
+  logic        [NX-1:0][             31:0]               ho_conf_age;
+  ctx_vec_t                                              rec_req;
+  logic        [NX-1:0][     RecBeats-1:0][BeatBits-1:0] rec_beats;
+  logic        [NX-1:0][              7:0]               job_tag;
+  acq_status_e [NX-1:0]                                  job_status;
+  logic        [NX-1:0][             15:0]               job_chan;
+  logic        [NX-1:0][             31:0]               job_cycles;
+  logic        [NX-1:0][             31:0]               job_mac;
+  ctx_vec_t                                              job_refused;
 
   // Events routed to a context.
-  ctx_vec_t                                                  take;
-  ctx_vec_t                                                  ev_run;
-  ctx_vec_t                                                  ev_done;
-  ctx_vec_t                                                  ev_res;
-  ctx_vec_t                                                  ev_mul;
-  ctx_vec_t                                                  ev_zitem;
-  ctx_vec_t                                                  ev_zend;
-  ctx_vec_t                                                  ev_rec;
-  ctx_vec_t                                                  ev_load_ready;
-  ctx_vec_t                                                  ev_load_done;
-  ctx_vec_t                                                  ev_ho_ready;
-  ctx_vec_t                                                  ev_ho_done;
-  ctx_vec_t                                                  owner;
+  ctx_vec_t                                              take;
+  ctx_vec_t                                              ev_run;
+  ctx_vec_t                                              ev_done;
+  ctx_vec_t                                              ev_res;
+  ctx_vec_t                                              ev_mul;
+  ctx_vec_t                                              ev_zitem;
+  ctx_vec_t                                              ev_zend;
+  ctx_vec_t                                              ev_rec;
+  ctx_vec_t                                              ev_load_ready;
+  ctx_vec_t                                              ev_load_done;
+  ctx_vec_t                                              ev_ho_ready;
+  ctx_vec_t                                              ev_ho_done;
+  ctx_vec_t                                              owner;
+  logic        [  31:0]                                  take_cycles;
+  logic                                                  run_busy;
 
   // ---------------------------------------------------------------------------------------------
   // Band write indices, registered once
   // ---------------------------------------------------------------------------------------------
-  sample_idx_t [    NB-1:0]                                  wr_idx_q;
+  sample_idx_t [NB-1:0]                                  wr_idx_q;
 
   for (genvar b = 0; b < NB; b++) begin : gen_band
     `ACG_FF(wr_idx_q[b], band_status_i[b].wr_idx, '0, clk_i, rst_ni)
@@ -185,15 +183,18 @@ module acg_acq_ctrl #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Dispatch into context next_ctx_q; the checks read that context's descriptor. Only
-  // next_ctx_q is ever checked or loading: it moves to the other context once its codes are
-  // loaded.
+  // Dispatch: the lowest free context and the lowest free code-RAM buffer; the age matrix marks
+  // every other context older than the one taken.
   // ---------------------------------------------------------------------------------------------
-  logic        next_ctx_d;
-  logic        next_ctx_q;
+  ctx_age_t    older_d;
+  ctx_age_t    older_q;
+  buf_vec_t    buf_used;
+  logic        take_buf;
+  logic        can_take;
   logic        check_accept;
   acq_status_e check_status;
   sample_idx_t check_n0;
+  ctx_idx_t    check_ctx;
 
   // A failed descriptor read needs no context: it is taken at once and gives its ReadError
   // record (tag 0) through the record port, before the records of the jobs running then.
@@ -202,37 +203,54 @@ module acg_acq_ctrl #(
   logic        rec_busy_q;
   logic        rec_read_fail_q;
 
-  assign disp_ready_o = disp_rd_err_i ? !read_fail_q : free[next_ctx_q];
+  always_comb begin : buffers
+    for (int unsigned b = 0; b < CodeBufs; b++) begin
+      buf_used[b] = 1'b0;
+      for (int unsigned c = 0; c < NX; c++) begin
+        buf_used[b] = buf_used[b] || (hold_buf[c] && (ctx_buf[c] == 1'(b)));
+      end
+    end
+    take_buf = buf_used[0];
+    can_take = (free != '0) && (buf_used != '1);
+  end
+
+  assign disp_ready_o = disp_rd_err_i ? !read_fail_q : can_take;
 
   always_comb begin : dispatch
-    take             = '0;
-    take[next_ctx_q] = disp_valid_i && disp_ready_o && !disp_rd_err_i;
-    read_fail_d      = read_fail_q;
+    take        = '0;
+    read_fail_d = read_fail_q;
+    if (disp_valid_i && disp_ready_o && !disp_rd_err_i) begin
+      take = ctx_lowest(free);
+    end
     if (disp_valid_i && disp_ready_o && disp_rd_err_i) begin
       read_fail_d = 1'b1;
     end
     if (rec_busy_q && rec_read_fail_q && rec_done_i) begin
       read_fail_d = 1'b0;
     end
-    ev_load_ready             = '0;
-    ev_load_ready[next_ctx_q] = load_ready_i && load_valid_o;
-    ev_load_done              = '0;
-    ev_load_done[next_ctx_q]  = load_done_i;
-    next_ctx_d                = next_ctx_q;
-    if (load_wait[next_ctx_q] && load_done_i && !load_error_i) begin
-      next_ctx_d = !next_ctx_q;
+    older_d = older_q;
+    for (int unsigned c = 0; c < NX; c++) begin
+      if (take[c]) begin
+        for (int unsigned j = 0; j < NX; j++) begin
+          older_d[c][j] = 1'b0;
+          older_d[j][c] = (j != c);
+        end
+      end
     end
   end
 
-  `ACG_FF(next_ctx_q, next_ctx_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(read_fail_q, read_fail_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(older_q, older_d, '0, clk_i, rst_ni)
+
+  // The checks see the one context in its check state (one dispatch per cycle, one check cycle).
+  assign check_ctx = ctx_index(check);
 
   acg_acq_check #(
     .Cfg(Cfg)
   ) i_check (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .desc_i  (desc[next_ctx_q]),
+    .desc_i  (desc[check_ctx]),
     .wr_idx_i(wr_idx_q),
     .accept_o(check_accept),
     .status_o(check_status),
@@ -241,26 +259,26 @@ module acg_acq_ctrl #(
 
   // ---------------------------------------------------------------------------------------------
   // Product unit: 16 x 32 shift-add, most significant multiplier bit first, one 48-bit add per
-  // cycle; the start takes the first partial product, MulSteps - 1 steps follow. A waiting
-  // context holds its request; the product is on mul_p_q in the cycle after the last step
-  // (mul_done_q), in which no new product starts, and the context registers what it needs
-  // from it then.
+  // cycle; the start takes the first partial product, MulSteps - 1 steps follow. The oldest
+  // waiting context is served; it holds its request. The product is on mul_p_q in the cycle
+  // after the last step (mul_done_q), in which no new product starts, and the context registers
+  // what it needs from it then.
   // ---------------------------------------------------------------------------------------------
-  logic                   mul_busy_d;
-  logic                   mul_busy_q;
-  logic                   mul_done_d;
-  logic                   mul_done_q;
-  logic                   mul_start;
-  logic                   mul_ctx_d;
-  logic                   mul_ctx_q;
-  logic [MulCntWidth-1:0] mul_cnt_d;
-  logic [MulCntWidth-1:0] mul_cnt_q;
-  logic [           15:0] mul_a_d;
-  logic [           15:0] mul_a_q;
-  logic [           31:0] mul_b_d;
-  logic [           31:0] mul_b_q;
-  logic [  ProdWidth-1:0] mul_p_d;
-  logic [  ProdWidth-1:0] mul_p_q;
+  logic                       mul_busy_d;
+  logic                       mul_busy_q;
+  logic                       mul_done_d;
+  logic                       mul_done_q;
+  logic                       mul_start;
+  ctx_idx_t                   mul_ctx_d;
+  ctx_idx_t                   mul_ctx_q;
+  logic     [MulCntWidth-1:0] mul_cnt_d;
+  logic     [MulCntWidth-1:0] mul_cnt_q;
+  logic     [           15:0] mul_a_d;
+  logic     [           15:0] mul_a_q;
+  logic     [           31:0] mul_b_d;
+  logic     [           31:0] mul_b_q;
+  logic     [  ProdWidth-1:0] mul_p_d;
+  logic     [  ProdWidth-1:0] mul_p_q;
 
   always_comb begin : product
     mul_busy_d = mul_busy_q;
@@ -277,7 +295,7 @@ module acg_acq_ctrl #(
       end
     end else if ((mul_req != '0) && !mul_done_q) begin
       mul_start  = 1'b1;
-      mul_ctx_d  = !mul_req[0];
+      mul_ctx_d  = ctx_index(ctx_oldest(mul_req, older_q));
       mul_busy_d = 1'b1;
       mul_cnt_d  = '0;
       mul_a_d    = mul_a[mul_ctx_d] << 1;
@@ -291,191 +309,108 @@ module acg_acq_ctrl #(
 
   `ACG_FF(mul_busy_q, mul_busy_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(mul_done_q, mul_done_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(mul_ctx_q, mul_ctx_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(mul_ctx_q, mul_ctx_d, '0, clk_i, rst_ni)
   `ACG_FF(mul_cnt_q, mul_cnt_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(mul_a_q, mul_a_d, mul_busy_d || mul_busy_q, clk_i)
   `ACG_FFLNR(mul_b_q, mul_b_d, mul_busy_d || mul_busy_q, clk_i)
   `ACG_FFLNR(mul_p_q, mul_p_d, mul_busy_d || mul_busy_q, clk_i)
 
   // ---------------------------------------------------------------------------------------------
-  // Dwell issue: a confirmation first, else the detection dwell whose turn it is. Accepted
-  // jobs alternate contexts, so issue_ptr_q, flipped by every detection dwell, keeps dispatch
-  // order; a handover job waiting for its detection decision holds the other's detection.
+  // Code load port: the oldest context asking is chosen while the port is free, offered until
+  // the front end takes it, and owns the port until the load's done pulse.
   // ---------------------------------------------------------------------------------------------
-  logic     run_busy_d;
-  logic     run_busy_q;
-  logic     run_ctx_d;
-  logic     run_ctx_q;
-  logic     run_conf_d;
-  logic     run_conf_q;
-  logic     issue_ptr_d;
-  logic     issue_ptr_q;
-  logic     run_hs;
-  ctx_vec_t det_req;
+  logic     load_offer_d;
+  logic     load_offer_q;
+  logic     load_run_d;
+  logic     load_run_q;
+  ctx_idx_t load_ctx_d;
+  ctx_idx_t load_ctx_q;
+  logic     load_hs;
 
-  assign run_hs = run_busy_q && run_ready_i;
+  assign load_hs = load_offer_q && load_ready_i;
 
-  always_comb begin : dwell_issue
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      det_req[c] = ready[c] && (32'(issue_ptr_q) == c) && !ho_block[1-c];
+  always_comb begin : load_port
+    load_offer_d = load_offer_q;
+    load_run_d   = load_run_q;
+    load_ctx_d   = load_ctx_q;
+    if (load_hs) begin
+      load_offer_d = 1'b0;
+      load_run_d   = 1'b1;
+    end else if (load_run_q && load_done_i) begin
+      load_run_d = 1'b0;
+    end else if (!load_offer_q && !load_run_q && (load_req != '0)) begin
+      load_offer_d = 1'b1;
+      load_ctx_d   = ctx_index(ctx_oldest(load_req, older_q));
     end
-    run_busy_d  = run_busy_q;
-    run_ctx_d   = run_ctx_q;
-    run_conf_d  = run_conf_q;
-    issue_ptr_d = issue_ptr_q;
-    if (run_hs) begin
-      run_busy_d = 1'b0;
-      if (!run_conf_q) begin
-        issue_ptr_d = !issue_ptr_q;
-      end
-    end else if (!run_busy_q && (conf_ready != '0)) begin
-      run_busy_d = 1'b1;
-      run_ctx_d  = !conf_ready[0];
-      run_conf_d = 1'b1;
-    end else if (!run_busy_q && (det_req != '0)) begin
-      run_busy_d = 1'b1;
-      run_ctx_d  = !det_req[0];
-      run_conf_d = 1'b0;
-    end
-    ev_run            = '0;
-    ev_run[run_ctx_q] = run_hs;
+    ev_load_ready             = '0;
+    ev_load_ready[load_ctx_q] = load_hs;
+    ev_load_done              = '0;
+    ev_load_done[load_ctx_q]  = load_run_q && load_done_i;
   end
 
-  `ACG_FF(run_busy_q, run_busy_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(run_ctx_q, run_ctx_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(run_conf_q, run_conf_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(issue_ptr_q, issue_ptr_d, 1'b0, clk_i, rst_ni)
-
-  assign run_valid_o = run_busy_q;
-  assign run_job_o   = job[run_ctx_q];
+  `ACG_FF(load_offer_q, load_offer_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(load_run_q, load_run_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(load_ctx_q, load_ctx_d, '0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
-  // Dwell owners in issue order: completions, results and Z items each pop their own copy
+  // Dwell issue, event routing and cycle accounting
   // ---------------------------------------------------------------------------------------------
-  owner_t            run_owner;
-  owner_t            done_head;
-  owner_t            res_head;
-  owner_t            z_head;
-  logic   [2:0]      fifo_valid;
-  logic   [2:0]      fifo_ready;
-  logic   [2:0][1:0] fifo_level;
-  logic              z_hs;
-  logic              z_end;
-
-  assign run_owner = '{conf: run_conf_q, ctx: run_ctx_q};
-  assign z_hs      = z_valid_i && z_ready_i;
-  assign z_end     = z_hs && z_last_i;
-
-  acg_fifo_sync #(
-    .data_t(owner_t),
-    .Depth (NumCtx)
-  ) i_done_owner (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .valid_i(run_hs),
-    .ready_o(fifo_ready[0]),
-    .data_i (run_owner),
-    .valid_o(fifo_valid[0]),
-    .ready_i(run_done_i),
-    .data_o (done_head),
-    .level_o(fifo_level[0])
+  acg_acq_issue i_issue (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .older_i       (older_q),
+    .ready_i       (ready),
+    .conf_ready_i  (conf_ready),
+    .pre_issue_i   (pre_issue),
+    .need_i        (need),
+    .ho_undecided_i(ho_undecided),
+    .zpend_i       (zpend),
+    .job_i         (job),
+    .ev_run_o      (ev_run),
+    .ev_done_o     (ev_done),
+    .ev_res_o      (ev_res),
+    .ev_zitem_o    (ev_zitem),
+    .ev_zend_o     (ev_zend),
+    .disp_wait_i   (disp_valid_i && !disp_rd_err_i),
+    .take_i        (take != '0),
+    .owner_o       (owner),
+    .take_cycles_o (take_cycles),
+    .run_valid_o   (run_valid_o),
+    .run_ready_i   (run_ready_i),
+    .run_job_o     (run_job_o),
+    .run_done_i    (run_done_i),
+    .res_valid_i   (res_valid_i),
+    .z_valid_i     (z_valid_i),
+    .z_ready_i     (z_ready_i),
+    .z_last_i      (z_last_i),
+    .z_abort_i     (z_abort_i),
+    .busy_o        (run_busy)
   );
 
-  acg_fifo_sync #(
-    .data_t(owner_t),
-    .Depth (NumCtx)
-  ) i_res_owner (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .valid_i(run_hs),
-    .ready_o(fifo_ready[1]),
-    .data_i (run_owner),
-    .valid_o(fifo_valid[1]),
-    .ready_i(res_valid_i),
-    .data_o (res_head),
-    .level_o(fifo_level[1])
-  );
-
-  acg_fifo_sync #(
-    .data_t(owner_t),
-    .Depth (NumCtx)
-  ) i_z_owner (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .valid_i(run_hs),
-    .ready_o(fifo_ready[2]),
-    .data_i (run_owner),
-    .valid_o(fifo_valid[2]),
-    .ready_i(z_end),
-    .data_o (z_head),
-    .level_o(fifo_level[2])
-  );
-
-  always_comb begin : dwell_events
-    ev_done                = '0;
-    ev_res                 = '0;
-    ev_zitem               = '0;
-    ev_zend                = '0;
-    ev_done[done_head.ctx] = run_done_i;
-    ev_res[res_head.ctx]   = res_valid_i;
-    ev_zitem[z_head.ctx]   = z_hs && !z_abort_i;
-    ev_zend[z_head.ctx]    = z_end;
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // Correlator ownership: the oldest job that still needs it; a job dispatched while another
-  // owns it takes over in the cycle after that job's end of use.
-  // ---------------------------------------------------------------------------------------------
-  logic owner_valid_d;
-  logic owner_valid_q;
-  logic owner_d;
-  logic owner_q;
-
-  always_comb begin : ownership
-    owner_valid_d = owner_valid_q;
-    owner_d       = owner_q;
-    if (owner_valid_q && corr_end[owner_q]) begin
-      owner_valid_d = corr[!owner_q] && !corr_end[!owner_q];
-      owner_d       = !owner_q;
-    end
-    if (!owner_valid_d && (take != '0)) begin
-      owner_valid_d = 1'b1;
-      owner_d       = next_ctx_q;
-    end
-    owner          = '0;
-    owner[owner_q] = owner_valid_q;
-  end
-
-  `ACG_FF(owner_valid_q, owner_valid_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(owner_q, owner_d, 1'b0, clk_i, rst_ni)
-
-  // ---------------------------------------------------------------------------------------------
-  // Handover and record ports: one handover job at a time; records by a registered grant
+  // Handover and record ports: the oldest context waiting, by a registered choice
   // ---------------------------------------------------------------------------------------------
   // Handover port: ho_sel_q is the context whose request is offered, or, with ho_busy_q, the
   // owner of the handover running since the handover module accepted it. The owner keeps the
   // port until its done pulse, so a second confirmed job waits in its request state and the
   // done pulse always reaches the context that waits for it. While the port is free, the
-  // request of ho_sel_q is offered when it is raised, else the other context's; the choice is
-  // registered every cycle, so a request on offer stays on offer until it is accepted.
-  logic ho_ctx;
-  logic ho_busy_d;
-  logic ho_busy_q;
-  logic ho_sel_d;
-  logic ho_sel_q;
-  logic ho_accept;
-  logic rec_busy_d;
-  logic rec_ctx_d;
-  logic rec_ctx_q;
-  logic rec_read_fail_d;
+  // request of ho_sel_q is offered while it is raised, else the oldest other request; the
+  // choice is registered every cycle, so a request on offer stays on offer until it is taken.
+  ctx_idx_t ho_ctx;
+  logic     ho_busy_d;
+  logic     ho_busy_q;
+  ctx_idx_t ho_sel_d;
+  ctx_idx_t ho_sel_q;
+  logic     ho_accept;
+  logic     rec_busy_d;
+  ctx_idx_t rec_ctx_d;
+  ctx_idx_t rec_ctx_q;
+  logic     rec_read_fail_d;
 
   always_comb begin : handover_port
     ho_ctx = ho_sel_q;
-    if (!ho_busy_q && !ho_req[ho_sel_q] && ho_req[!ho_sel_q]) begin
-      ho_ctx = !ho_sel_q;
+    if (!ho_busy_q && !ho_req[ho_sel_q] && (ho_req != '0)) begin
+      ho_ctx = ctx_index(ctx_oldest(ho_req, older_q));
     end
     ho_req_valid_o = !ho_busy_q && ho_req[ho_ctx];
     ho_accept      = ho_req_valid_o && ho_req_ready_i;
@@ -493,28 +428,29 @@ module acg_acq_ctrl #(
   end
 
   `ACG_FF(ho_busy_q, ho_busy_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(ho_sel_q, ho_sel_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(ho_sel_q, ho_sel_d, '0, clk_i, rst_ni)
 
-  always_comb begin : ports
-    rec_busy_d = rec_busy_q;
-    rec_ctx_d = rec_ctx_q;
+  // Record port: a failed read's record first, else the oldest job in its record state.
+  always_comb begin : record_choice
+    rec_busy_d      = rec_busy_q;
+    rec_ctx_d       = rec_ctx_q;
     rec_read_fail_d = rec_read_fail_q;
     if (rec_busy_q && rec_done_i) begin
       rec_busy_d = 1'b0;
     end else if (!rec_busy_q && read_fail_q) begin
-      rec_busy_d = 1'b1;
+      rec_busy_d      = 1'b1;
       rec_read_fail_d = 1'b1;
     end else if (!rec_busy_q && (rec_req != '0)) begin
-      rec_busy_d = 1'b1;
+      rec_busy_d      = 1'b1;
       rec_read_fail_d = 1'b0;
-      rec_ctx_d = !rec_req[0];
+      rec_ctx_d       = ctx_index(ctx_oldest(rec_req, older_q));
     end
     ev_rec            = '0;
     ev_rec[rec_ctx_q] = rec_busy_q && !rec_read_fail_q && rec_done_i;
   end
 
   `ACG_FF(rec_busy_q, rec_busy_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(rec_ctx_q, rec_ctx_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(rec_ctx_q, rec_ctx_d, '0, clk_i, rst_ni)
   `ACG_FF(rec_read_fail_q, rec_read_fail_d, 1'b0, clk_i, rst_ni)
 
   // The record of a failed descriptor read: no descriptor, no job, only its status.
@@ -530,25 +466,28 @@ module acg_acq_ctrl #(
   // ---------------------------------------------------------------------------------------------
   // Job contexts
   // ---------------------------------------------------------------------------------------------
-  for (genvar c = 0; c < NumCtx; c++) begin : gen_job
+  for (genvar c = 0; c < NX; c++) begin : gen_job
     acg_acq_job #(
-      .Cfg   (Cfg),
-      .CtxIdx(1'(c))
+      .Cfg(Cfg)
     ) i_job (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .take_i          (take[c]),
       .desc_i          (disp_desc_i),
+      .take_buf_i      (take_buf),
+      .take_cycles_i   (take_cycles),
       .check_accept_i  (check_accept),
       .check_status_i  (check_status),
       .check_n0_i      (check_n0),
       .desc_o          (desc[c]),
       .free_o          (free[c]),
       .check_o         (check[c]),
+      .hold_buf_o      (hold_buf[c]),
+      .buf_o           (ctx_buf[c]),
       .owner_i         (owner[c]),
-      .owner_idle_i    (!owner_valid_q),
-      .corr_o          (corr[c]),
-      .corr_end_o      (corr_end[c]),
+      .need_o          (need[c]),
+      .pre_issue_o     (pre_issue[c]),
+      .zpend_o         (zpend[c]),
       .mul_req_o       (mul_req[c]),
       .mul_a_o         (mul_a[c]),
       .mul_b_o         (mul_b[c]),
@@ -561,7 +500,7 @@ module acg_acq_ctrl #(
       .load_error_i    (load_error_i),
       .ready_o         (ready[c]),
       .conf_ready_o    (conf_ready[c]),
-      .ho_block_o      (ho_block[c]),
+      .ho_undecided_o  (ho_undecided[c]),
       .handover_o      (handover[c]),
       .job_o           (job[c]),
       .run_hs_i        (ev_run[c]),
@@ -610,13 +549,13 @@ module acg_acq_ctrl #(
   // ---------------------------------------------------------------------------------------------
   // Port payloads of the context that holds each port
   // ---------------------------------------------------------------------------------------------
-  assign load_valid_o = load_req[next_ctx_q];
+  assign load_valid_o = load_offer_q;
   for (genvar g = 0; g < NG; g++) begin : gen_load_code
-    assign load_codes_o[g] = code_desc(desc[next_ctx_q].code[g]);
+    assign load_codes_o[g] = code_desc(desc[load_ctx_q].code[g]);
   end
-  assign load_groups_o = desc[next_ctx_q].b0.groups;
-  assign load_buf_o = next_ctx_q;
-  assign lerr_valid_o = load_wait[next_ctx_q] && load_done_i && load_error_i;
+  assign load_groups_o = desc[load_ctx_q].b0.groups;
+  assign load_buf_o = ctx_buf[load_ctx_q];
+  assign lerr_valid_o = load_run_q && load_done_i && load_error_i;
   assign lerr_addr_o = load_err_addr_i;
   assign lerr_resp_o = load_err_resp_i;
 
@@ -656,19 +595,19 @@ module acg_acq_ctrl #(
     end
   end
 
-  assign idle_o = (free == '1) && !read_fail_q && !run_busy_q && !rec_busy_q && !mul_busy_q
-                && !mul_done_q;
+  assign idle_o = (free == '1) && !read_fail_q && !run_busy && !rec_busy_q && !mul_busy_q
+                && !mul_done_q && !load_offer_q && !load_run_q;
 
-  // Status of the owner FIFOs: checked below, not otherwise used.
-  logic unused_fifo;
-  assign unused_fifo = ^{fifo_valid, fifo_ready, fifo_level, done_head.conf, res_head.conf,
-                         z_head.conf, check, handover};
+  // Context flags read only by the assertions below.
+  logic unused_flags;
+  assign unused_flags = ^{handover, load_wait};
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
-  `ACG_ASSERT_INIT(check_owner_width, $bits(owner_t) == 2)
+  `ACG_ASSERT_INIT(check_contexts, (NX >= 2) && (NX <= (1 << CtxIdxWidth)))
+  `ACG_ASSERT_INIT(check_bufs, (CodeBufs == 2) && ($bits(run_job_o.code_buf) == 1))
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -678,19 +617,33 @@ module acg_acq_ctrl #(
                                        run_done_i, res_valid_i, ho_req_ready_i, ho_done_i,
                                        rec_done_i, z_valid_i, z_ready_i}), clk_i, rst_ni)
   // Handshakes: valid held until ready with a stable payload.
-  `ACG_ASSERT(run_held, run_valid_o && !run_ready_i |=> run_valid_o && $stable(run_job_o), clk_i,
-              rst_ni)
   `ACG_ASSERT(load_held, load_valid_o && !load_ready_i |=> load_valid_o && $stable
                          ({load_codes_o, load_groups_o, load_buf_o}), clk_i, rst_ni)
   `ACG_ASSERT(ho_held, ho_req_valid_o && !ho_req_ready_i |=> ho_req_valid_o && $stable(ho_n1_o)
                        && $stable(ho_code_o) && $stable(ho_wrap_m_o), clk_i, rst_ni)
   `ACG_ASSERT(rec_held, rec_valid_o && !rec_done_i |=> rec_valid_o && $stable(rec_beats_o), clk_i,
               rst_ni)
-  // One context prepares at a time (the checks and the load port are shared), one handover.
-  `ACG_ASSERT(
-    prepare_in_nxt,
-    (load_req | load_wait | check) == ((load_req | load_wait | check) & (NumCtx'(1) << next_ctx_q)),
-    clk_i, rst_ni)
+  // Dispatch: one job per context; a job is taken only into a free context with a free buffer.
+  `ACG_ASSERT(take_onehot, $onehot0(take), clk_i, rst_ni)
+  `ACG_ASSERT(take_into_free, (take & ~free) == '0, clk_i, rst_ni)
+  `ACG_ASSERT(take_free_buf, (take != '0) |-> !buf_used[take_buf], clk_i, rst_ni)
+  // Code buffers: no two contexts hold the same buffer; a load writes the buffer of the context
+  // loading, which no dwell in flight reads; a dwell reads the buffer its context holds.
+  for (genvar c = 0; c < NX; c++) begin : gen_ctx_checks
+    for (genvar j = c + 1; j < NX; j++) begin : gen_pair
+      `ACG_ASSERT(buf_exclusive, hold_buf[c] && hold_buf[j] |-> ctx_buf[c] != ctx_buf[j], clk_i,
+                  rst_ni)
+    end
+    `ACG_ASSERT(load_not_read, load_valid_o && zpend[c] |-> ctx_buf[c] != load_buf_o, clk_i, rst_ni)
+  end
+  `ACG_ASSERT(load_ctx_holds, (load_offer_q || load_run_q) |-> hold_buf[load_ctx_q], clk_i, rst_ni)
+  `ACG_ASSERT(load_ctx_state, load_offer_q |-> load_req[load_ctx_q], clk_i, rst_ni)
+  `ACG_ASSERT(load_one_wait, $onehot0(load_wait), clk_i, rst_ni)
+  `ACG_ASSERT(load_wait_port, (load_wait != '0) |-> load_run_q && load_wait[load_ctx_q], clk_i,
+              rst_ni)
+  `ACG_ASSERT(run_buf_held, run_valid_o |-> buf_used[run_job_o.code_buf], clk_i, rst_ni)
+  // One context at the checks.
+  `ACG_ASSERT(check_onehot, $onehot0(check), clk_i, rst_ni)
   // Handover port: the owner is held from the acceptance to its done pulse and is the context
   // that waits; the done pulse goes to it alone; the port is offered only while it is free.
   `ACG_ASSERT(ho_owner_held, ho_busy_q && !ho_done_i |=> ho_busy_q && $stable(ho_sel_q), clk_i,
@@ -698,25 +651,18 @@ module acg_acq_ctrl #(
   `ACG_ASSERT(ho_owner_waits, ho_busy_q |-> ho_wait[ho_sel_q], clk_i, rst_ni)
   `ACG_ASSERT(ho_accept_owner, ho_accept |=> ho_busy_q && (ho_sel_q == $past(ho_ctx)), clk_i,
               rst_ni)
-  `ACG_ASSERT(ho_done_to_owner,
-              ho_done_i |-> ho_busy_q && (ev_ho_done == (NumCtx'(1) << ho_sel_q)), clk_i, rst_ni)
-  `ACG_ASSERT(ho_wait_owned, (ho_wait != '0) |-> ho_busy_q && (ho_wait == (NumCtx'(1) << ho_sel_q)),
+  `ACG_ASSERT(ho_done_to_owner, ho_done_i |-> ho_busy_q && (ev_ho_done == (NX'(1) << ho_sel_q)),
+              clk_i, rst_ni)
+  `ACG_ASSERT(ho_wait_owned, (ho_wait != '0) |-> ho_busy_q && (ho_wait == (NX'(1) << ho_sel_q)),
               clk_i, rst_ni)
   logic ho_offer_wait;
   assign ho_offer_wait = ho_req_valid_o && !ho_req_ready_i;
   `ACG_ASSERT(ho_valid_until_ready, ho_offer_wait |=> ho_req_valid_o && $stable(ho_ctx), clk_i,
               rst_ni)
-  `ACG_ASSERT(one_conf, $onehot0(conf_ready), clk_i, rst_ni)
-  `ACG_ASSERT(run_onehot, $onehot0(ev_run) && $onehot0(ev_rec), clk_i, rst_ni)
-  // The owner FIFOs never overflow and are never popped empty.
-  `ACG_ASSERT(owner_push_fits, run_hs |-> (fifo_ready == '1), clk_i, rst_ni)
-  `ACG_ASSUME(done_has_owner, run_done_i |-> fifo_valid[0], clk_i, rst_ni)
-  `ACG_ASSUME(res_has_owner, res_valid_i |-> fifo_valid[1], clk_i, rst_ni)
-  `ACG_ASSUME(z_has_owner, z_valid_i |-> fifo_valid[2], clk_i, rst_ni)
-  // Ownership: the owner needs the correlator, and a job that needs it has an owner.
-  `ACG_ASSERT(owner_holds, owner_valid_q |-> corr[owner_q], clk_i, rst_ni)
-  `ACG_ASSERT(corr_owned, (corr != '0) |-> owner_valid_q, clk_i, rst_ni)
+  `ACG_ASSERT(rec_port_owner, rec_busy_q && !rec_read_fail_q |-> rec_req[rec_ctx_q], clk_i, rst_ni)
+  `ACG_ASSERT(rec_onehot, $onehot0(ev_rec), clk_i, rst_ni)
   `ACG_ASSERT(mul_no_overlap, mul_done_q |-> !mul_busy_q, clk_i, rst_ni)
+  `ACG_ASSERT(mul_owner_waits, (mul_busy_q || mul_done_q) |-> mul_req[mul_ctx_q], clk_i, rst_ni)
   // The shift-add product is the exact product of the operands taken at its start.
   logic [15:0] expect_a_q;
   logic [31:0] expect_b_q;
@@ -725,37 +671,29 @@ module acg_acq_ctrl #(
   `ACG_ASSERT(mul_exact,
               mul_done_q |-> (mul_p_q == ProdWidth'(expect_a_q) * ProdWidth'(expect_b_q)), clk_i,
               rst_ni)
-  // Issue order: detection dwells issue in the order their jobs became ready, which is the
-  // dispatch order of the accepted jobs (a model of two entries, oldest first).
-  logic     [1:0] order_cnt_d;
-  logic     [1:0] order_cnt_q;
-  ctx_vec_t       order_ctx_d;
-  ctx_vec_t       order_ctx_q;
-  logic           ready_push;
-  logic           issue_pop;
-  assign ready_push = load_wait[next_ctx_q] && load_done_i && !load_error_i;
-  assign issue_pop  = run_hs && !run_conf_q;
-  always_comb begin : issue_order_model
-    order_cnt_d = order_cnt_q;
-    order_ctx_d = order_ctx_q;
-    if (issue_pop) begin
-      order_ctx_d[0] = order_ctx_q[1];
-      order_cnt_d    = order_cnt_q - 1'b1;
-    end
-    if (ready_push) begin
-      order_ctx_d[order_cnt_d[0]] = next_ctx_q;
-      order_cnt_d                 = order_cnt_d + 1'b1;
+  // No lost job: the jobs taken less the job-done records sent equal the contexts in use (and
+  // a failed read's record, counted apart), bounded by the contexts.
+  logic [OpenWidth-1:0] open_d;
+  logic [OpenWidth-1:0] open_q;
+  always_comb begin : open_jobs_model
+    open_d = open_q + OpenWidth'(take != '0) - OpenWidth'(ev_rec != '0);
+  end
+  `ACG_FF(open_q, open_d, '0, clk_i, rst_ni)
+  `ACG_ASSERT(no_lost_job, 32'(open_q) == $countones(~free), clk_i, rst_ni)
+  `ACG_ASSERT(open_bounded, 32'(open_q) <= NX, clk_i, rst_ni)
+  `ACG_ASSERT(record_of_busy_ctx, (ev_rec & free) == '0, clk_i, rst_ni)
+  // Age matrix: two contexts in use are ordered one way.
+  for (genvar c = 0; c < NX; c++) begin : gen_age_checks
+    for (genvar j = c + 1; j < NX; j++) begin : gen_pair
+      `ACG_ASSERT(age_antisymmetric, !free[c] && !free[j] |-> older_q[c][j] != older_q[j][c], clk_i,
+                  rst_ni)
     end
   end
-  `ACG_FF(order_cnt_q, order_cnt_d, '0, clk_i, rst_ni)
-  `ACG_FF(order_ctx_q, order_ctx_d, '0, clk_i, rst_ni)
-  `ACG_ASSERT(issue_in_order, issue_pop |-> (order_cnt_q != '0) && (run_ctx_q == order_ctx_q[0]),
-              clk_i, rst_ni)
-  `ACG_ASSERT(issue_order_bound, order_cnt_q <= 2'(NumCtx), clk_i, rst_ni)
-  `ACG_ASSERT(issue_ptr_oldest, (order_cnt_q != '0) |-> (issue_ptr_q == order_ctx_q[0]), clk_i,
-              rst_ni)
-  `ACG_COVER(cover_two_dwells, (fifo_level[1] == 2'd2), clk_i, rst_ni)
-  `ACG_COVER(cover_conf_issue, run_hs && run_conf_q, clk_i, rst_ni)
+  `ACG_COVER(cover_three_jobs, free == '0, clk_i, rst_ni)
+  `ACG_COVER(cover_buffer_wait, disp_valid_i && !disp_rd_err_i && (free != '0) && !can_take, clk_i,
+             rst_ni)
+  `ACG_COVER(cover_record_out_of_order, (ev_rec != '0) && ((ctx_oldest(~free, older_q
+             ) & ev_rec) == '0), clk_i, rst_ni)
 `endif
 
 endmodule

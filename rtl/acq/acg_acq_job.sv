@@ -10,8 +10,10 @@
 // Decisions use the shared product unit: N = ncoh ncnc for n1 = n0 + A N T (Size), and thr F
 // for 16 N >= thr F (DetEval, ConfEval). The product comes with mul_done_i; the 48-bit compare
 // and n1 are registered then, and the state acts in the next cycle.
-// Cycles: job cycles count while owner_i (from the dispatch cycle when the correlator was
-// idle); MAC cycles count the job's Z items; corr_end_o marks the end of the job's use of the
+// Resources: the code-RAM buffer take_buf_i is the job's from its dispatch while hold_buf_o
+// (until its last dwell has left the front end, or its detection is decided without one).
+// Cycles: job cycles start at take_cycles_i and count while owner_i; MAC cycles count the
+// job's Z items; need_o and zpend_o tell the sequencer whether the job can own the
 // correlator. conf_age_o counts the cycles since the job was confirmed (for ACQ_HO_LATENCY).
 // Latency: every event acts at the end of its cycle; rec_beats_o and the job_* outputs are
 // combinational from the context's registers. Handshakes: the *_req_o levels hold until their
@@ -21,7 +23,6 @@
 
 module acg_acq_job #(
   parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
-  parameter bit CtxIdx = 1'b0,  // context number, also its code-RAM buffer
   localparam int unsigned NG = acg_acq_pkg::CodeDescMax,
   localparam int unsigned NP = acg_acq_pkg::PeakCount,
   localparam int unsigned RecBeats = acg_acq_pkg::JobRecBeats
@@ -31,17 +32,21 @@ module acg_acq_job #(
   // Dispatch and checks
   input logic take_i,  // a descriptor is dispatched into this context
   input acg_acq_pkg::job_desc_t desc_i,  // the descriptor's fields
+  input logic take_buf_i,  // with take_i: the code-RAM buffer the job takes
+  input logic [31:0] take_cycles_i,  // with take_i: its job cycles so far
   input logic check_accept_i,  // check result of this context's descriptor, valid in Checked
   input acg_acq_pkg::acq_status_e check_status_i,
   input acg_pkg::sample_idx_t check_n0_i,
   output acg_acq_pkg::job_desc_t desc_o,  // the descriptor held
   output logic free_o,  // no job
   output logic check_o,  // the descriptor is at the checks (state Check)
-  // Correlator ownership
-  input logic owner_i,  // this job owns the correlator in this cycle
-  input logic owner_idle_i,  // no job owns the correlator (for the dispatch cycle)
-  output logic corr_o,  // the job still needs the correlator
-  output logic corr_end_o,  // ... and stops needing it in this cycle
+  // Code buffer and correlator ownership
+  output logic hold_buf_o,  // the job holds its code-RAM buffer
+  output logic buf_o,  // which one
+  input logic owner_i,  // this cycle is one of the job's cycles
+  output logic need_o,  // the job waits for the correlator or for its detection decision
+  output logic pre_issue_o,  // the detection dwell is not yet issued (checks to Ready)
+  output logic zpend_o,  // a dwell of the job is issued and its last Z item not yet taken
   // Product unit
   output logic mul_req_o,  // a product is needed, held until mul_done_i
   output logic [15:0] mul_a_o,  // its operands
@@ -57,7 +62,7 @@ module acg_acq_job #(
   // Dwells
   output logic ready_o,  // the detection dwell waits for its turn
   output logic conf_ready_o,  // the confirmation dwell waits
-  output logic ho_block_o,  // a handover job waits for its detection decision
+  output logic ho_undecided_o,  // a handover job's detection dwell is issued, not decided
   output logic handover_o,  // the job asks for a handover
   output acg_acq_pkg::acq_job_t job_o,  // the dwell to issue next
   input logic run_hs_i,  // the front end took this context's dwell
@@ -206,8 +211,10 @@ module acg_acq_job #(
   logic                                                 ho_ok_q;
   logic          [             15:0]                    ho_chan_q;
   sample_idx_t                                          ho_start_q;
-  logic                                                 corr_d;
-  logic                                                 corr_q;
+  logic                                                 buf_q;
+  logic                                                 hold_buf;
+  logic                                                 zpend_d;
+  logic                                                 zpend_q;
   logic          [             31:0]                    job_cnt_d;
   logic          [             31:0]                    job_cnt_q;
   logic          [             31:0]                    mac_cnt_d;
@@ -457,27 +464,45 @@ module acg_acq_job #(
   `ACG_FFLNR(ho_start_q, ho_start_idx_i, ho_answer_load, clk_i)
 
   // ---------------------------------------------------------------------------------------------
-  // Correlator use and cycle counts
+  // Code buffer, correlator use and cycle counts
   // ---------------------------------------------------------------------------------------------
+  // The buffer is held while a dwell of the job may still read it: to the detection's
+  // completion (done_seen_q) without handover; with handover to the decision without a
+  // confirmation or to the confirmation's completion. Every way to the record releases it.
+  always_comb begin : code_buffer
+    hold_buf = 1'b0;
+    case (state_q)
+      CtxCheck, CtxChecked, CtxSize, CtxLoad, CtxLoadWait, CtxReady, CtxConfReady: hold_buf = 1'b1;
+      CtxDet: hold_buf = desc_q.b0.handover || !done_seen_q;
+      CtxDetEval: hold_buf = desc_q.b0.handover;
+      CtxConf: hold_buf = !done_seen_q;
+      default: ;
+    endcase
+  end
+
   always_comb begin : cycle_counts
-    // The last Z item of the last dwell, or any way to the record, ends the correlator use.
-    corr_end_o = corr_q && ((zend_i && (in_conf || !desc_q.b0.handover))
-              || ((state_d == CtxRecord) && (state_q != CtxRecord)));
-    corr_d = (corr_q && !corr_end_o) || take_i;
+    zpend_d = zpend_q;
+    if (run_hs_i) begin
+      zpend_d = 1'b1;
+    end else if (zend_i) begin
+      zpend_d = 1'b0;
+    end
     job_cnt_d = job_cnt_q + 32'(owner_i);
     mac_cnt_d = mac_cnt_q + 32'(zitem_i);
     if (take_i) begin
-      // Dispatched to an idle correlator, the job counts from its dispatch cycle.
-      job_cnt_d = 32'(owner_idle_i);
+      job_cnt_d = take_cycles_i;
       mac_cnt_d = '0;
     end
   end
 
-  `ACG_FF(corr_q, corr_d, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(buf_q, take_buf_i, take_i, 1'b0, clk_i, rst_ni)
+  `ACG_FF(zpend_q, zpend_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(job_cnt_q, job_cnt_d, '0, clk_i, rst_ni)
   `ACG_FF(mac_cnt_q, mac_cnt_d, '0, clk_i, rst_ni)
 
-  assign corr_o = corr_q;
+  assign hold_buf_o = hold_buf;
+  assign buf_o      = buf_q;
+  assign zpend_o    = zpend_q;
 
   // ---------------------------------------------------------------------------------------------
   // Requests and the dwell to issue
@@ -491,7 +516,11 @@ module acg_acq_job #(
     ready_o = (state_q == CtxReady);
     conf_ready_o = (state_q == CtxConfReady);
     handover_o = desc_q.b0.handover;
-    ho_block_o = desc_q.b0.handover && (state_q inside {CtxDet, CtxDetEval});
+    ho_undecided_o = desc_q.b0.handover && (state_q inside {CtxDet, CtxDetEval});
+    pre_issue_o = (state_q inside {CtxCheck, CtxChecked, CtxSize, CtxLoad, CtxLoadWait, CtxReady});
+    // A job whose dwell is in progress owns the correlator through that dwell (zpend_o); a
+    // handover job's detection decision may still need it for the confirmation.
+    need_o = pre_issue_o || (state_q == CtxConfReady) || ho_undecided_o;
     ho_req_o = (state_q == CtxHoReq);
     ho_wait_o = (state_q == CtxHoWait);
     rec_req_o = (state_q == CtxRecord);
@@ -508,7 +537,7 @@ module acg_acq_job #(
     conf           = (state_q == CtxConfReady);
     job_o          = '0;
     job_o.confirm  = conf;
-    job_o.code_buf = CtxIdx;
+    job_o.code_buf = buf_q;
     job_o.n0       = conf ? n1_q : n0_q;
     for (int unsigned g = 0; g < NG; g++) begin
       job_o.code_len[g] = desc_q.code[g].code_len;
@@ -632,7 +661,16 @@ module acg_acq_job #(
   `ACG_ASSUME(ho_ready_expected, ho_req_ready_i |-> ho_req_o, clk_i, rst_ni)
   `ACG_ASSUME(ho_done_expected, ho_done_i |-> ho_wait_o, clk_i, rst_ni)
   `ACG_ASSUME(rec_expected, rec_done_i |-> rec_req_o, clk_i, rst_ni)
-  `ACG_ASSUME(z_expected, (zitem_i || zend_i) |-> corr_q, clk_i, rst_ni)
+  `ACG_ASSUME(z_expected, (zitem_i || zend_i) |-> zpend_q, clk_i, rst_ni)
+  `ACG_ASSUME(zend_not_with_issue, zend_i |-> !run_hs_i, clk_i, rst_ni)
+  // The buffer is held from the dispatch on, while a dwell of the job is in flight, and while a
+  // confirmation may still come.
+  `ACG_ASSERT(buf_held_at_issue, run_hs_i |-> hold_buf, clk_i, rst_ni)
+  `ACG_ASSERT(buf_held_in_flight, zpend_q |-> hold_buf, clk_i, rst_ni)
+  `ACG_ASSERT(buf_held_to_confirm, (state_q == CtxConfReady) |-> hold_buf, clk_i, rst_ni)
+  `ACG_ASSERT(no_buf_when_free, free_o |-> !hold_buf && !zpend_q, clk_i, rst_ni)
+  // A job that owns a cycle needs the correlator or has a dwell in progress.
+  `ACG_ASSUME(owner_needs, owner_i |-> need_o || zpend_q, clk_i, rst_ni)
   // The handover asks only a confirmed job with a boundary; the answer is a handover status.
   `ACG_ASSERT(ho_confirmed, ho_req_o |-> confirmed_q && wrap_found_q, clk_i, rst_ni)
   `ACG_ASSUME(ho_status_legal,

@@ -18,6 +18,8 @@ package acg_acq_pkg;
   localparam int unsigned DescBytes = DescBeats * BeatBits / 8;
   localparam int unsigned CodeDescMax = 4;  // code descriptions in a descriptor
   localparam int unsigned QueueDepth = 4;  // fetched descriptors waiting for dispatch
+  localparam int unsigned JobContexts = 3;  // jobs held from dispatch to job-done record
+  localparam int unsigned CodeBufs = 2;  // code-RAM buffers of the front end
   localparam int unsigned NumTemplates = 4;  // handover templates
   localparam int unsigned JobRecBeats = 11;  // job-done record
   localparam int unsigned PeakCount = 8;  // peak list entries
@@ -50,6 +52,63 @@ package acg_acq_pkg;
   // Mixed-value width: |M| <= 9 T, signed.
   function automatic int unsigned mwidth(acg_pkg::acg_cfg_t cfg);
     return $clog2(9 * cfg.gc_taps + 1) + 1;
+  endfunction
+
+  // -------------------------------------------------------------------------------------------
+  // Job contexts: a vector over the contexts, the index of one, and their age matrix
+  // -------------------------------------------------------------------------------------------
+  localparam int unsigned CtxIdxWidth = $clog2(JobContexts);
+
+  typedef logic [JobContexts-1:0] ctx_vec_t;
+  typedef logic [CtxIdxWidth-1:0] ctx_idx_t;
+  // older[i][j]: the job in context i was dispatched before the job in context j (meaningful
+  // for two contexts that both hold a job).
+  typedef ctx_vec_t [JobContexts-1:0] ctx_age_t;
+
+  // The context of `set` whose job is the oldest (one-hot, 0 for an empty set).
+  function automatic ctx_vec_t ctx_oldest(ctx_vec_t set, ctx_age_t older);
+    ctx_vec_t pick;
+    for (int unsigned i = 0; i < JobContexts; i++) begin
+      pick[i] = set[i];
+      for (int unsigned j = 0; j < JobContexts; j++) begin
+        if ((j != i) && set[j] && older[j][i]) begin
+          pick[i] = 1'b0;
+        end
+      end
+    end
+    return pick;
+  endfunction
+
+  // The contexts whose job is older than the one in context c.
+  function automatic ctx_vec_t ctx_older_than(int unsigned c, ctx_age_t older);
+    ctx_vec_t vec;
+    for (int unsigned j = 0; j < JobContexts; j++) begin
+      vec[j] = (j != c) && older[j][c];
+    end
+    return vec;
+  endfunction
+
+  // Index of a one-hot context vector (0 for none).
+  function automatic ctx_idx_t ctx_index(ctx_vec_t onehot);
+    ctx_idx_t idx;
+    idx = '0;
+    for (int unsigned i = 0; i < JobContexts; i++) begin
+      idx |= onehot[i] ? CtxIdxWidth'(i) : '0;
+    end
+    return idx;
+  endfunction
+
+  // The lowest set bit of a context vector (one-hot, 0 for none).
+  function automatic ctx_vec_t ctx_lowest(ctx_vec_t set);
+    ctx_vec_t pick;
+    logic     taken;
+    pick  = '0;
+    taken = 1'b0;
+    for (int unsigned i = 0; i < JobContexts; i++) begin
+      pick[i] = set[i] && !taken;
+      taken   = taken || set[i];
+    end
+    return pick;
   endfunction
 
   // -------------------------------------------------------------------------------------------
