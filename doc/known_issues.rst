@@ -119,14 +119,31 @@ Limits of the implementation
   C/N0. The model of the page does not flag the lock at 40 dB-Hz while the floating-point
   reference measures the 25 Hz residual (``test_lock_vs_float.py::test_false_lock_on_the_sideband``,
   an expected failure under pytest); at 50 dB-Hz with the phase centred it is flagged.
-- Acquisition, busy fraction of short and handover jobs: the unit keeps two job contexts, so
-  job k + 2 is dispatched only once job k has sent its record, and a job with ``handover``
-  holds the correlator until its detection is decided (about one final dump, some 1,070 cycles
-  on the handset). Jobs of a few blocks and handover jobs therefore stay below the 90 % target
-  (measured in the wearable unit harness during bring-up: about 74 % for short jobs, 67 % for
-  handover jobs); long jobs reach it (``acq_busy``: 97.9 % wearable, 97.4 % handset;
-  ``top_acq_busy``: 97.7 %). A third job context and a speculative start of the next job
-  would remove the wait.
+- Acquisition, busy fraction of short and handover jobs: the control keeps three job contexts
+  and two code-RAM buffers allocated per job, and starts the next job while a handover job's
+  detection is decided (:doc:`units/acq`, "Job queue", "Throughput and busy fraction"), so it
+  no longer waits between two dwells; what remains is the front end's prefill between two
+  dwells (its core takes a dwell once the one before has left, then shifts T - 1 samples into
+  the data register and C code blocks into the chains), measured from a dwell's last item to
+  the next one's first at 80 to 82 cycles on the wearable, 267 to 270 on the handset with one
+  code and 144 to 146 with four. A dwell of N blocks is then busy at most N T / (N T + that
+  wait): below 90 % under about 12 blocks per dwell on the wearable, 19 on the handset with one
+  code (a handover job's two dwells each count). Removing it needs the front end to prefill the
+  next dwell while the current one runs (a second data register and code chain set, or a
+  parallel window load), an area trade for the front end. Figures of the busy tests of short
+  and handover jobs, before and after this control (same seeds): ``acq_busy_short_w`` 80.8 %
+  both, ``acq_busy_short`` 93.7 % both, ``acq_busy_handover_w`` 62.5 % then 75.3 %,
+  ``acq_busy_handover`` 62.2 % then 88.5 %; long jobs unchanged (``acq_busy``: 97.9 %
+  wearable, 97.4 % handset). A measurement outside the test suite (eight jobs queued at once
+  in the unit harness, not a committed test) found every gap between dwells equal to that
+  prefill, with the unit's own busy fraction: wearable, jobs of four and eight blocks 75.4 %
+  and 86.0 % (unchanged), handover jobs of six blocks without detection 62.6 % then 78.5 %,
+  with confirmation and handover 71.2 % then 82.0 %; handset, handover jobs of 18 blocks
+  without detection 62.8 % then 84.9 %, with confirmation 89.5 %. The three busy tests stay
+  failing with this control (see "Failing tests"), for the prefill: about 81 cycles against
+  the short dwells of ``acq_busy_short_w`` and the four-block handover dwells of
+  ``acq_busy_handover_w``, about 150 cycles (four codes) against the nine-block dwells of
+  ``acq_busy_handover``.
 - Acquisition, area: the figure of merit (gate equivalents per parallel search bin, target
   below 21) is measured only in the wearable configuration, where it misses the target by far
   (``make synth CONFIG=wearable UNIT=acg_acq``: 1,013 GE per bin with the RAM macros, 522
