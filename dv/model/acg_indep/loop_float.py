@@ -148,15 +148,15 @@ class FloatLoop:
         self.t_len = None        # length of the last epoch
         self.rebase(float(carr_hz))
 
-    def rebase(self, carr_hz: float) -> None:
-        """Restart the filter from a carrier frequency (a loop reset): pull-in profile, no
-        phase estimate, no frequency rate."""
+    def rebase(self, carr_hz: float, profile: str = WIDE) -> None:
+        """Restart the filter from a carrier frequency (a loop reset): no phase estimate, no
+        frequency rate, in the given profile (pull-in unless told)."""
         self.freq = carr_hz      # received carrier frequency estimate at t_est (Hz)
         self.rate = 0.0          # its rate (Hz/s)
         self.phase = None        # received carrier phase estimate at t_est (cycles)
         self.t_est = self.t
         self.code_rx = None      # received code phase estimate at t_est (chips)
-        self.profile = WIDE
+        self.profile = profile
         self.profile_epochs = 0
         self.prev = None         # (epoch, window middle, prompt, replica phase) of the last
         self.window = None       # long coherent sum being formed

@@ -19,7 +19,7 @@ from .codes import (e1c_secondary, e5a_i_secondary, e5a_q_secondary,  # noqa: F4
                     mcode_words, nh10, nh20, sec_code_word)
 from .frontend import FeResult, FrontEnd  # noqa: F401
 from .lane import COS_TABLE, SIN_TABLE, CarrierNco, LaneModel, run_channel  # noqa: F401
-from .loop import LoopEngine, LoopRegs, atan2_cordic  # noqa: F401
+from .loop import LoopEngine, LoopRegs, cordic_angle  # noqa: F401
 from .records import pack_epoch_record, unpack_epoch_record  # noqa: F401
 from .sbuf import SampleBuffer, pack_words, read_status, unpack_words  # noqa: F401
 from .signals import Satellite, composite, quantize_signmag  # noqa: F401

@@ -1,6 +1,6 @@
 """The independent floating-point loop (acg_indep.loop_float) against physical truth, on the
-accumulator-level channel of loop_closed.py: the reference the bit-exact model is compared with
-must itself do what loop theory says.
+accumulator-level channel of dv/env/loop_channel.py: the reference the bit-exact model is
+compared with must itself do what loop theory says.
 
 * Thermal phase jitter of the PLL alone (third order, 15 Hz, 1 ms) against the textbook
   sigma = sqrt(Bn / (C/N0) (1 + 1 / (2 T C/N0))) / (2 pi) cycles at 35, 40 and 45 dB-Hz;
@@ -17,13 +17,17 @@ must itself do what loop theory says.
 """
 
 import math
+import sys
+from pathlib import Path
 
 import numpy as np
 import pytest
 
-from acg_indep.corr_float import CA_CHIP_HZ
-from acg_indep.loop_float import TRACK, FloatLoop, LoopBands
-from loop_closed import CA_RATIO, Channel, ca_signal, nominal_chip_hz, run_float
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from acg_indep.corr_float import CA_CHIP_HZ  # noqa: E402
+from acg_indep.loop_float import TRACK, FloatLoop, LoopBands  # noqa: E402
+from env.loop_channel import CA_RATIO, Channel, ca_signal, nominal_chip_hz, run_float  # noqa: E402
 
 DOPPLER = 2500.0
 

@@ -13,6 +13,14 @@ frequency error (Hz) and the code error (received minus replica, chips).
 
 Fingers: 0 early (replica code phase + Dc/2), 1 prompt, 2 late (- Dc/2); the others sit half a
 chip further out than the late one and carry only noise for the loop.
+
+Updates are applied as the channel state RAM and the lane apply them: one of another run
+generation is dropped, a host commit overrides the update for its own boundary, and the update
+for the boundary right after a commit is stale and dropped (the unit page's "Stale updates").
+The lock results the engine reads come from LockSource, a stand-in for the lock unit: the phase
+lock detectors of the tracking-loop thesis (section 3.7.1) on the prompts, bit synchronization
+from a given epoch with the symbol ends at the true bit edges, and false-lock corrections at
+given epochs.
 """
 
 from __future__ import annotations
@@ -75,6 +83,8 @@ class Channel:
         self.n0 = 0
         self.epoch = 0
         self.truth = []            # per epoch: dict of the true errors
+        self.loop_off = False      # run_float: apply no update (enable 0)
+        self.override_words = None  # run_float: (code, carrier) words applied instead
 
     # ---- NCO words ---------------------------------------------------------------------------
     def in_force(self, e: int):
@@ -93,6 +103,8 @@ class Channel:
         target = int(upd["target_epoch"])
         if target in self.host:
             return                 # the host commit for the same boundary wins
+        if target - 1 in self.host and target - 1 > 0:
+            return                 # computed before the commit at the previous boundary: stale
         if target < self.epoch:
             raise AssertionError(f"update for epoch {target} arrived after it started")
         self.words[target] = (int(upd["code_rate"]) & MASK32, int(upd["carr_rate"]) & MASK32)
@@ -179,13 +191,19 @@ def sym_end(epoch: int, epoch_periods: int = 1) -> bool:
     return ((epoch + 1) * epoch_periods) % 20 == 0
 
 
-def run_float(ch: Channel, floop, epochs: int, *, bit_sync_from=None) -> Channel:
+def run_float(ch: Channel, floop, epochs: int, *, bit_sync_from=None, events=None,
+              start=True) -> Channel:
     """Run the floating-point loop (acg_indep.loop_float.FloatLoop, started from the channel's
-    first words) on the channel; its words are rounded to NCO words."""
-    code_w, carr_w = ch.in_force(0)
-    floop.start(word_hz(carr_w, ch.fs), code_word_hz(code_w, ch.fs))
+    first words) on the channel; its words are rounded to NCO words. events maps an epoch to a
+    function (channel, loop) called before it; ch.loop_off (no update applied, as with enable 0)
+    and ch.override_words (the words applied instead) emulate the host's controls."""
+    if start:
+        code_w, carr_w = ch.in_force(0)
+        floop.start(word_hz(carr_w, ch.fs), code_word_hz(code_w, ch.fs))
     for _ in range(epochs):
         e = ch.epoch
+        if events and e in events:
+            events[e](ch, floop)
         ep = ch.next_epoch()
         n = ch.truth[-1]["n"]
         acc = [complex(i, q) for i, q in zip(ep["acc_i"], ep["acc_q"])]
@@ -194,6 +212,73 @@ def run_float(ch: Channel, floop, epochs: int, *, bit_sync_from=None) -> Channel
                    code_word_hz(ep["code_rate"], ch.fs), bit_sync=sync,
                    sym_end=sym_end(e, ch.periods))
         carr, chip = floop.words(e + 2)
-        ch.apply_update({"target_epoch": e + 2, "code_rate": hz_word(chip, ch.fs),
-                         "carr_rate": hz_word(carr, ch.fs)})
+        if ch.override_words is not None:
+            code_w, carr_w = ch.override_words
+        else:
+            code_w, carr_w = hz_word(chip, ch.fs), hz_word(carr, ch.fs)
+        if not ch.loop_off:
+            ch.apply_update({"target_epoch": e + 2, "code_rate": code_w, "carr_rate": carr_w})
     return ch
+
+
+# ---- Lock results (a stand-in for the lock unit) ---------------------------------------------
+LOCK_OPT, LOCK_PESS, LOCK_BIT_SYNC, LOCK_FALSE = 1, 2, 16, 32
+
+
+class LockSource:
+    """lock_info_t of each epoch: the phase lock detectors of the thesis with the lock unit
+    page's counting convention (k2 |I| - |Q| low-passed with k1; good when positive;
+    pessimistic lock on the lp-th consecutive good epoch and lost on the first one without,
+    optimistic lock on the first good epoch and lost on the lo-th consecutive one without),
+    bit_sync from epoch bit_sync_from on with sym_end at the true bit edges, the false-lock flag
+    and correction at the epochs of corrections ({epoch: carr_corr}); `force` overrides the
+    status byte at given epochs ({epoch: status})."""
+
+    def __init__(self, *, k1=0.0247, k2=0.666, lp=50, lo=240, bit_sync_from=None,
+                 corrections=None, force=None, epoch_periods=1):
+        self.k1, self.k2, self.lo, self.lp = k1, k2, lo, lp
+        self.bit_sync_from = bit_sync_from
+        self.corrections = dict(corrections or {})
+        self.force = dict(force or {})
+        self.periods = epoch_periods
+        self.f = 0.0
+        self.opt = False
+        self.pc = self.oc = 0
+        self.log = []
+
+    def lock(self, e: int, prompt: complex) -> dict:
+        self.f += self.k1 * (self.k2 * abs(prompt.real) - abs(prompt.imag) - self.f)
+        good = self.f > 0
+        self.pc = self.pc + 1 if good else 0
+        self.oc = 0 if good else self.oc + 1
+        pess = good and self.pc >= self.lp
+        self.opt = good or (self.opt and self.oc < self.lo)
+        sync = self.bit_sync_from is not None and e >= self.bit_sync_from
+        status = (LOCK_OPT if self.opt else 0) | (LOCK_PESS if pess else 0)
+        status |= LOCK_BIT_SYNC if sync else 0
+        corr = self.corrections.get(e)
+        if corr is not None:
+            status |= LOCK_FALSE
+        status = self.force.get(e, status)
+        lk = {"status": status, "cn0": 0, "sym_end": int(sync and sym_end(e, self.periods)),
+              "sym_valid": 0, "sym_bit": 0, "sym_soft": 0,
+              "fll_corr": int(corr is not None), "carr_corr": int(corr or 0) & MASK32}
+        self.log.append(lk)
+        return lk
+
+
+def run_model(ch: Channel, engine, epochs: int, lock: LockSource, *, events=None) -> list:
+    """Run the bit-exact model (acg_model.loop.LoopEngine, programmed for ch.chan) on the
+    channel with the lock results of `lock`; events maps an epoch to a function called before
+    it (host actions). Returns the model's outputs per epoch."""
+    outs = []
+    for _ in range(epochs):
+        e = ch.epoch
+        if events and e in events:
+            events[e]()
+        ep = ch.next_epoch()
+        lk = lock.lock(e, complex(ep["acc_i"][1], ep["acc_q"][1]))
+        out = engine.process(ep, lk)
+        ch.apply_update(out["update"])
+        outs.append(out)
+    return outs
