@@ -83,15 +83,12 @@ rtl/lock/acg_lock.sv
 
 // Tracking-loop engine
 rtl/loop/acg_loop_pkg.sv
-rtl/loop/acg_loop_delay.sv
-rtl/loop/acg_loop_norm.sv
 rtl/loop/acg_loop_cordic.sv
 rtl/loop/acg_loop_div.sv
-rtl/loop/acg_loop_dll.sv
-rtl/loop/acg_loop_disc.sv
-rtl/loop/acg_loop_term.sv
+rtl/loop/acg_loop_mul.sv
+rtl/loop/acg_loop_front.sv
+rtl/loop/acg_loop_intake.sv
 rtl/loop/acg_loop_filt.sv
-rtl/loop/acg_loop_issue.sv
 rtl/loop/acg_loop_out.sv
 rtl/loop/acg_loop_regs.sv
 rtl/loop/acg_loop.sv

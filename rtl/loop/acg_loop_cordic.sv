@@ -1,11 +1,13 @@
-// Pipelined CORDIC in vectoring mode: the angle of (x, y) in cycles x 2^16 (ATAN2C of
-// doc/units/loop.rst). A left half-plane vector is first turned by half a cycle; in pilot mode
-// that half cycle is added to the angle (four-quadrant atan2), in Costas mode it is not
-// (two-quadrant atan(y/x), insensitive to a sign change of the vector).
+// Iterative CORDIC in vectoring mode: the four-quadrant angle of (x, y) in cycles x 2^16 (ANG of
+// doc/units/loop.rst), two micro-rotations per cycle. A left half-plane vector is first turned
+// by half a cycle (added to the angle); the zero vector gives 0.
 //
-// Latency: 1 + CordicIters cycles (pre-rotation, then one iteration per stage); one vector
-// per cycle. Each stage holds one 20-bit add/subtract on X and Y and one 18-bit on Z.
-// Handshakes: none; valid_o follows valid_i.
+// Sequence: load_i (cycle L) registers the pre-rotated vector; cycles L+1 .. L+7 run iterations
+// 0 .. 13, two per cycle; in cycle L+8 the last iteration (on the angle only) forms angle_o,
+// registered at the end of that cycle, while a new vector may be loaded in the same cycle. One
+// vector per 8 cycles; each cycle holds two chained 20-bit add/subtract steps on X and Y.
+// Latency: angle_o and valid_o from the cycle after L+8.
+// Handshakes: none; load_i at most once per 8 cycles (asserted).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -15,117 +17,130 @@ module acg_loop_cordic #(
 ) (
   input  logic                       clk_i,    // core clock
   input  logic                       rst_ni,   // asynchronous reset, active low
-  input  logic                       valid_i,  // vector valid
+  input  logic                       load_i,   // a vector to convert
+  input  logic                       valid_i,  // it belongs to an epoch (not an empty slot)
   input  logic signed [ InWidth-1:0] x_i,      // x component
   input  logic signed [ InWidth-1:0] y_i,      // y component
-  input  logic                       pilot_i,  // 1: four-quadrant, 0: Costas
-  output logic                       valid_o,  // angle valid
+  output logic                       valid_o,  // angle_o holds a new angle (one cycle)
   output logic signed [OutWidth-1:0] angle_o   // angle, cycles x 2^16
 );
 
   import acg_loop_pkg::*;
 
-  localparam int unsigned Iters = CordicIters;
   localparam int unsigned XyWidth = CordicXyWidth;
   localparam int unsigned ZWidth = CordicZWidth;
+  localparam int unsigned StepCycles = 7;  // cycles of two iterations each
+  localparam int unsigned LastIter = CordicIters - 1;
 
   typedef logic signed [XyWidth-1:0] xy_t;
   typedef logic signed [ZWidth-1:0] z_t;
+  typedef logic [2:0] step_t;
 
-  // X and Y after the last iteration are not needed: only its angle is kept.
-  logic [  Iters:0] valid_q;
-  xy_t  [Iters-1:0] x_q;
-  xy_t  [Iters-1:0] y_q;
-  z_t   [  Iters:0] z_q;
-  xy_t              x_pre;
-  xy_t              y_pre;
-  z_t               z_pre;
+  xy_t   x_d;
+  xy_t   x_q;
+  xy_t   y_d;
+  xy_t   y_q;
+  z_t    z_d;
+  z_t    z_q;
+  logic  zero_q;
+  logic  busy_d;
+  logic  busy_q;
+  logic  pend_valid_q;
+  step_t step_d;
+  step_t step_q;
+  logic  out_load;
+  logic  out_valid_d;
+  logic  out_valid_q;
+  logic signed [OutWidth-1:0] angle_d;
+  logic signed [OutWidth-1:0] angle_q;
+
+  // One micro-rotation of iteration iter.
+  function automatic logic [2*XyWidth+ZWidth-1:0] rotate(xy_t x, xy_t y, z_t z, logic [3:0] iter);
+    xy_t xs;
+    xy_t ys;
+    z_t  za;
+    xs = x >>> iter;
+    ys = y >>> iter;
+    za = z_t'(cordic_atan(32'(iter)));
+    if (!y[XyWidth-1]) begin
+      return {x + ys, y - xs, z + za};
+    end
+    return {x - ys, y + xs, z - za};
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Pre-rotation into the right half-plane and the two guard bits
+  // Load (pre-rotation) and iterations
   // ---------------------------------------------------------------------------------------------
-  always_comb begin : pre_rotation
-    xy_t x_ext;
-    xy_t y_ext;
-    x_ext = xy_t'(x_i) <<< CordicGuardBits;
-    y_ext = xy_t'(y_i) <<< CordicGuardBits;
-    x_pre = x_ext;
-    y_pre = y_ext;
-    z_pre = '0;
-    if (x_i[InWidth-1]) begin
-      x_pre = -x_ext;
-      y_pre = -y_ext;
-      z_pre = pilot_i ? z_t'(CordicHalfCycle) : '0;
+  always_comb begin : iterate
+    xy_t        x_ext;
+    xy_t        y_ext;
+    xy_t        x_a;
+    xy_t        y_a;
+    z_t         z_a;
+    logic [3:0] iter;
+    x_ext  = xy_t'(x_i) <<< CordicGuardBits;
+    y_ext  = xy_t'(y_i) <<< CordicGuardBits;
+    x_d    = x_q;
+    y_d    = y_q;
+    z_d    = z_q;
+    step_d = step_q;
+    busy_d = busy_q;
+    iter   = {step_q, 1'b0};
+    {x_a, y_a, z_a} = rotate(x_q, y_q, z_q, iter);
+    if (busy_q) begin
+      {x_d, y_d, z_d} = rotate(x_a, y_a, z_a, iter + 4'd1);
+      step_d = step_q + 1'b1;
+      busy_d = (32'(step_q) != StepCycles - 1);
+    end
+    if (load_i) begin
+      x_d    = x_i[InWidth-1] ? -x_ext : x_ext;
+      y_d    = x_i[InWidth-1] ? -y_ext : y_ext;
+      z_d    = x_i[InWidth-1] ? z_t'(CordicHalfCycle) : '0;
+      step_d = '0;
+      busy_d = 1'b1;
     end
   end
 
-  `ACG_FF(valid_q[0], valid_i, 1'b0, clk_i, rst_ni)
-  `ACG_FFLNR(x_q[0], x_pre, valid_i, clk_i)
-  `ACG_FFLNR(y_q[0], y_pre, valid_i, clk_i)
-  `ACG_FFLNR(z_q[0], z_pre, valid_i, clk_i)
+  // The step after the last pair: iteration 14 acts on the angle only.
+  assign out_load = !busy_q && pend_valid_q;
 
-  // ---------------------------------------------------------------------------------------------
-  // Iterations: rotate towards y = 0 by +-atan(2^-i); Z wraps modulo one cycle
-  // ---------------------------------------------------------------------------------------------
-  for (genvar iter = 0; iter < Iters; iter++) begin : gen_iter
-    logic y_neg;
-    z_t   z_next;
-
-    assign y_neg = y_q[iter][XyWidth-1];
-
-    always_comb begin : angle
-      z_t step;
-      step   = z_t'(cordic_atan(iter));
-      z_next = y_neg ? (z_q[iter] - step) : (z_q[iter] + step);
-    end
-
-    `ACG_FF(valid_q[iter+1], valid_q[iter], 1'b0, clk_i, rst_ni)
-    `ACG_FFLNR(z_q[iter+1], z_next, valid_q[iter], clk_i)
-
-    // The last iteration needs only its angle.
-    if (iter < Iters - 1) begin : gen_xy
-      xy_t x_next;
-      xy_t y_next;
-
-      always_comb begin : rotate
-        xy_t x_shift;
-        xy_t y_shift;
-        x_shift = x_q[iter] >>> iter;
-        y_shift = y_q[iter] >>> iter;
-        if (!y_neg) begin
-          x_next = x_q[iter] + y_shift;
-          y_next = y_q[iter] - x_shift;
-        end else begin
-          x_next = x_q[iter] - y_shift;
-          y_next = y_q[iter] + x_shift;
-        end
-      end
-
-      `ACG_FFLNR(x_q[iter+1], x_next, valid_q[iter], clk_i)
-      `ACG_FFLNR(y_q[iter+1], y_next, valid_q[iter], clk_i)
-    end
+  always_comb begin : result
+    z_t z_last;
+    z_last = y_q[XyWidth-1] ?
+      (z_q - z_t'(cordic_atan(LastIter))) : (z_q + z_t'(cordic_atan(LastIter)));
+    angle_d = zero_q ? '0 : OutWidth'(z_last >>> CordicGuardBits);
+    out_valid_d = out_load;
   end
 
-  // Result: floor(Z / 4), the guard bits of the angle dropped.
-  assign valid_o = valid_q[Iters];
-  assign angle_o = z_q[Iters][ZWidth-1:ZWidth-OutWidth];
+  `ACG_FFLNR(x_q, x_d, load_i || busy_q, clk_i)
+  `ACG_FFLNR(y_q, y_d, load_i || busy_q, clk_i)
+  `ACG_FFLNR(z_q, z_d, load_i || busy_q, clk_i)
+  `ACG_FFLNR(zero_q, (x_i == '0) && (y_i == '0), load_i, clk_i)
+  `ACG_FF(step_q, step_d, '0, clk_i, rst_ni)
+  `ACG_FF(busy_q, busy_d, 1'b0, clk_i, rst_ni)
+  // pend_valid_q: a loaded vector of an epoch waits for its result step.
+  `ACG_FF(pend_valid_q, load_i ? valid_i : (out_load ? 1'b0 : pend_valid_q), 1'b0, clk_i, rst_ni)
+  `ACG_FF(out_valid_q, out_valid_d, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(angle_q, angle_d, out_load, clk_i)
+
+  assign valid_o = out_valid_q;
+  assign angle_o = angle_q;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------------
-  `ACG_ASSERT_INIT(check_z_width, ZWidth == OutWidth + 2)
-  `ACG_ASSERT_INIT(check_xy_width, XyWidth >= InWidth + CordicGuardBits + 2)
+  `ACG_ASSERT_INIT(check_iters, 2 * StepCycles + 1 == CordicIters)
+  `ACG_ASSERT_INIT(check_width, OutWidth == CordicZWidth - CordicGuardBits)
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(valid_known, !$isunknown(valid_i), clk_i, rst_ni)
-  `ACG_ASSERT(input_known, valid_i |-> !$isunknown({x_i, y_i, pilot_i}), clk_i, rst_ni)
-  // After the pre-rotation X is never negative, and the gain keeps X below 2^19.
-  for (genvar iter = 0; iter < Iters; iter++) begin : gen_x_check
-    `ACG_ASSERT(x_not_negative, valid_q[iter] |-> !x_q[iter][XyWidth-1], clk_i, rst_ni)
-  end
+  `ACG_ASSERT(load_known, !$isunknown({load_i, valid_i}), clk_i, rst_ni)
+  // A new vector only when the previous one has finished its iterations.
+  `ACG_ASSERT(load_when_free, load_i |-> !busy_q, clk_i, rst_ni)
+  `ACG_ASSERT(input_known, load_i && valid_i |-> !$isunknown({x_i, y_i}), clk_i, rst_ni)
+  `ACG_ASSERT(step_bound, 32'(step_q) <= StepCycles, clk_i, rst_ni)
 `endif
 
 endmodule

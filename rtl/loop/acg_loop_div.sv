@@ -1,94 +1,142 @@
-// Pipelined restoring divider: quot_o = floor(num_i * 2^15 / den_i) for num_i <= den_i, a
-// fraction in 0 .. 2^15 (16 quotient bits, the first one the integer bit).
+// Iterative restoring divider with the DLL's sign and limit (doc/units/loop.rst, "Code
+// discriminator"): err_o = +-min(floor(r * 2^15 / d), 2^15 - 1), the sign of neg, for r <= d;
+// 0 when d = 0.
 //
-// Quotient bit 15 compares num_i itself with den_i; every later bit doubles the partial
-// remainder first. Each step is one 17-bit subtract and a select; StepsPerStage steps share a
-// pipeline stage: 1 (the default) at the core clock, where a stage holds one add; values above
-// 1 are for slower clocks only. den_i = 0 gives all quotient bits set (the caller treats it).
-// Latency: 16 / StepsPerStage cycles (16 with the default 1); one division per cycle.
-// Handshakes: none; valid_o follows valid_i.
+// Sequence: load_i (cycle L) takes r, d and the sign and forms quotient bit 15 (r = d); cycles
+// L+1 .. L+7 form bits 14 .. 1, two per cycle (each a 17-bit subtract and a select); in cycle
+// L+8 bit 0 is formed with the result, registered at the end of that cycle, while new operands
+// may be loaded in the same cycle. One division per 8 cycles.
+// Latency: err_o and valid_o from the cycle after L+8.
+// Handshakes: none; load_i at most once per 8 cycles (asserted).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
 module acg_loop_div #(
-  parameter int unsigned StepsPerStage = 1,  // quotient bits per pipeline stage
   localparam int unsigned Width = acg_loop_pkg::DivWidth,
-  localparam int unsigned NumStages = Width / StepsPerStage
+  localparam int unsigned ErrWidth = acg_loop_pkg::ErrWidth
 ) (
-  input  logic             clk_i,    // core clock
-  input  logic             rst_ni,   // asynchronous reset, active low
-  input  logic             valid_i,  // operands valid
-  input  logic [Width-1:0] num_i,    // dividend, at most den_i
-  input  logic [Width-1:0] den_i,    // divisor
-  output logic             valid_o,  // quotient valid
-  output logic [Width-1:0] quot_o    // floor(num_i * 2^15 / den_i)
+  input  logic                       clk_i,    // core clock
+  input  logic                       rst_ni,   // asynchronous reset, active low
+  input  logic                       load_i,   // operands to divide
+  input  logic                       valid_i,  // they belong to an epoch
+  input  logic        [   Width-1:0] r_i,      // dividend, at most d_i
+  input  logic        [   Width-1:0] d_i,      // divisor
+  input  logic                       neg_i,    // result negative
+  output logic                       valid_o,  // err_o holds a new value (one cycle)
+  output logic signed [ErrWidth-1:0] err_o     // signed ratio x 2^15
 );
 
-  typedef logic [Width:0] rem_t;  // partial remainder (< 2 den after doubling)
+  localparam int unsigned StepCycles = 7;  // cycles of two quotient bits each
+  localparam logic [Width-1:0] QuotMax = {1'b0, {(Width - 1) {1'b1}}};
+
+  typedef logic [Width:0] rem_t;  // doubled remainder (< 2 d)
   typedef logic [Width-1:0] word_t;
+  typedef logic [2:0] step_t;
 
-  logic  [NumStages:0] valid_q;
-  rem_t  [NumStages:0] rem_q;
-  word_t [NumStages:0] den_q;
-  word_t [NumStages:0] quot_q;
+  word_t rem_d;  // partial remainder, below the divisor
+  word_t rem_q;
+  word_t den_q;
+  word_t quot_d;
+  word_t quot_q;
+  logic neg_q;
+  logic busy_d;
+  logic busy_q;
+  logic pend_valid_q;
+  step_t step_d;
+  step_t step_q;
+  logic out_load;
+  logic signed [ErrWidth-1:0] err_d;
+  logic signed [ErrWidth-1:0] err_q;
+  logic out_valid_q;
 
-  assign valid_q[0] = valid_i;
-  assign rem_q[0]   = rem_t'(num_i);
-  assign den_q[0]   = den_i;
-  assign quot_q[0]  = '0;
-
-  for (genvar stage = 0; stage < NumStages; stage++) begin : gen_stage
-    rem_t  rem_next;
-    word_t quot_next;
-
-    always_comb begin : restoring_steps
-      rem_t trial;
-      rem_next  = rem_q[stage];
-      quot_next = quot_q[stage];
-      for (int unsigned step = 0; step < StepsPerStage; step++) begin
-        // The first quotient bit of the division takes the dividend as it is.
-        if ((stage == 0) && (step == 0)) begin
-          trial = rem_next;
-        end else begin
-          trial = rem_next << 1;
-        end
-        quot_next = quot_next << 1;
-        if (trial >= rem_t'(den_q[stage])) begin
-          rem_next     = trial - rem_t'(den_q[stage]);
-          quot_next[0] = 1'b1;
-        end else begin
-          rem_next = trial;
-        end
-      end
+  // One restoring step: double the remainder, subtract the divisor when it fits.
+  function automatic logic [Width:0] div_step(word_t rem, word_t den);
+    rem_t  dbl;
+    word_t diff;
+    // The difference is below 2^16 whenever it is taken, so it is exact modulo 2^16.
+    dbl  = {rem, 1'b0};
+    diff = dbl[Width-1:0] - den;
+    if (dbl >= rem_t'(den)) begin
+      return {diff, 1'b1};
     end
+    return {dbl[Width-1:0], 1'b0};
+  endfunction
 
-    `ACG_FF(valid_q[stage+1], valid_q[stage], 1'b0, clk_i, rst_ni)
-    `ACG_FFLNR(rem_q[stage+1], rem_next, valid_q[stage], clk_i)
-    `ACG_FFLNR(den_q[stage+1], den_q[stage], valid_q[stage], clk_i)
-    `ACG_FFLNR(quot_q[stage+1], quot_next, valid_q[stage], clk_i)
+  // ---------------------------------------------------------------------------------------------
+  // Load and steps
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : steps
+    word_t rem_a;
+    logic bit_a;
+    logic bit_b;
+    int unsigned pos;
+    rem_d  = rem_q;
+    quot_d = quot_q;
+    step_d = step_q;
+    busy_d = busy_q;
+    pos    = Width - 2 - 2 * 32'(step_q);
+    {rem_a, bit_a} = div_step(rem_q, den_q);
+    {rem_d, bit_b} = div_step(rem_a, den_q);
+    if (busy_q) begin
+      quot_d[pos]   = bit_a;
+      quot_d[pos-1] = bit_b;
+      step_d        = step_q + 1'b1;
+      busy_d        = (32'(step_q) != StepCycles - 1);
+    end else begin
+      rem_d = rem_q;
+    end
+    if (load_i) begin
+      quot_d          = '0;
+      quot_d[Width-1] = (r_i == d_i) && (d_i != '0);
+      rem_d           = (r_i == d_i) ? '0 : r_i;
+      step_d          = '0;
+      busy_d          = 1'b1;
+    end
   end
 
-  assign valid_o = valid_q[NumStages];
-  assign quot_o  = quot_q[NumStages];
+  assign out_load = !busy_q && pend_valid_q;
+
+  always_comb begin : result
+    word_t unused_rem;
+    logic  bit_0;
+    word_t quot;
+    word_t mag;
+    {unused_rem, bit_0} = div_step(rem_q, den_q);
+    quot = {quot_q[Width-1:1], bit_0};
+    mag = (quot > QuotMax) ? QuotMax : quot;
+    if (den_q == '0) begin
+      mag = '0;
+    end
+    err_d = neg_q ? -$signed(mag) : $signed(mag);
+  end
+
+  `ACG_FFLNR(rem_q, rem_d, load_i || busy_q, clk_i)
+  `ACG_FFLNR(quot_q, quot_d, load_i || busy_q, clk_i)
+  `ACG_FFLNR(den_q, d_i, load_i, clk_i)
+  `ACG_FFLNR(neg_q, neg_i, load_i, clk_i)
+  `ACG_FF(step_q, step_d, '0, clk_i, rst_ni)
+  `ACG_FF(busy_q, busy_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(pend_valid_q, load_i ? valid_i : (out_load ? 1'b0 : pend_valid_q), 1'b0, clk_i, rst_ni)
+  `ACG_FF(out_valid_q, out_load, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(err_q, err_d, out_load, clk_i)
+
+  assign valid_o = out_valid_q;
+  assign err_o   = err_q;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------------
-  `ACG_ASSERT_INIT(check_steps, (StepsPerStage >= 1) && (Width % StepsPerStage == 0))
+  `ACG_ASSERT_INIT(check_steps, 2 * StepCycles + 2 == Width)
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(valid_known, !$isunknown(valid_i), clk_i, rst_ni)
-  `ACG_ASSERT(input_known, valid_i |-> !$isunknown({num_i, den_i}), clk_i, rst_ni)
-  `ACG_ASSERT(num_in_range, valid_i |-> (num_i <= den_i), clk_i, rst_ni)
-  // The partial remainder stays below the divisor after every stage (restoring invariant).
-  for (genvar stage = 1; stage <= NumStages; stage++) begin : gen_rem_check
-    `ACG_ASSERT(rem_below_den,
-                valid_q[stage] && (den_q[stage] != '0) |-> rem_q[stage] < rem_t'(den_q[stage]),
-                clk_i, rst_ni)
-  end
+  `ACG_ASSERT(load_known, !$isunknown({load_i, valid_i}), clk_i, rst_ni)
+  `ACG_ASSERT(load_when_free, load_i |-> !busy_q, clk_i, rst_ni)
+  `ACG_ASSERT(operands_ordered, load_i && valid_i |-> r_i <= d_i, clk_i, rst_ni)
+  `ACG_ASSERT(remainder_bound, busy_q |-> rem_q < den_q || den_q == '0, clk_i, rst_ni)
+  `ACG_ASSERT(step_bound, 32'(step_q) <= StepCycles, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -1,687 +1,730 @@
-// Loop filters and NCO words of the tracking-loop engine (doc/units/loop.rst, "Initialization
-// epochs", "Loop filters", "NCO write-back", "Pull-in profile").
+// Filter of the tracking-loop engine (doc/units/loop.rst, "Carrier filter" to "Update
+// written"): discriminators from the prompt angle, the predictive carrier filter across the
+// two-boundary delay, the code filter, the NCO words with aiding, override and hold updates,
+// and the state written back. Two shared multipliers (acg_loop_mul) carry every product.
 //
-// Function: per epoch, from e_p, e_f, e_d and the channel's profile, aiding and override
-// parameters and filter state: the FLL-assisted carrier filter (A, V), the code filter (C),
-// the carrier and code words and the loop update; the new state is written back.
-// Timing (cycle u: valid_i): u reads the profile and state RAMs; u+1 applies the
-// initialization and selects the set; u+2 looks up the coefficients; u+3, u+4 form the terms
-// (acg_loop_term); u+5 .. u+10 update C, A and V; u+11 writes the state; u+11 .. u+13 the
-// carrier output; u+13 reads the aiding RAM; u+14 .. u+17 the NCO sums and the carrier-aiding
-// product; u+17 reads the override RAM; u+18 clamps and selects. Every stage holds at most
-// one adder level (a multiplexer or saturation may follow it) or one multiplier level.
-// Latency: FiltLatency = 19 cycles from valid_i to valid_o; one epoch per cycle.
-// State RAM: read at u and written at u+11 for the same channel; the caller keeps epochs of
-// one channel out of the pipeline until valid_o of the previous one (interlock).
-// Handshakes: none; valid_o follows valid_i.
+// Schedule (offsets from the claim, acg_loop_pkg): the record entry's side fields are read at
+// TSideARd, context word 1 at TWord1Rd; discriminators and record fields at TDisc; predictions
+// at TPred; innovations at TFll and TNu; corrections at TPNew .. TANew; word 1 written at
+// TWord1Wr; the command and its NCO word at TV .. TFc; words 3 and 2 and the entry re-read at
+// TWord3LRd, TWord2LRd, TSideBRd; code aiding TKaHiIssue .. TKa; the update and word 2 at TPush.
+// Multiplier A issues at offsets 20, 23 .. 27, 29, 30 and multiplier B at 28, 30, 34, 37, 41,
+// 43: one product each per offset modulo 8. A register is read at most 8 cycles after it is
+// written; the values living longer sit in two banks indexed by the slot's parity.
+// Latency: the update is pushed at TPush.
+// Handshakes: none; the update queue has room (the intake reserved it).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
 module acg_loop_filt #(
   parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
-  localparam int unsigned ChanWidth = $clog2(Cfg.num_channels),
-  localparam int unsigned LaneWidth = (Cfg.num_lanes > 1) ? $clog2(Cfg.num_lanes) : 1,
-  localparam int unsigned ErrWidth = acg_loop_pkg::ErrWidth,
-  localparam int unsigned RateWidth = acg_loop_pkg::RateWidth,
-  localparam int unsigned EpochWidth = acg_pkg::EpochIdxWidth
+  parameter type loop_upd_t = acg_loop_pkg::loop_upd_t,  // update to a lane
+  parameter type entry_t = logic,  // record-buffer entry: side fields and epoch
+  localparam int unsigned CtxWidth = acg_loop_pkg::CtxWidth,
+  localparam int unsigned NumSets = acg_loop_pkg::SetsPerBand * Cfg.num_bands,
+  localparam int unsigned TLast = acg_loop_pkg::TLast,
+  localparam int unsigned ErrWidth = acg_loop_pkg::ErrWidth
 ) (
   input logic clk_i,  // core clock
-  input logic rst_ni,  // asynchronous reset, active low
-  // Epoch in (aligned with the discriminator outputs)
-  input logic valid_i,  // an epoch enters
-  input logic [ChanWidth-1:0] chan_i,  // channel
-  input logic [LaneWidth-1:0] lane_i,  // lane of the channel
-  input logic [EpochWidth-1:0] epoch_idx_i,  // epoch index
-  input logic init_i,  // initialization epoch
-  input logic enable_i,  // the loop writes updates
-  input logic override_i,  // updates carry override words
-  input logic overrun_i,  // the channel stopped
-  input logic [RateWidth-1:0] code_rate_i,  // code word used in the epoch
-  input logic [RateWidth-1:0] carr_rate_i,  // carrier word used in the epoch
-  input logic signed [ErrWidth-1:0] err_phase_i,  // e_p
-  input logic signed [ErrWidth-1:0] err_freq_i,  // e_f
+  input logic rst_ni,  // asynchronous reset
+  // Slot schedule
+  input logic [TLast:0] at_i,  // offset t of a valid epoch
+  input logic [acg_loop_pkg::SlotWidth-1:0] win_i,  // slot counter
+  // Inputs
+  input entry_t entry_i,  // record entry read
+  input logic [CtxWidth-1:0] ctx_rd_data_i,  // context word read
+  input logic signed [ErrWidth-1:0] th_i,  // prompt angle
   input logic signed [ErrWidth-1:0] err_code_i,  // e_d
-  // Coefficient table (register flops)
-  input acg_loop_pkg::loop_coef_table_t coef_table_i,  // LoopSets sets
-  // Parameter RAMs (read latency 1)
-  output logic prof_rd_req_o,  // profile group
-  output logic [ChanWidth-1:0] prof_rd_addr_o,
-  input acg_loop_pkg::loop_prof_t prof_rd_data_i,
-  output logic aid_rd_req_o,  // aiding group
-  output logic [ChanWidth-1:0] aid_rd_addr_o,
-  input acg_loop_pkg::loop_aid_t aid_rd_data_i,
-  output logic ovr_rd_req_o,  // override group
-  output logic [ChanWidth-1:0] ovr_rd_addr_o,
-  input acg_loop_pkg::loop_ovr_t ovr_rd_data_i,
-  // Filter state RAM
-  output logic st_rd_req_o,  // read the channel's state
-  output logic [ChanWidth-1:0] st_rd_addr_o,
-  input acg_loop_pkg::loop_state_t st_rd_data_i,
-  output logic st_wr_req_o,  // write the new state
-  output logic [ChanWidth-1:0] st_wr_addr_o,
-  output acg_loop_pkg::loop_state_t st_wr_data_o,
-  // Result
-  output logic valid_o,  // the epoch leaves the engine
-  output logic [ChanWidth-1:0] chan_o,  // its channel (interlock)
-  output logic [LaneWidth-1:0] lane_o,  // its lane
-  output logic upd_o,  // a loop update is written
-  output logic [EpochWidth-1:0] target_o,  // target epoch of the update
-  output logic [RateWidth-1:0] code_rate_o,  // update words
-  output logic [RateWidth-1:0] carr_rate_o
+  input acg_loop_pkg::loop_coef_set_t [NumSets-1:0] coefs_i,  // coefficient sets
+  // Record fields (TDisc)
+  output logic fields_valid_o,
+  output acg_loop_pkg::loop_fields_t fields_o,
+  // Context RAM writes (word 1 at TWord1Wr, word 2 at TPush)
+  output logic ctx_wr_req_o,
+  output logic [acg_loop_pkg::CtxWordBits-1:0] ctx_wr_word_o,
+  output logic [CtxWidth-1:0] ctx_wr_data_o,
+  // Update (TPush)
+  output logic upd_push_o,  // an update
+  output logic upd_release_o,  // no update
+  output logic upd_lane_o,  // lane bit
+  output loop_upd_t upd_o
 );
 
   import acg_loop_pkg::*;
 
-  localparam int unsigned Latency = 19;
-  localparam int unsigned StWrStage = 11;  // state write
-  localparam int unsigned AidRdStage = 13;  // aiding RAM read
-  localparam int unsigned BaseStage = 14;  // base words used
-  localparam int unsigned OvrRdStage = 17;  // override RAM read
-  localparam int unsigned Frac = StateFracBits;
-  localparam int unsigned WideWidth = VelWidth + 4;
-  localparam logic [CountWidth-1:0] CountMax = '1;
+  localparam int unsigned SetIdxWidth = $clog2(NumSets);
+  localparam int unsigned MulA = 25;
+  localparam int unsigned MulB = 23;
+  localparam int unsigned MulRes = 64;
+  localparam int unsigned ShWidth = 7;
+  localparam int unsigned CodeSumWidth = 37;
 
   typedef logic signed [WideWidth-1:0] wide_t;
-  typedef logic signed [AccelWidth-1:0] accel_t;
-  typedef logic signed [VelWidth-1:0] vel_t;
-  typedef logic signed [TermWidth-1:0] term_t;
-  typedef logic signed [RateWidth-1:0] rate_t;
+  typedef logic signed [WideWidth+1:0] ext_t;  // exact sums of a 48-bit and a 46-bit value
   typedef logic signed [ErrWidth-1:0] err_t;
-  typedef logic [SetWidth-1:0] set_t;
+  typedef logic signed [MulA-1:0] mul_a_t;
+  typedef logic signed [MulB-1:0] mul_b_t;
+  typedef logic signed [ShWidth-1:0] mul_sh_t;
+  typedef logic signed [MulRes-1:0] mul_res_t;
+  typedef logic [RateWidth-1:0] word_t;
+  typedef logic signed [CodeSumWidth-1:0] csum_t;
 
-  // sat_n: clamp to -2^(n-1) .. 2^(n-1) - 1 (comparisons with constants: sign-bit checks).
-  function automatic wide_t saturate(wide_t value, int unsigned width);
-    wide_t hi;
-    wide_t lo;
-    hi = (wide_t'(1) <<< (width - 1)) - wide_t'(1);
-    lo = ~hi;
-    return (value > hi) ? hi : ((value < lo) ? lo : value);
+  // Half-cycle reduction h(x) = wrap_15(x) of a 2^-16-cycle angle.
+  function automatic err_t half(err_t x);
+    return {x[ErrWidth-2], x[ErrWidth-2:0]};
+  endfunction
+
+  // Saturation of a sum to the 48-bit state.
+  function automatic wide_t sat_wide(logic signed [MulRes-1:0] x);
+    if (x > mul_res_t'({1'b0, {(WideWidth - 1) {1'b1}}})) begin
+      return {1'b0, {(WideWidth - 1) {1'b1}}};
+    end
+    if (x < -mul_res_t'({1'b0, 1'b1, {(WideWidth - 1) {1'b0}}})) begin
+      return {1'b1, {(WideWidth - 1) {1'b0}}};
+    end
+    return x[WideWidth-1:0];
+  endfunction
+
+  // Coefficient exponents: gains (shift at least GainMinShift) and plain scales.
+  function automatic mul_sh_t gain_shift(logic [CoefShiftWidth-1:0] shift, int unsigned frac);
+    int signed eff;
+    eff = (32'(shift) < GainMinShift) ? GainMinShift : 32'(shift);
+    return mul_sh_t'($signed(frac) - eff);
+  endfunction
+
+  function automatic mul_sh_t scale_shift(logic [CoefShiftWidth-1:0] shift, int unsigned frac);
+    return mul_sh_t'($signed(frac) - $signed(32'(shift)));
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Side-band chains: ctl_q[k], base_q[k] and count_q[k] are visible in cycle u+k
+  // Side fields: read A (TSideARd + 1), copied at TF3Issue and TGIssue + 1, read B at TSideBRd + 1
   // ---------------------------------------------------------------------------------------------
+  // The epoch fields of the late stages (read B).
   typedef struct packed {
-    logic [ChanWidth-1:0]  chan;
-    logic [LaneWidth-1:0]  lane;
-    logic                  upd;            // enable and not overrun
-    logic                  host_override;
-    logic [EpochWidth-1:0] target;
-  } ctl_t;
+    loop_side_t                        side;
+    logic [$bits(upd_o.chan)-1:0]      chan;
+    acg_pkg::chan_gen_t                gen;
+    logic [acg_pkg::EpochIdxWidth-1:0] epoch_idx;
+    logic [RateWidth-1:0]              carr_rate;
+    logic [RateWidth-1:0]              code_rate;
+    logic [RateWidth-1:0]              carr_corr;
+  } late_t;
 
-  // Base words and the aiding ratio (profile group), from u+1 to the NCO sums.
-  typedef struct packed {
-    logic [RateWidth-1:0]  base_code;  // BK
-    logic [RateWidth-1:0]  base_carr;  // BC
-    logic [RatioWidth-1:0] ratio;      // R
-  } base_t;
+  loop_side_t     sa;  // TSideARd + 2 .. TF3Issue
+  loop_side_t     sb;  // TF3Issue + 1 .. TGIssue + 1
+  loop_side_t     sc;  // TGIssue + 2 .. TSideBRd + 1
+  late_t          ld_q;  // TSideBRd + 2 .. TWords
+  loop_side_t     sd;
+  late_t          late_in;
+  loop_coef_set_t cs_a;  // the coefficient set of each stage
+  loop_coef_set_t cs_b;
+  loop_coef_set_t cs_c;
+  logic           unused_entry;
+  logic           unused_side;
 
-  logic  [  Latency:1]                 valid_q;
-  ctl_t  [  Latency:1]                 ctl_q;
-  base_t [BaseStage:2]                 base_q;
-  logic  [StWrStage:2][CountWidth-1:0] count_q;
-  ctl_t                                ctl_in;
-
-  assign ctl_in.chan          = chan_i;
-  assign ctl_in.lane          = lane_i;
-  assign ctl_in.upd           = enable_i && !overrun_i;
-  assign ctl_in.host_override = override_i;
-  assign ctl_in.target        = epoch_idx_i + 32'd2;
-
-  `ACG_FF(valid_q[1], valid_i, 1'b0, clk_i, rst_ni)
-  `ACG_FFLNR(ctl_q[1], ctl_in, valid_i, clk_i)
-
-  for (genvar stage = 2; stage <= Latency; stage++) begin : gen_ctl_chain
-    `ACG_FF(valid_q[stage], valid_q[stage-1], 1'b0, clk_i, rst_ni)
-    `ACG_FFLNR(ctl_q[stage], ctl_q[stage-1], valid_q[stage-1], clk_i)
+  always_comb begin : late_fields
+    late_in.side      = entry_i.side;
+    late_in.chan      = entry_i.le.epoch.chan;
+    late_in.gen       = entry_i.le.epoch.gen;
+    late_in.epoch_idx = entry_i.le.epoch.epoch_idx;
+    late_in.carr_rate = entry_i.le.epoch.carr_rate;
+    late_in.code_rate = entry_i.le.epoch.code_rate;
+    late_in.carr_corr = entry_i.le.lock.carr_corr;
   end
 
-  for (genvar stage = 3; stage <= BaseStage; stage++) begin : gen_base_chain
-    `ACG_FFLNR(base_q[stage], base_q[stage-1], valid_q[stage-1], clk_i)
+  `ACG_FFLNR(sa, entry_i.side, at_i[TSideARd+1], clk_i)
+  `ACG_FFLNR(sb, sa, at_i[TF3Issue], clk_i)
+  `ACG_FFLNR(sc, sb, at_i[TGIssue+1], clk_i)
+  `ACG_FFLNR(ld_q, late_in, at_i[TSideBRd+1], clk_i)
+
+  assign sd = ld_q.side;
+  assign cs_a = coefs_i[sa.set[SetIdxWidth-1:0]];
+  assign cs_b = coefs_i[sb.set[SetIdxWidth-1:0]];
+  assign cs_c = coefs_i[sc.set[SetIdxWidth-1:0]];
+
+  // Each stage reads the side fields it needs; the rest of the entry is the record's.
+  assign unused_entry = ^entry_i;
+  assign unused_side = ^{sa, sb, sc, sd};
+
+  // ---------------------------------------------------------------------------------------------
+  // Multipliers: one issue per offset modulo 8 each
+  // ---------------------------------------------------------------------------------------------
+  logic                         ma_valid;
+  mul_a_t                       ma_a;
+  mul_b_t                       ma_b;
+  mul_sh_t                      ma_sh;
+  mul_res_t                     ma_res;
+  logic                         mb_valid;
+  mul_a_t                       mb_a;
+  mul_b_t                       mb_b;
+  mul_sh_t                      mb_sh;
+  mul_res_t                     mb_res;
+
+  // Operand registers of later multiplications (declared before use in the issue blocks).
+  err_t                         nu_q;
+  err_t                         nf_q;
+  wide_t                        s_cur;
+  logic signed [DeltaWidth-1:0] vq_q;
+  err_t                         pc_q;
+  logic signed [   RateWidth:0] psum_q;  // P = HC + FC, 33 bits
+  ctx_base_t                    w2l_q;
+  err_t                         nu_d;
+  err_t                         pc_d;
+  logic signed [ RateWidth-1:0] fc_d;
+  logic        [ RateWidth-1:0] bkn_d;
+  loop_words_t                  alt_d;
+
+  always_comb begin : mul_a_issue
+    wide_t sq;
+    sq       = s_cur >>> 16;
+    ma_valid = 1'b1;
+    ma_a     = '0;
+    ma_b     = '0;
+    ma_sh    = '0;
+    case (1'b1)
+      at_i[TYIssue]: begin
+        ma_a = mul_a_t'(sa.d);
+        ma_b = mul_b_t'($unsigned(sa.n));
+      end
+      at_i[TT6Issue]: begin
+        ma_a  = mul_a_t'(err_code_i);
+        ma_b  = mul_b_t'($unsigned(cs_a[CoefD6].mant));
+        ma_sh = scale_shift(cs_a[CoefD6].shift, CodeFracBits);
+      end
+      at_i[TT7Issue]: begin
+        ma_a  = mul_a_t'(err_code_i);
+        ma_b  = mul_b_t'($unsigned(cs_a[CoefD7].mant));
+        ma_sh = scale_shift(cs_a[CoefD7].shift, CodeFracBits);
+      end
+      at_i[TQIssue]: begin
+        // sat_24 of the symbol sum in 2^-16-cycle units
+        if (sq > wide_t'((1 << (DeltaWidth - 1)) - 1)) begin
+          ma_a = mul_a_t'((1 << (DeltaWidth - 1)) - 1);
+        end else if (sq < -wide_t'(1 << (DeltaWidth - 1))) begin
+          ma_a = -mul_a_t'(1 << (DeltaWidth - 1));
+        end else begin
+          ma_a = mul_a_t'(sq);
+        end
+        ma_b  = mul_b_t'($unsigned(cs_a[CoefQ].mant));
+        ma_sh = scale_shift(cs_a[CoefQ].shift, 0);
+      end
+      at_i[TF2Issue]: begin
+        ma_a  = mul_a_t'(nf_q);
+        ma_b  = mul_b_t'($unsigned(cs_a[CoefF2].mant));
+        ma_sh = gain_shift(cs_a[CoefF2].shift, 16);
+      end
+      at_i[TF3Issue]: begin
+        ma_a  = mul_a_t'(nf_q);
+        ma_b  = mul_b_t'($unsigned(cs_a[CoefF3].mant));
+        ma_sh = gain_shift(cs_a[CoefF3].shift, 32);
+      end
+      at_i[TK2Issue]: begin
+        ma_a  = mul_a_t'(nu_q);
+        ma_b  = mul_b_t'($unsigned(cs_b[CoefK2].mant));
+        ma_sh = gain_shift(cs_b[CoefK2].shift, 16);
+      end
+      at_i[TK3Issue]: begin
+        ma_a  = mul_a_t'(nu_q);
+        ma_b  = mul_b_t'($unsigned(cs_b[CoefK3].mant));
+        ma_sh = gain_shift(cs_b[CoefK3].shift, 32);
+      end
+      default: ma_valid = 1'b0;
+    endcase
   end
 
-  for (genvar stage = 3; stage <= StWrStage; stage++) begin : gen_count_chain
-    `ACG_FFLNR(count_q[stage], count_q[stage-1], valid_q[stage-1], clk_i)
+  always_comb begin : mul_b_issue
+    mb_valid = 1'b1;
+    mb_a     = '0;
+    mb_b     = '0;
+    mb_sh    = '0;
+    case (1'b1)
+      at_i[TK1Issue]: begin
+        mb_a  = mul_a_t'(nu_q);
+        mb_b  = mul_b_t'($unsigned(cs_b[CoefK1].mant));
+        mb_sh = gain_shift(cs_b[CoefK1].shift, 16);
+      end
+      at_i[TV1Issue]: begin
+        mb_a = mul_a_t'(sb.d1);
+        mb_b = mul_b_t'($unsigned(sb.n));
+      end
+      at_i[TGIssue]: begin
+        mb_a  = mul_a_t'(pc_q);
+        mb_b  = mul_b_t'($unsigned(cs_b[CoefG].mant));
+        mb_sh = gain_shift(cs_b[CoefG].shift, 16);
+      end
+      at_i[TWIssue]: begin
+        mb_a  = mul_a_t'(vq_q);
+        mb_b  = mul_b_t'($unsigned(cs_c[CoefW].mant));
+        mb_sh = scale_shift(cs_c[CoefW].shift, 0);
+      end
+      at_i[TKaHiIssue]: begin
+        mb_a = mul_a_t'(psum_q >>> 16);
+        mb_b = mul_b_t'(w2l_q.ratio);
+      end
+      at_i[TKaLoIssue]: begin
+        mb_a = mul_a_t'($unsigned(psum_q[15:0]));
+        mb_b = mul_b_t'(w2l_q.ratio);
+      end
+      default: mb_valid = 1'b0;
+    endcase
   end
 
+  acg_loop_mul #(
+    .AWidth  (MulA),
+    .BWidth  (MulB),
+    .ResWidth(MulRes)
+  ) u_mul_a (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(ma_valid),
+    .a_i    (ma_a),
+    .b_i    (ma_b),
+    .shift_i(ma_sh),
+    .res_o  (ma_res)
+  );
+
+  acg_loop_mul #(
+    .AWidth  (MulA),
+    .BWidth  (MulB),
+    .ResWidth(MulRes)
+  ) u_mul_b (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(mb_valid),
+    .a_i    (mb_a),
+    .b_i    (mb_b),
+    .shift_i(mb_sh),
+    .res_o  (mb_res)
+  );
+
   // ---------------------------------------------------------------------------------------------
-  // Cycle u: parameter and state reads; the epoch's own fields wait one cycle
+  // Two-bank registers of values read more than 8 cycles after they are written
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                 init;
-    logic [RateWidth-1:0] code_rate;
-    logic [RateWidth-1:0] carr_rate;
-    err_t                 err_phase;
-    err_t                 err_freq;
-    err_t                 err_code;
-  } in_t;
+    logic signed [ErrWidth-1:0] thr;
+    logic                       rv;
+  } ref_t;
 
-  in_t in_d;
-  in_t in1_q;
+  function automatic logic bank(logic lsb, int unsigned t);
+    return lsb ^ ((t / EpochCycles) % 2 == 1);
+  endfunction
 
-  assign prof_rd_req_o  = valid_i;
-  assign prof_rd_addr_o = chan_i;
-  assign st_rd_req_o    = valid_i;
-  assign st_rd_addr_o   = chan_i;
+  logic win_lsb;
+  logic unused_win;
 
-  assign in_d.init      = init_i;
-  assign in_d.code_rate = code_rate_i;
-  assign in_d.carr_rate = carr_rate_i;
-  assign in_d.err_phase = err_phase_i;
-  assign in_d.err_freq  = err_freq_i;
-  assign in_d.err_code  = err_code_i;
+  assign win_lsb    = win_i[0];
+  assign unused_win = ^win_i[SlotWidth-1:1];
 
-  `ACG_FFLNR(in1_q, in_d, valid_i, clk_i)
+  wide_t                 ycap_q [2];
+  wide_t                 s_q    [2];
+  ref_t                  ref_q  [2];
+  logic  [RateWidth-1:0] fk_q   [2];
+  wide_t                 ycap_d;
+  wide_t                 s_d;
+  ref_t                  ref_d;
+  logic  [RateWidth-1:0] fk_d;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_banks
+    `ACG_FFLNR(ycap_q[b], ycap_d, at_i[TY] && (bank(win_lsb, TY) == b), clk_i)
+    `ACG_FFLNR(s_q[b], s_d, at_i[TSum] && (bank(win_lsb, TSum) == b), clk_i)
+    `ACG_FFLNR(ref_q[b], ref_d, at_i[TDisc] && (bank(win_lsb, TDisc) == b), clk_i)
+    `ACG_FFLNR(fk_q[b], fk_d, at_i[TFk] && (bank(win_lsb, TFk) == b), clk_i)
+  end
+
+  assign s_cur = s_q[bank(win_lsb, TQIssue)];
 
   // ---------------------------------------------------------------------------------------------
-  // Cycle u+1: initialization and set selection of the pull-in profile
+  // TWord1Rd + 1: the predictor state, zero at an initialization epoch
   // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    accel_t a;
-    vel_t   v;
-    vel_t   c;
-  } fstate_t;
+  ctx_pred_t st_q;
 
-  typedef struct packed {
-    err_t err_phase;
-    err_t err_freq;
-    err_t err_code;
-  } errs_t;
+  `ACG_FFLNR(st_q, sa.init ? '0 : ctx_pred_t'(ctx_rd_data_i[$bits(ctx_pred_t)-1:0]),
+             at_i[TWord1Rd+1], clk_i)
 
-  fstate_t                  fst_d;
-  fstate_t [           5:2] fst_q;
-  errs_t                    errs_d;
-  errs_t   [           3:2] errs_q;
-  set_t                     set_d;
-  set_t                     set2_q;
-  base_t                    base_d;
-  logic    [CountWidth-1:0] count_d;
+  // ---------------------------------------------------------------------------------------------
+  // TDisc: discriminators, record fields, FLL reference
+  // ---------------------------------------------------------------------------------------------
+  err_t th2_q;
+  err_t dang_q;
 
-  always_comb begin : initialization
-    logic [CountWidth-1:0] count;
-    errs_d.err_phase = in1_q.err_phase;
-    errs_d.err_freq  = in1_q.err_freq;
-    errs_d.err_code  = in1_q.err_code;
-    fst_d.a          = st_rd_data_i.a;
-    fst_d.v          = st_rd_data_i.v;
-    fst_d.c          = st_rd_data_i.c;
-    base_d.base_code = st_rd_data_i.base_code;
-    base_d.base_carr = st_rd_data_i.base_carr;
-    base_d.ratio     = prof_rd_data_i.ratio;
-    count            = st_rd_data_i.count;
-    if (in1_q.init) begin
-      fst_d            = '0;
-      base_d.base_code = in1_q.code_rate;
-      base_d.base_carr = in1_q.carr_rate;
-      count            = '0;
+  always_comb begin : discriminators
+    err_t dang;
+    err_t e_p;
+    err_t e_f;
+    logic hold;
+    dang           = st_q.rv ? (th_i - st_q.thr) : '0;
+    e_p            = sa.pilot ? th_i : half(th_i);
+    e_f            = (sa.pilot || sa.wide) ? dang : half(dang);
+    hold           = sa.long_int && !sa.meas;
+    fields_valid_o = at_i[TDisc];
+    fields_o.pll   = hold ? '0 : e_p;
+    fields_o.fll   = hold ? '0 : e_f;
+    fields_o.dll   = hold ? '0 : err_code_i;
+    fields_o.corr  = sa.corr;
+    ref_d.thr      = (sa.meas || sa.init) ? th_i : st_q.thr;
+    ref_d.rv       = (sa.meas || sa.init) ? !sa.partial : st_q.rv;
+  end
+
+  `ACG_FFLNR(th2_q, th_i, at_i[TDisc], clk_i)
+  `ACG_FFLNR(dang_q, st_q.rv ? (th_i - st_q.thr) : '0, at_i[TDisc], clk_i)
+
+  // ---------------------------------------------------------------------------------------------
+  // TY, TPred, TSum: replica advance, predictions, time update, symbol sum
+  // ---------------------------------------------------------------------------------------------
+  ext_t                   wmy_q;
+  ext_t                   ypy_q;
+  ext_t                   m_q;
+  ext_t                   fp_q;
+  logic  [PhaseWidth-1:0] pt_q;
+  wide_t                  wt_q;
+  wide_t                  a_c_q;
+  err_t                   mhn_q;
+  err_t                   fq_q;
+
+  always_comb begin : advance
+    wide_t y;
+    y      = sa.init ? '0 : wide_t'(ma_res);
+    ycap_d = y;
+  end
+
+  `ACG_FFLNR(wmy_q, ext_t'(st_q.w) - ext_t'(ycap_d), at_i[TY], clk_i)
+  `ACG_FFLNR(ypy_q, ext_t'(st_q.yp) + ext_t'(ycap_d), at_i[TY], clk_i)
+
+  always_comb begin : symbol_sum
+    s_d = st_q.s;
+    if (sa.init) begin
+      s_d = '0;
+    end else if (sa.s_start) begin
+      s_d = sat_wide(mul_res_t'(m_q));
+    end else if (sa.s_acc) begin
+      s_d = sat_wide(mul_res_t'(st_q.s) + mul_res_t'(m_q));
     end
-    count_d = (count == CountMax) ? CountMax : count + 1'b1;
   end
 
-  // The count before the epoch: 0 at an initialization epoch.
-  always_comb begin : set_selection
-    logic [CountWidth-1:0] count;
-    count = in1_q.init ? '0 : st_rd_data_i.count;
-    if (count < prof_rd_data_i.n1) begin
-      set_d = prof_rd_data_i.set0;
-    end else if (count < prof_rd_data_i.n2) begin
-      set_d = prof_rd_data_i.set1;
+  `ACG_FFLNR(m_q, ext_t'($signed(st_q.p)) + (wmy_q >>> 1), at_i[TPred], clk_i)
+  `ACG_FFLNR(fp_q, ext_t'(st_q.w) - (ext_t'(st_q.a) >>> 17) - (ypy_q >>> 1), at_i[TPred], clk_i)
+  `ACG_FFLNR(pt_q, st_q.p + wmy_q[PhaseWidth-1:0], at_i[TPred], clk_i)
+  `ACG_FFLNR(wt_q, sat_wide(mul_res_t'(st_q.w) + (mul_res_t'(st_q.a) >>> 16)), at_i[TPred], clk_i)
+  `ACG_FFLNR(a_c_q, st_q.a, at_i[TSum], clk_i)
+  `ACG_FFLNR(mhn_q, err_t'((m_q + ext_t'(1 << 15)) >>> 16), at_i[TSum], clk_i)
+  `ACG_FFLNR(fq_q, err_t'((fp_q + ext_t'(1 << 15)) >>> 16), at_i[TSum], clk_i)
+
+  // ---------------------------------------------------------------------------------------------
+  // TFll: frequency innovation with the consecutive-quarter rule
+  // ---------------------------------------------------------------------------------------------
+  logic signed [QuarterBits-1:0] q_new_q;
+  err_t                          nf_d;
+  logic signed [QuarterBits-1:0] q_new_d;
+
+  always_comb begin : fll_innovation
+    err_t                          x;
+    logic signed [QuarterBits-1:0] qx;
+    logic                          fll_on;
+    x      = dang_q - fq_q;
+    qx     = (x >= err_t'(1 << 14)) ? 2'sd1 : ((x < -err_t'(1 << 14)) ? -2'sd1 : 2'sd0);
+    fll_on = sa.meas && !sa.long_int && st_q.rv;
+    nf_d   = '0;
+    if (fll_on) begin
+      nf_d = (sa.pilot || (sa.wide && (qx != '0) && (qx == st_q.q))) ? x : half(x);
+    end
+    if (sa.init) begin
+      q_new_d = '0;
+    end else if (!sa.meas) begin
+      q_new_d = st_q.q;
     end else begin
-      set_d = prof_rd_data_i.set2;
+      q_new_d = fll_on ? qx : '0;
     end
   end
 
-  `ACG_FFLNR(fst_q[2], fst_d, valid_q[1], clk_i)
-  `ACG_FFLNR(errs_q[2], errs_d, valid_q[1], clk_i)
-  `ACG_FFLNR(set2_q, set_d, valid_q[1], clk_i)
-  `ACG_FFLNR(base_q[2], base_d, valid_q[1], clk_i)
-  `ACG_FFLNR(count_q[2], count_d, valid_q[1], clk_i)
+  `ACG_FFLNR(nf_q, nf_d, at_i[TFll], clk_i)
+  `ACG_FFLNR(q_new_q, q_new_d, at_i[TFll], clk_i)
 
-  for (genvar stage = 3; stage <= 5; stage++) begin : gen_fstate_chain
-    `ACG_FFLNR(fst_q[stage], fst_q[stage-1], valid_q[stage-1], clk_i)
+  // ---------------------------------------------------------------------------------------------
+  // Code filter: T6 at TT6Issue + 2, C' at TCode, FK at TFk
+  // ---------------------------------------------------------------------------------------------
+  mul_res_t                       t6_q;
+  logic signed [CodeIntWidth-1:0] cn_q;
+  logic signed [CodeIntWidth-1:0] cn_d;
+
+  always_comb begin : code_filter
+    logic signed [MulRes-1:0] sum;
+    logic signed [MulRes-1:0] fk_full;
+    sum  = mul_res_t'(st_q.c) + ma_res;
+    cn_d = st_q.c;
+    if (sa.init) begin
+      cn_d = '0;
+    end else if (sa.meas) begin
+      if (sum > mul_res_t'({1'b0, {(CodeIntWidth - 1) {1'b1}}})) begin
+        cn_d = {1'b0, {(CodeIntWidth - 1) {1'b1}}};
+      end else if (sum < -mul_res_t'({1'b0, 1'b1, {(CodeIntWidth - 1) {1'b0}}})) begin
+        cn_d = {1'b1, {(CodeIntWidth - 1) {1'b0}}};
+      end else begin
+        cn_d = sum[CodeIntWidth-1:0];
+      end
+    end
+    fk_full = (mul_res_t'(st_q.c) + mul_res_t'(cn_q) + (t6_q <<< 1)) >>> (CodeFracBits + 1);
+    fk_d = '0;
+    if (sa.meas) begin
+      if (fk_full > mul_res_t'(32'h7FFF_FFFF)) begin
+        fk_d = 32'h7FFF_FFFF;
+      end else if (fk_full < -mul_res_t'(33'h0_8000_0000)) begin
+        fk_d = 32'h8000_0000;
+      end else begin
+        fk_d = fk_full[RateWidth-1:0];
+      end
+    end
   end
 
+  `ACG_FFLNR(t6_q, ma_res, at_i[TT6Issue+2], clk_i)
+  `ACG_FFLNR(cn_q, cn_d, at_i[TCode], clk_i)
+
   // ---------------------------------------------------------------------------------------------
-  // Cycle u+2: coefficient lookup; u+3, u+4: the seven terms
+  // TNu: phase innovation against the predicted mean (the symbol mean in the long integration)
   // ---------------------------------------------------------------------------------------------
-  loop_coef_set_t coef3_q;
-
-  `ACG_FFLNR(errs_q[3], errs_q[2], valid_q[2], clk_i)
-  `ACG_FFLNR(coef3_q, coef_table_i[set2_q], valid_q[2], clk_i)
-
-  err_t  [NumCoefs-1:0] term_err;
-  logic  [NumCoefs-1:0] term_valid;
-  term_t [NumCoefs-1:0] term;
-
-  always_comb begin : term_errors
-    term_err[CoefPhaseAccel] = errs_q[3].err_phase;
-    term_err[CoefFreqAccel]  = errs_q[3].err_freq;
-    term_err[CoefPhaseVel]   = errs_q[3].err_phase;
-    term_err[CoefFreqVel]    = errs_q[3].err_freq;
-    term_err[CoefPhaseOut]   = errs_q[3].err_phase;
-    term_err[CoefCodeOut]    = errs_q[3].err_code;
-    term_err[CoefCodeVel]    = errs_q[3].err_code;
+  always_comb begin : phase_innovation
+    err_t mh;
+    err_t diff;
+    mh   = sa.long_int ? err_t'(ma_res) : mhn_q;
+    diff = th2_q - mh;
+    nu_d = '0;
+    if (sa.meas) begin
+      nu_d = sa.pilot ? diff : half(diff);
+    end
   end
 
-  for (genvar coef = 0; coef < NumCoefs; coef++) begin : gen_term
-    acg_loop_term u_term (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[3]),
-      .err_i  (term_err[coef]),
-      .coef_i (coef3_q[coef]),
-      .valid_o(term_valid[coef]),
-      .term_o (term[coef])
-    );
+  `ACG_FFLNR(nu_q, nu_d, at_i[TNu], clk_i)
+
+  // ---------------------------------------------------------------------------------------------
+  // Corrections TPNew .. TANew, prediction to B_{e+2} at TP2, command at TW2 .. TV
+  // ---------------------------------------------------------------------------------------------
+  mul_res_t                     f2_q;
+  mul_res_t                     f3_q;
+  logic        [PhaseWidth-1:0] pn_q;
+  wide_t                        wn_q;
+  wide_t                        an_q;
+  logic        [PhaseWidth-1:0] p2_q;
+  wide_t                        w2_q;
+  logic signed [DeltaWidth-1:0] vq_d;
+
+  `ACG_FFLNR(f2_q, ma_res, at_i[TF2Issue+2], clk_i)
+  `ACG_FFLNR(f3_q, ma_res, at_i[TF3Issue+2], clk_i)
+  `ACG_FFLNR(pn_q, pt_q + mb_res[PhaseWidth-1:0], at_i[TPNew], clk_i)
+  `ACG_FFLNR(wn_q, sat_wide(mul_res_t'(wt_q) + ma_res + f2_q), at_i[TWNew], clk_i)
+  `ACG_FFLNR(an_q, sat_wide(mul_res_t'(a_c_q) + ma_res + f3_q), at_i[TANew], clk_i)
+  `ACG_FFLNR(p2_q, pn_q + wn_q[PhaseWidth-1:0] - mb_res[PhaseWidth-1:0], at_i[TP2], clk_i)
+  `ACG_FFLNR(w2_q, sat_wide(mul_res_t'(wn_q) + (mul_res_t'(an_q) >>> 16)), at_i[TW2], clk_i)
+
+  always_comb begin : phase_command
+    err_t pr;
+    pr   = err_t'((p2_q + 32'h0000_8000) >> 16);
+    pc_d = sb.pilot ? pr : half(pr);
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+5: A + T1, V + T3, C + T7
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    wide_t  sum_a;         // A + T1, then + T2
-    wide_t  sum_v;         // V + T3, then + T4
-    wide_t  sum_c;         // C + T7
-    accel_t a;
-    vel_t   v;
-    vel_t   c;
-    term_t  t_freq_accel;  // T2
-    term_t  t_freq_vel;    // T4
-    term_t  t_out;         // T5
-    term_t  t_code;        // T6
-  } p6_t;
+  `ACG_FFLNR(pc_q, pc_d, at_i[TW2], clk_i)
 
-  p6_t p6_d;
-  p6_t p6_q;
-
-  always_comb begin : first_sums
-    p6_d.sum_a        = wide_t'(fst_q[5].a) + wide_t'(term[CoefPhaseAccel]);
-    p6_d.sum_v        = wide_t'(fst_q[5].v) + wide_t'(term[CoefPhaseVel]);
-    p6_d.sum_c        = wide_t'(fst_q[5].c) + wide_t'(term[CoefCodeVel]);
-    p6_d.a            = fst_q[5].a;
-    p6_d.v            = fst_q[5].v;
-    p6_d.c            = fst_q[5].c;
-    p6_d.t_freq_accel = term[CoefFreqAccel];
-    p6_d.t_freq_vel   = term[CoefFreqVel];
-    p6_d.t_out        = term[CoefPhaseOut];
-    p6_d.t_code       = term[CoefCodeOut];
-  end
-
-  `ACG_FFLNR(p6_q, p6_d, valid_q[5], clk_i)
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+6: + T2, + T4; C' = sat52(C + T7)
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    wide_t  sum_a;   // A + T1 + T2
-    wide_t  sum_v;   // V + T3 + T4
-    accel_t a;
-    vel_t   v;
-    vel_t   c;
-    vel_t   c_new;
-    term_t  t_out;
-    term_t  t_code;
-  } p7_t;
-
-  p7_t p7_d;
-  p7_t p7_q;
-
-  always_comb begin : second_sums
-    p7_d.sum_a  = p6_q.sum_a + wide_t'(p6_q.t_freq_accel);
-    p7_d.sum_v  = p6_q.sum_v + wide_t'(p6_q.t_freq_vel);
-    p7_d.a      = p6_q.a;
-    p7_d.v      = p6_q.v;
-    p7_d.c      = p6_q.c;
-    p7_d.c_new  = vel_t'(saturate(p6_q.sum_c, VelWidth));
-    p7_d.t_out  = p6_q.t_out;
-    p7_d.t_code = p6_q.t_code;
-  end
-
-  `ACG_FFLNR(p7_q, p7_d, valid_q[6], clk_i)
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+7: A' = sat44(A + T1 + T2); C + C'
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    wide_t  sum_v;
-    wide_t  two_c;   // C + C'
-    accel_t a;
-    accel_t a_new;
-    vel_t   v;
-    vel_t   c_new;
-    term_t  t_out;
-    term_t  t_code;
-  } p8_t;
-
-  p8_t p8_d;
-  p8_t p8_q;
-
-  always_comb begin : accel_update
-    p8_d.sum_v  = p7_q.sum_v;
-    p8_d.two_c  = wide_t'(p7_q.c) + wide_t'(p7_q.c_new);
-    p8_d.a      = p7_q.a;
-    p8_d.a_new  = accel_t'(saturate(p7_q.sum_a, AccelWidth));
-    p8_d.v      = p7_q.v;
-    p8_d.c_new  = p7_q.c_new;
-    p8_d.t_out  = p7_q.t_out;
-    p8_d.t_code = p7_q.t_code;
-  end
-
-  `ACG_FFLNR(p8_q, p8_d, valid_q[7], clk_i)
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+8: A + A'; floor((C + C') / 2) + T6
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    wide_t  sum_v;
-    wide_t  two_a;   // A + A'
-    wide_t  code_w;  // floor((C + C') / 2) + T6
-    accel_t a_new;
-    vel_t   v;
-    vel_t   c_new;
-    term_t  t_out;
-  } p9_t;
-
-  p9_t p9_d;
-  p9_t p9_q;
-
-  always_comb begin : trapezoid_sums
-    p9_d.sum_v  = p8_q.sum_v;
-    p9_d.two_a  = wide_t'(p8_q.a) + wide_t'(p8_q.a_new);
-    p9_d.code_w = (p8_q.two_c >>> 1) + wide_t'(p8_q.t_code);
-    p9_d.a_new  = p8_q.a_new;
-    p9_d.v      = p8_q.v;
-    p9_d.c_new  = p8_q.c_new;
-    p9_d.t_out  = p8_q.t_out;
-  end
-
-  `ACG_FFLNR(p9_q, p9_d, valid_q[8], clk_i)
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+9: V + floor((A + A') / 2) + T3 + T4; FK = sat32(floor(code_w / 2^20))
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    wide_t sum_v;  // the whole sum inside sat52 of V'
-    accel_t a_new;
-    vel_t v;
-    vel_t c_new;
-    term_t t_out;
-    rate_t code_filt;  // FK
-  } p10_t;
-
-  p10_t p10_d;
-  p10_t p10_q;
-
-  always_comb begin : velocity_sum
-    p10_d.sum_v     = p9_q.sum_v + (p9_q.two_a >>> 1);
-    p10_d.a_new     = p9_q.a_new;
-    p10_d.v         = p9_q.v;
-    p10_d.c_new     = p9_q.c_new;
-    p10_d.t_out     = p9_q.t_out;
-    p10_d.code_filt = rate_t'(saturate(p9_q.code_w >>> Frac, RateWidth));
-  end
-
-  `ACG_FFLNR(p10_q, p10_d, valid_q[9], clk_i)
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+10: V' = sat52(...)
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    vel_t   v_new;
-    accel_t a_new;
-    vel_t   v;
-    vel_t   c_new;
-    term_t  t_out;
-    rate_t  code_filt;
-  } p11_t;
-
-  p11_t p11_d;
-  p11_t p11_q;
-
-  always_comb begin : velocity_update
-    p11_d.v_new     = vel_t'(saturate(p10_q.sum_v, VelWidth));
-    p11_d.a_new     = p10_q.a_new;
-    p11_d.v         = p10_q.v;
-    p11_d.c_new     = p10_q.c_new;
-    p11_d.t_out     = p10_q.t_out;
-    p11_d.code_filt = p10_q.code_filt;
-  end
-
-  `ACG_FFLNR(p11_q, p11_d, valid_q[10], clk_i)
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+11: state write; V + V'
-  // ---------------------------------------------------------------------------------------------
-  always_comb begin : state_write
-    st_wr_req_o            = valid_q[StWrStage];
-    st_wr_addr_o           = ctl_q[StWrStage].chan;
-    st_wr_data_o.count     = count_q[StWrStage];
-    st_wr_data_o.c         = p11_q.c_new;
-    st_wr_data_o.v         = p11_q.v_new;
-    st_wr_data_o.a         = p11_q.a_new;
-    st_wr_data_o.base_code = base_q[StWrStage].base_code;
-    st_wr_data_o.base_carr = base_q[StWrStage].base_carr;
-  end
-
-  typedef struct packed {
-    wide_t two_v;  // V + V'
-    term_t t_out;
-    rate_t code_filt;
-  } p12_t;
-
-  p12_t p12_d;
-  p12_t p12_q;
-
-  always_comb begin : carrier_trapezoid
-    p12_d.two_v     = wide_t'(p11_q.v) + wide_t'(p11_q.v_new);
-    p12_d.t_out     = p11_q.t_out;
-    p12_d.code_filt = p11_q.code_filt;
-  end
-
-  `ACG_FFLNR(p12_q, p12_d, valid_q[11], clk_i)
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycles u+12, u+13: FC = sat32(floor((floor((V + V') / 2) + T5) / 2^20))
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    wide_t carr_w;  // floor((V + V') / 2) + T5
-    rate_t code_filt;
-  } p13_t;
-
-  p13_t p13_d;
-  p13_t p13_q;
-
-  always_comb begin : carrier_sum
-    p13_d.carr_w    = (p12_q.two_v >>> 1) + wide_t'(p12_q.t_out);
-    p13_d.code_filt = p12_q.code_filt;
-  end
-
-  `ACG_FFLNR(p13_q, p13_d, valid_q[12], clk_i)
-
-  typedef struct packed {
-    rate_t carr_filt;  // FC
-    rate_t code_filt;  // FK
-  } p14_t;
-
-  p14_t p14_d;
-  p14_t p14_q;
-
-  always_comb begin : carrier_output
-    p14_d.carr_filt = rate_t'(saturate(p13_q.carr_w >>> Frac, RateWidth));
-    p14_d.code_filt = p13_q.code_filt;
-  end
-
-  `ACG_FFLNR(p14_q, p14_d, valid_q[13], clk_i)
-
-  // The aiding words are needed at u+14: read them at u+13.
-  assign aid_rd_req_o  = valid_q[AidRdStage];
-  assign aid_rd_addr_o = ctl_q[AidRdStage].chan;
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycles u+14 .. u+17: NCO sums and the carrier aiding of the code
-  // ---------------------------------------------------------------------------------------------
-  // P = HC + FC is a 33-bit signed value: P = Ph * 2^16 + Pl with Ph signed (17 bits), Pl
-  // unsigned (16 bits); KA = floor(P * R / 2^24) from the two partial products.
-  localparam int unsigned AidWidth = RateWidth + 1;
-  localparam int unsigned AidLowWidth = 16;
-  localparam int unsigned AidHighWidth = AidWidth - AidLowWidth;
-
-  typedef struct packed {
-    wide_t                      carr_part;  // BC + HC
-    wide_t                      code_part;  // BK + HK
-    logic signed [AidWidth-1:0] aid_in;     // P = HC + FC
-    rate_t                      carr_filt;
-    rate_t                      code_filt;
-    logic [RatioWidth-1:0]      ratio;
-  } p15_t;
-
-  p15_t p15_d;
-  p15_t p15_q;
-
-  always_comb begin : nco_partial_sums
-    rate_t hc;
-    rate_t hk;
-    hc              = aid_rd_data_i.carr;
-    hk              = aid_rd_data_i.code;
-    p15_d.carr_part = wide_t'($signed(base_q[BaseStage].base_carr)) + wide_t'(hc);
-    p15_d.code_part = wide_t'({1'b0, base_q[BaseStage].base_code}) + wide_t'(hk);
-    p15_d.aid_in    = AidWidth'(hc) + AidWidth'(p14_q.carr_filt);
-    p15_d.carr_filt = p14_q.carr_filt;
-    p15_d.code_filt = p14_q.code_filt;
-    p15_d.ratio     = base_q[BaseStage].ratio;
-  end
-
-  `ACG_FFLNR(p15_q, p15_d, valid_q[14], clk_i)
-
-  typedef struct packed {
-    wide_t carr_sum;   // BC + HC + FC
-    wide_t code_sum;   // BK + HK + FK
-    wide_t prod_high;  // Ph * R
-    wide_t prod_low;   // Pl * R
-  } p16_t;
-
-  p16_t p16_d;
-  p16_t p16_q;
-
-  always_comb begin : nco_sums_products
-    logic signed [AidHighWidth-1:0] aid_high;
-    logic        [ AidLowWidth-1:0] aid_low;
-    logic signed [    RatioWidth:0] ratio;
-    aid_high        = p15_q.aid_in[AidWidth-1:AidLowWidth];
-    aid_low         = p15_q.aid_in[AidLowWidth-1:0];
-    ratio           = $signed({1'b0, p15_q.ratio});
-    p16_d.carr_sum  = p15_q.carr_part + wide_t'(p15_q.carr_filt);
-    p16_d.code_sum  = p15_q.code_part + wide_t'(p15_q.code_filt);
-    p16_d.prod_high = wide_t'(aid_high * ratio);
-    p16_d.prod_low  = wide_t'($signed({1'b0, aid_low}) * ratio);
-  end
-
-  `ACG_FFLNR(p16_q, p16_d, valid_q[15], clk_i)
-
-  typedef struct packed {
-    rate_t carr_new;
-    wide_t code_sum;
-    wide_t aid_full;  // P * R
-  } p17_t;
-
-  p17_t p17_d;
-  p17_t p17_q;
-
-  always_comb begin : aiding_product
-    p17_d.carr_new = rate_t'(saturate(p16_q.carr_sum, RateWidth));
-    p17_d.code_sum = p16_q.code_sum;
-    p17_d.aid_full = (p16_q.prod_high <<< AidLowWidth) + p16_q.prod_low;
-  end
-
-  `ACG_FFLNR(p17_q, p17_d, valid_q[16], clk_i)
-
-  typedef struct packed {
-    rate_t carr_new;
-    wide_t code_total;  // BK + HK + FK + KA
-  } p18_t;
-
-  p18_t p18_d;
-  p18_t p18_q;
-
-  always_comb begin : code_total
-    p18_d.carr_new   = p17_q.carr_new;
-    p18_d.code_total = p17_q.code_sum + (p17_q.aid_full >>> RatioFracBits);
-  end
-
-  `ACG_FFLNR(p18_q, p18_d, valid_q[17], clk_i)
-
-  // The override words are needed at u+18: read them at u+17.
-  assign ovr_rd_req_o  = valid_q[OvrRdStage];
-  assign ovr_rd_addr_o = ctl_q[OvrRdStage].chan;
-
-  // ---------------------------------------------------------------------------------------------
-  // Cycle u+18: code clamp, override selection
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    logic [RateWidth-1:0] code_rate;
-    logic [RateWidth-1:0] carr_rate;
-  } words_t;
-
-  words_t words_d;
-  words_t words_q;
-
-  always_comb begin : nco_words
-    logic above;
-    // code_total >= 0 here; above CodeRateMax when any bit above bit 31 is set or the low
-    // word exceeds it.
-    above             = (p18_q.code_total[WideWidth-2:RateWidth] != '0)
-                     || (p18_q.code_total[RateWidth-1:0] > acg_pkg::CodeRateMax);
-    words_d.carr_rate = p18_q.carr_new;
-    if (p18_q.code_total[WideWidth-1]) begin
-      words_d.code_rate = '0;
-    end else if (above) begin
-      words_d.code_rate = acg_pkg::CodeRateMax;
+  always_comb begin : word_command
+    wide_t v;
+    wide_t vs;
+    v  = sat_wide(mul_res_t'(w2_q) + mb_res);
+    vs = v >>> 16;
+    if (vs > wide_t'((1 << (DeltaWidth - 1)) - 1)) begin
+      vq_d = {1'b0, {(DeltaWidth - 1) {1'b1}}};
+    end else if (vs < -wide_t'(1 << (DeltaWidth - 1))) begin
+      vq_d = {1'b1, {(DeltaWidth - 1) {1'b0}}};
     end else begin
-      words_d.code_rate = p18_q.code_total[RateWidth-1:0];
-    end
-    if (ctl_q[18].host_override) begin
-      words_d.code_rate = ovr_rd_data_i.code;
-      words_d.carr_rate = ovr_rd_data_i.carr;
+      vq_d = vs[DeltaWidth-1:0];
     end
   end
 
-  `ACG_FFLNR(words_q, words_d, valid_q[18], clk_i)
+  `ACG_FFLNR(vq_q, vq_d, at_i[TV], clk_i)
 
-  assign valid_o     = valid_q[Latency];
-  assign chan_o      = ctl_q[Latency].chan;
-  assign lane_o      = ctl_q[Latency].lane;
-  assign upd_o       = ctl_q[Latency].upd;
-  assign target_o    = ctl_q[Latency].target;
-  assign code_rate_o = words_q.code_rate;
-  assign carr_rate_o = words_q.carr_rate;
+  // ---------------------------------------------------------------------------------------------
+  // TWord3LRd + 1, TWord2LRd + 1: aiding, override and base words re-read
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    loop_words_t aid;
+    loop_words_t ovr;
+  } aid_late_t;
+
+  ctx_aid_t  w3_in;
+  aid_late_t w3l_in;
+  aid_late_t w3l_q;
+
+  assign w3_in      = ctx_aid_t'(ctx_rd_data_i[$bits(ctx_aid_t)-1:0]);
+  assign w3l_in.aid = w3_in.aid;
+  assign w3l_in.ovr = w3_in.ovr;
+
+  // The pending words are the intake's (the parameter switch).
+  logic unused_pending_words;
+
+  assign unused_pending_words = ^{w3_in.pend_aid, w3_in.pend_ovr};
+
+  `ACG_FFLNR(w3l_q, w3l_in, at_i[TWord3LRd+1], clk_i)
+  `ACG_FFLNR(w2l_q, ctx_base_t'(ctx_rd_data_i[$bits(ctx_base_t)-1:0]), at_i[TWord2LRd+1], clk_i)
+
+  // ---------------------------------------------------------------------------------------------
+  // TFc .. TWords: carrier word, code aiding, code word, the update
+  // ---------------------------------------------------------------------------------------------
+  logic signed [RateWidth-1:0] fc_q;
+  word_t                       bcn_q;
+  word_t                       cw_q;
+  csum_t                       kb_q;
+  mul_res_t                    kah_q;
+  loop_words_t                 alt_q;
+  ctx_base_t                   keep_q;
+  csum_t                       ka_q;
+  word_t                       bkn_q;
+  csum_t                       hka_q;
+  csum_t                       cs_q;
+  loop_upd_t                   upd_d;
+  loop_upd_t                   upd_q;
+  logic                        upd_flag_q;
+  logic                        lane_q;
+
+  always_comb begin : carrier_word
+    mul_res_t fc_full;
+    fc_full = mb_res;
+    if (sc.init) begin
+      fc_d = '0;
+    end else if (fc_full > mul_res_t'(32'h7FFF_FFFF)) begin
+      fc_d = 32'sh7FFF_FFFF;
+    end else if (fc_full < -mul_res_t'(33'h0_8000_0000)) begin
+      fc_d = -32'sh8000_0000;
+    end else begin
+      fc_d = fc_full[RateWidth-1:0];
+    end
+  end
+
+  `ACG_FFLNR(fc_q, fc_d, at_i[TFc], clk_i)
+  `ACG_FFLNR(psum_q, {w3l_q.aid.carr[RateWidth-1], w3l_q.aid.carr} + {fc_q[RateWidth-1], fc_q},
+             at_i[TBase], clk_i)
+  `ACG_FFLNR(
+    bcn_q, sd.init ? (ld_q.carr_rate - w3l_q.aid.carr + (sd.corr ? ld_q.carr_corr : '0)) : w2l_q.bc,
+    at_i[TBase], clk_i)
+  `ACG_FFLNR(cw_q, bcn_q + w3l_q.aid.carr + fc_q, at_i[TCarr], clk_i)
+  `ACG_FFLNR(kb_q, csum_t'({1'b0, w2l_q.bk}) + csum_t'($signed(w3l_q.aid.code)) + csum_t'($signed
+             (fk_q[bank(win_lsb, TCarr)])), at_i[TCarr], clk_i)
+  `ACG_FFLNR(kah_q, mb_res, at_i[TKaHi], clk_i)
+  always_comb begin : alternative_words
+    alt_d.code = sd.host_override ? w3l_q.ovr.code : w2l_q.uk;
+    alt_d.carr = sd.host_override ? w3l_q.ovr.carr : w2l_q.uc;
+  end
+
+  `ACG_FFLNR(alt_q, alt_d, at_i[TAlt], clk_i)
+  `ACG_FFLNR(keep_q, w2l_q, at_i[TAlt], clk_i)
+  `ACG_FFLNR(ka_q, csum_t'(((kah_q <<< 16) + mb_res) >>> RatioFracBits), at_i[TKa], clk_i)
+
+  always_comb begin : code_base
+    csum_t bk_full;
+    bk_full = csum_t'({1'b0, ld_q.code_rate}) - csum_t'($signed(w3l_q.aid.code)) - ka_q;
+    bkn_d   = w2l_q.bk;
+    if (sd.init) begin
+      if (bk_full < 0) begin
+        bkn_d = '0;
+      end else if (bk_full > csum_t'({1'b0, 32'hFFFF_FFFF})) begin
+        bkn_d = '1;
+      end else begin
+        bkn_d = bk_full[RateWidth-1:0];
+      end
+    end
+  end
+
+  `ACG_FFLNR(bkn_q, bkn_d, at_i[TCodeBase], clk_i)
+  `ACG_FFLNR(hka_q, csum_t'($signed(w3l_q.aid.code)) + ka_q, at_i[TCodeBase], clk_i)
+  `ACG_FFLNR(cs_q, kb_q + ka_q, at_i[TCodeBase], clk_i)
+
+  always_comb begin : update_words
+    csum_t code_sum;
+    word_t code_new;
+    code_sum = sd.init ? (csum_t'({1'b0, bkn_q}) + hka_q) : cs_q;
+    if (code_sum < 0) begin
+      code_new = '0;
+    end else if (code_sum > csum_t'({1'b0, acg_pkg::CodeRateMax})) begin
+      code_new = acg_pkg::CodeRateMax;
+    end else begin
+      code_new = code_sum[RateWidth-1:0];
+    end
+    upd_d              = '0;
+    upd_d.chan         = ld_q.chan;
+    upd_d.gen          = ld_q.gen;
+    upd_d.target_epoch = ld_q.epoch_idx + 32'd2;
+    if (sd.host_override || (sd.long_int && !sd.meas)) begin
+      upd_d.code_rate = alt_q.code;
+      upd_d.carr_rate = alt_q.carr;
+    end else begin
+      upd_d.code_rate = code_new;
+      upd_d.carr_rate = cw_q;
+    end
+  end
+
+  `ACG_FFLNR(upd_q, upd_d, at_i[TWords], clk_i)
+  `ACG_FFLNR(upd_flag_q, sd.upd, at_i[TWords], clk_i)
+  `ACG_FFLNR(lane_q, sd.lane, at_i[TWords], clk_i)
+
+  assign upd_push_o    = at_i[TPush] && upd_flag_q;
+  assign upd_release_o = at_i[TPush] && !upd_flag_q;
+  assign upd_lane_o    = lane_q;
+  assign upd_o         = upd_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Context writes: word 1 at TWord1Wr, word 2 at TPush
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : context_writes
+    ctx_pred_t w1;
+    ctx_base_t w2;
+    w1.p   = pn_q;
+    w1.w   = wn_q;
+    w1.a   = an_q;
+    w1.yp  = ycap_q[bank(win_lsb, TWord1Wr)];
+    w1.s   = s_q[bank(win_lsb, TWord1Wr)];
+    w1.q   = q_new_q;
+    w1.thr = ref_q[bank(win_lsb, TWord1Wr)].thr;
+    w1.rv  = ref_q[bank(win_lsb, TWord1Wr)].rv;
+    w1.c   = cn_q;
+    w2     = keep_q;
+    w2.bc  = bcn_q;
+    w2.bk  = bkn_q;
+    w2.up  = upd_flag_q;
+    if (upd_flag_q) begin
+      w2.uc = upd_q.carr_rate;
+      w2.uk = upd_q.code_rate;
+    end
+    ctx_wr_req_o  = at_i[TWord1Wr] || at_i[TPush];
+    ctx_wr_word_o = at_i[TPush] ? CtxBase : CtxPred;
+    ctx_wr_data_o = at_i[TPush] ? CtxWidth'(w2) : CtxWidth'(w1);
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------------
-  `ACG_ASSERT_INIT(check_latency, Latency == FiltLatency)
-  `ACG_ASSERT_INIT(check_epoch_width, EpochWidth == 32)
-  `ACG_ASSERT_INIT(check_term_width, TermWidth == VelWidth)
-  `ACG_ASSERT_INIT(check_wide_width, WideWidth >= VelWidth + 4)
+  `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
+  `ACG_ASSERT_INIT(check_sets, acg_pkg::acg_is_pow2(NumSets) && (NumSets <= MaxSets))
+  // Each multiplier issues at most once per offset modulo 8.
+  localparam logic [7:0] MulAMask = (8'd1 << (TYIssue % 8)) | (8'd1 << (TT6Issue % 8))
+      | (8'd1 << (TT7Issue % 8)) | (8'd1 << (TQIssue % 8)) | (8'd1 << (TF2Issue % 8))
+      | (8'd1 << (TF3Issue % 8)) | (8'd1 << (TK2Issue % 8)) | (8'd1 << (TK3Issue % 8));
+  localparam logic [7:0] MulBMask = (8'd1 << (TK1Issue % 8)) | (8'd1 << (TV1Issue % 8))
+      | (8'd1 << (TGIssue % 8)) | (8'd1 << (TWIssue % 8)) | (8'd1 << (TKaHiIssue % 8))
+      | (8'd1 << (TKaLoIssue % 8));
+  `ACG_ASSERT_INIT(check_mul_a_phases, $countones(MulAMask) == 8)
+  `ACG_ASSERT_INIT(check_mul_b_phases, $countones(MulBMask) == 6)
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(valid_known, !$isunknown(valid_i), clk_i, rst_ni)
-  `ACG_ASSERT(input_known, valid_i |-> !$isunknown({chan_i, lane_i, epoch_idx_i, init_i, enable_i,
-                                                    override_i, overrun_i, err_phase_i, err_freq_i,
-                                                    err_code_i}), clk_i, rst_ni)
-  `ACG_ASSERT(terms_aligned, term_valid == {NumCoefs{valid_q[5]}}, clk_i, rst_ni)
-  // State RAM: no read meets a write of the same channel in one cycle (the caller's interlock
-  // keeps the channels in flight distinct).
-  `ACG_ASSERT(state_no_same_cycle_conflict,
-              st_rd_req_o && st_wr_req_o |-> st_rd_addr_o != st_wr_addr_o, clk_i, rst_ni)
-  `ACG_ASSERT(update_words_known, valid_o && upd_o |-> !$isunknown({code_rate_o, carr_rate_o}),
+  `ACG_ASSERT(at_known, !$isunknown(at_i), clk_i, rst_ni)
+  `ACG_ASSERT(mul_a_onehot, $onehot0(
+                              {at_i[TYIssue], at_i[TT6Issue], at_i[TT7Issue], at_i[TQIssue],
+                               at_i[TF2Issue], at_i[TF3Issue], at_i[TK2Issue], at_i[TK3Issue]}),
               clk_i, rst_ni)
-  `ACG_ASSERT(
-    code_rate_in_range,
-    valid_o && upd_o && !ctl_q[Latency].host_override |-> code_rate_o <= acg_pkg::CodeRateMax,
-    clk_i, rst_ni)
+  `ACG_ASSERT(mul_b_onehot, $onehot0({at_i[TK1Issue], at_i[TV1Issue], at_i[TGIssue], at_i[TWIssue],
+                                      at_i[TKaHiIssue], at_i[TKaLoIssue]}), clk_i, rst_ni)
+  `ACG_ASSERT(push_exclusive, !(upd_push_o && upd_release_o), clk_i, rst_ni)
+  `ACG_ASSERT(upd_known, upd_push_o |-> !$isunknown(upd_o), clk_i, rst_ni)
+  // A channel's own update goes to the lane that serves it.
+  `ACG_ASSERT(upd_lane, upd_push_o && (Cfg.num_lanes > 1) |-> upd_lane_o == upd_o.chan[0], clk_i,
+              rst_ni)
 `endif
 
 endmodule

@@ -7,10 +7,9 @@ module acg_syn_loop;
 
   acg_loop #(
     .Cfg           (Cfg),
-    .epoch_out_t   (epoch_out_t),
+    .lock_epoch_t  (lock_epoch_t),
     .epoch_rec_in_t(epoch_rec_in_t),
     .loop_upd_t    (loop_upd_t),
-    .chan_idx_t    (chan_idx_t),
     .reg_req_t     (acg_pkg::reg_req_t),
     .reg_rsp_t     (acg_pkg::reg_rsp_t)
   ) u_unit ();
