@@ -356,18 +356,18 @@ Job contexts, code buffers and dwell order
 
    Speculative start. A handover job's detection is undecided from the issue of its detection
    dwell to its decision, which needs the final map's peak list and floor (one final dump of
-   about ``T P`` cycles and the threshold product: some 1,070 cycles after the dwell's last
-   item on the handset, 110 on the wearable). The next
-   job's detection dwell issues during that time as after any other job, so the correlator
-   runs it instead of waiting for the decision. While any handover detection is undecided, a
-   further dwell issues only when the front end holds no dwell other than the detection dwell
-   of the oldest undecided job: when a detection is decided, at most one dwell of a later job
-   is in flight (issued, its last item not yet taken), and a confirmation decided then runs
-   right after that dwell, before every dwell not yet issued. The dwell at most one behind is
-   thus the only delay of a confirmation; its samples, ``n1`` onwards, must still be in the
-   band buffer when it reads them (else it ends with ``Overrun`` like any dwell). A job started
-   during a decision is never cancelled: it is an ordinary job that started early, and every
-   record of it is the one the model computes.
+   about ``T P`` cycles and the threshold product: measured at 1,077 to 1,102 cycles after the
+   dwell's last item on the handset, 120 to 144 on the wearable). The next job's detection dwell
+   issues during that time as after any other job, so the correlator runs it instead of waiting
+   for the decision. While any handover detection is undecided, a further detection dwell issues
+   only when the front end holds no dwell other than the detection dwell of the oldest undecided
+   job (a confirmation, always of an older job, is not held): when a detection is decided, at
+   most one dwell of a later job is in flight (issued, its last item not yet taken), and a
+   confirmation decided then runs right after that dwell, before every dwell not yet issued. The
+   dwell at most one behind is thus the only delay of a confirmation; its samples, ``n1``
+   onwards, must still be in the band buffer when it reads them (else it ends with ``Overrun``
+   like any dwell). A job started during a decision is never cancelled: it is an ordinary job
+   that started early, and every record of it is the one the model computes.
 
    Integration memory. A dwell that starts while a detection is undecided is a new dwell in the
    integrator's order ("Memories"). Its first coherent interval uses the other copy than the
