@@ -97,6 +97,7 @@ module acg_acq_front #(
   // Dwell store
   acq_job_t [Entries-1:0] job_q;
   logic [Entries-1:0][31:0] blocks_q;
+  logic [31:0] blocks;  // N of the entry written in the cycle before
   ptr_t wr_ptr_q;
   ptr_t vis_ptr_q;  // entries with their block count
   ptr_t in_ptr_q;
@@ -140,10 +141,12 @@ module acg_acq_front #(
     pop         = z_valid_o && z_ready_i && z_last_o;
   end
 
+  // One product for both entries: that of the entry written in the cycle before.
+  assign blocks = 32'(job_q[acc_idx_q].ncoh) * 32'(job_q[acc_idx_q].ncnc);
+
   for (genvar e = 0; e < Entries; e++) begin : gen_entry
     `ACG_FFLNR(job_q[e], run_job_i, accept && (wr_ptr_q[0] == 1'(e)), clk_i)
-    `ACG_FFLNR(blocks_q[e], 32'(job_q[e].ncoh) * 32'(job_q[e].ncnc),
-               accept_q && (acc_idx_q == 1'(e)), clk_i)
+    `ACG_FFLNR(blocks_q[e], blocks, accept_q && (acc_idx_q == 1'(e)), clk_i)
   end
 
   `ACG_FF(accept_q, accept, 1'b0, clk_i, rst_ni)
