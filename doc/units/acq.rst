@@ -456,7 +456,7 @@ The correlator waits:
 * between two dwells, in the front end's prefill of the next dwell: its core takes a dwell
   once the one before has left, then shifts T - 1 correlator samples into the data register
   while C code blocks enter the code chains (each about T / 8 cycles), and the integrator
-  drains its accumulation pipeline (four cycles) after a dwell's last item. Measured from a
+  drains its accumulation pipeline (two cycles) after a dwell's last item. Measured from a
   dwell's last item to the next dwell's first item with one code per job (C = S): 80 to 82
   cycles on the wearable (the data register, about T + 16), 267 to 270 on the handset (the
   code chains, about C T / 8 + 15); with four codes on the handset 144 to 146 (the data
@@ -480,8 +480,11 @@ configurations.
 Memories
 --------
 
-All memories are one-port RAM wrappers (``acg_ram_1p``), whose read data holds until the next
-read and is not changed by a write:
+All memories are one-port RAM wrappers (``acg_ram_1p``). The read data of the non-coherent
+RAMs and of the code RAM holds until the next read and is not changed by a write; the coherent
+copies have ``ReadHold = 0``: their read word is defined only until the bank's next write, which
+the accumulation and the dump never wait for (see "Integrator pipelines"), so the RAM mapping
+keeps no copy of it:
 
 .. list-table::
    :header-rows: 1
@@ -603,13 +606,15 @@ Integrator to control
 
 Integrator pipelines
    Accumulation (``acg_acq_coh`` with ``acg_acq_mixer``): S0 takes the item and its bin
-   sectors; S0 -> S1 reads address d of the interval's copy (not in a first block); S1 -> S2
-   registers the read word of the item's copy and bank (0 in a first block), so that the RAM
-   output path ends at that select; S2 -> S3 adds the registered word and the mixer's
-   shift-and-sign terms in one carry-save sum with ``sat_24``; S3 writes address d (L = 3), four
-   cycles after the item was taken. ``z_ready_i`` is low for the copy interlock, for the
-   four-cycle drain after a dwell's last item, and, behind aborted dwells only, while the two
-   dump commands the dump holds are taken.
+   sectors; S0 -> S1 reads address d of the interval's copy (not in a first block); in S1 the
+   read word of the item's copy and bank (0 in a first block), on the RAM output, and the
+   mixer's shift-and-sign terms form one carry-save sum with ``sat_24``, which is written to
+   address d as the item leaves S1 (L = 1), two cycles after the item was taken. The coherent
+   RAMs keep no copy of a read word (``acg_ram_1p`` with ``ReadHold = 0``): a bank's next
+   access after the read is the item's own write, and the dump reads only a finished copy.
+   ``z_ready_i`` is low for the copy interlock, for the two-cycle drain after a dwell's last
+   item, and, behind aborted dwells only, while the two dump commands the dump holds are
+   taken.
    Dump (``acg_acq_dump``): steps (d, p) in dump order, the read of address d at p = 0; D0 -> D1
    selects the step's values from the held word (the copy and bank select and the step select
    only; in bypass the values go to the map from D1); D1 -> D2 the magnitudes; D2 -> D3 max,

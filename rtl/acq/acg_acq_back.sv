@@ -4,7 +4,7 @@
 // (acg_acq_dump), the peak list and floor (acg_acq_peaks) and the map records (acg_acq_maprec).
 // Every dwell's parameters travel with its dump commands, so a dwell's last dumps may run while
 // the next dwell's items arrive; commands, map records and results keep the dwell order.
-// Latency: Z item to its coherent write 4 cycles; an interval's dump takes T P cycles plus
+// Latency: Z item to its coherent write 2 cycles; an interval's dump takes T P cycles plus
 // about 11 (longer while the map or the peak list back-pressure); the final dump's last step
 // to res_valid_o about 9 cycles (peak insertion, floor tree, last map beats).
 // Handshakes: z_valid_i / z_ready_o (low for the copy interlock, a dwell's drain or a full

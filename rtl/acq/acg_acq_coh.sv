@@ -2,20 +2,19 @@
 // read-modify-write of the two coherent copies, each two parity banks of T/2 words x 48 S B bits
 // (one-port RAM wrappers; address d in bank d mod 2, entry e = s B + b at bits [48e +: 48], I in
 // the low 24 bits). S0 is the input register (item, bin sectors, flags); z_ready_o depends on
-// registers only (S0 empty, or its item moving on). S1 .. S3 advance in lockstep, one stage per
-// item that leaves S0: S0 -> S1 issues the read of address d (not in an interval's first block);
-// S1 -> S2 registers the copy and bank's read word (0 in a first block); S2 -> S3 forms
-// sat_24(C + M) from that register and the mixer terms in one carry-save sum; S3 -> out writes
-// address d. Read and write of one advance are L = 3 items apart, hence in different parity
-// banks. A stall freezes S1 .. S3: the front end
-// may pause between items; after a dwell's last item S1 .. S3 drain with bubbles and S0 holds the
-// next item until they are empty, so the item sequence in S1 .. S3 is always contiguous.
+// registers only (S0 empty, or its item moving on). S1 advances in lockstep, one step per item
+// that leaves S0: S0 -> S1 issues the read of address d (not in an interval's first block); in
+// S1 the copy and bank's read word (0 in a first block) and the mixer terms form sat_24(C + M) in
+// one carry-save sum, written to address d as the item leaves S1. Read and write of one advance
+// are L = 1 item apart, hence in different parity banks. A stall freezes S1: the front end may
+// pause between items; after a dwell's last item S1 drains with a bubble and S0 holds the next
+// item until it is empty, so the item sequence through S1 is always contiguous.
 // Copies: an interval uses the copy that the previous interval did not; its first item leaves
 // S0 only when that copy's dump has released it (interlock). An interval's last write pushes a
 // dump command (cmd_valid_o, one pulse, no ready: an item that ends an interval leaves S0 only
 // with a free command credit; a credit returns with cmd_pop_i). An aborted dwell pushes a
 // command with abort set and frees the copy of its unfinished interval.
-// Latency: Z item taken in cycle c is written in cycle c + 4 when nothing stalls it.
+// Latency: Z item taken in cycle c is written in cycle c + 2 when nothing stalls it.
 // Handshakes: z_valid_i / z_ready_o (the front end holds the item while ready is low); the dump
 // reads the finished copy through dump_rd_* and selects the held word with dump_sel_*.
 `include "acg/registers.svh"
@@ -66,7 +65,7 @@ module acg_acq_coh #(
   localparam int unsigned MWidth = mwidth(Cfg);
   localparam int unsigned BankWords = Cfg.gc_taps / 2;
   localparam int unsigned BankAddrWidth = AddrWidth - 1;
-  localparam int unsigned Stages = 4;
+  localparam int unsigned Stages = 2;
   localparam int unsigned CreditWidth = $clog2(CmdDepth + 1);
   localparam int unsigned SectorWidth = 3;
   localparam logic [AddrWidth-1:0] AddrLast = '1;
@@ -131,15 +130,14 @@ module acg_acq_coh #(
   logic       [ CountWidth-1:0]                                               interval_cnt_d;
   logic       [ CountWidth-1:0]                                               interval_cnt_q;
   dump_cmd_t                                                                  in_job_q;  // S0
-  dump_cmd_t                                                                  pipe_job_q;  // S1-S3
+  dump_cmd_t                                                                  pipe_job_q;  // S1
   dump_cmd_t                                                                  new_job;
   item_ctl_t                                                                  resolved_ctl;
   logic                                                                       in_job_load;
   logic                                                                       pipe_job_load;
   logic                                                                       unused_job;
   // Pipeline; ctl_q, valid_q and stage_load are indexed by stage. S0: in_* (the item taken);
-  // S1: rd_* (its old word being read); S2: sum_* and old_word_q (the inputs of the sum); S3:
-  // wr_word_q (the word written)
+  // S1: rd_* (its old word on the RAM output, the sum and its write)
   logic       [     Stages-1:0]                                               valid_d;
   logic       [     Stages-1:0]                                               valid_q;
   logic       [     Stages-1:0]                                               stage_load;
@@ -150,14 +148,10 @@ module acg_acq_coh #(
   logic       [    NumBins-1:0][SectorWidth-1:0]                              new_sector;
   logic       [    NumBins-1:0][SectorWidth-1:0]                              in_sector_q;
   logic       [    NumBins-1:0][SectorWidth-1:0]                              rd_sector_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  sum_z_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              sum_sector_q;
   logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0][MWidth-1:0] sum_term;
   logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0]             sum_term_neg;
-  word_t                                                                      old_word_d;
-  word_t                                                                      old_word_q;
-  word_t                                                                      wr_word_d;
-  word_t                                                                      wr_word_q;
+  word_t                                                                      old_word;
+  word_t                                                                      wr_word;
   logic                                                                       exit_item;
   // RAMs [copy][bank]
   logic       [            1:0][            1:0]                              acc_rd_sel;
@@ -167,6 +161,8 @@ module acg_acq_coh #(
   logic       [            1:0][            1:0]                              ram_we;
   bank_addr_t [            1:0][            1:0]                              ram_addr;
   word_t      [            1:0][            1:0]                              ram_rdata;
+  logic       [            1:0]                                               copy_bank;
+  word_t      [            1:0]                                               copy_word;
 
   // -------------------------------------------------------------------------------------------
   // Input: the item's flags are taken into S0; it moves on unless the interlock, the drain or a
@@ -317,37 +313,29 @@ module acg_acq_coh #(
   // -------------------------------------------------------------------------------------------
   // Pipeline registers
   // -------------------------------------------------------------------------------------------
-  // S0 fills on a take and empties when its item moves; S1 .. S3 shift on every advance.
+  // S0 fills on a take and empties when its item moves; S1 takes S0's item (or a bubble in the
+  // drain) on every advance.
   always_comb begin : stage_valid
     valid_d    = valid_q;
     valid_d[0] = take || (valid_q[0] && !move);
     if (adv) begin
-      valid_d[Stages-1:1] = {valid_q[Stages-2:1], move};
+      valid_d[1] = move;
     end
   end
 
-  // Stage k loads the item of stage k - 1: S0 on a take, S1 when S0's item moves, S2 and S3 on
-  // an advance that carries an item.
+  // S0 loads on a take, S1 when S0's item moves.
   always_comb begin : stage_enable
     stage_load[0] = take;
     stage_load[1] = move;
-    for (int unsigned k = 2; k < Stages; k++) begin
-      stage_load[k] = adv && valid_q[k-1];
-    end
   end
 
   `ACG_FF(valid_q, valid_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(ctl_q[0], new_ctl, stage_load[0], clk_i)
   `ACG_FFLNR(ctl_q[1], resolved_ctl, stage_load[1], clk_i)
-  for (genvar k = 2; k < Stages; k++) begin : gen_stage_ctl
-    `ACG_FFLNR(ctl_q[k], ctl_q[k-1], stage_load[k], clk_i)
-  end
   `ACG_FFLNR(in_z_q, z_i, stage_load[0], clk_i)
   `ACG_FFLNR(in_sector_q, new_sector, stage_load[0], clk_i)
   `ACG_FFLNR(rd_z_q, in_z_q, stage_load[1], clk_i)
   `ACG_FFLNR(rd_sector_q, in_sector_q, stage_load[1], clk_i)
-  `ACG_FFLNR(sum_z_q, rd_z_q, stage_load[2], clk_i)
-  `ACG_FFLNR(sum_sector_q, rd_sector_q, stage_load[2], clk_i)
 
   // The mixer's phases advance on every data item taken.
   assign mixer_take = take && !z_abort_i;
@@ -362,47 +350,56 @@ module acg_acq_coh #(
     .dopp_step_i (z_job_i.dopp_step),
     .rate_i      (z_job_i.rate),
     .sector_o    (new_sector),
-    .rot_z_i     (sum_z_q),
-    .rot_sector_i(sum_sector_q),
+    .rot_z_i     (rd_z_q),
+    .rot_sector_i(rd_sector_q),
     .term_o      (sum_term),
     .term_neg_o  (sum_term_neg)
   );
 
   // -------------------------------------------------------------------------------------------
-  // Accumulation: the word read at S0 -> S1 is on its bank's output while the item is in S1 (the
-  // next read of that bank is issued when the item leaves S1) and is registered at S1 -> S2, so
-  // the RAM output path ends at the copy and bank select; S2 -> S3 is the carry-save sum alone
+  // Accumulation: the word read at S0 -> S1 is on its bank's output while the item is in S1; the
+  // bank is next accessed by the item's own write as it leaves S1, at whose edge the sum of that
+  // word and the mixer terms is taken as the write data
   // -------------------------------------------------------------------------------------------
-  always_comb begin : old_word_select
-    // In a first block the old value is 0: sat_24(M) = M, since |M| <= 9 T.
-    old_word_d = ctl_q[1].reads ? ram_rdata[ctl_q[1].copy][ctl_q[1].addr[0]] : '0;
+  // Each copy's word is one bank's output: the bank of the accumulation's item in S1 while that
+  // item reads this copy, else the bank the dump selects. The two never need one copy at once: an
+  // interval takes a copy only after the dump has released it (the interlock).
+  always_comb begin : copy_word_select
+    for (int unsigned x = 0; x < 2; x++) begin
+      copy_bank[x] = dump_sel_bank_i;
+      if (valid_q[1] && ctl_q[1].reads && (ctl_q[1].copy == x[0])) begin
+        copy_bank[x] = ctl_q[1].addr[0];
+      end
+      copy_word[x] = ram_rdata[x][copy_bank[x]];
+    end
   end
 
-  `ACG_FFLNR(old_word_q, old_word_d, stage_load[2], clk_i)
+  always_comb begin : old_word_select
+    // In a first block the old value is 0: sat_24(M) = M, since |M| <= 9 T.
+    old_word = ctl_q[1].reads ? copy_word[ctl_q[1].copy] : '0;
+  end
 
   always_comb begin : accumulate
-    coh_word_t old_word;
+    coh_word_t old_value;
     coh_word_t new_word;
-    old_word = coh_word_t'(old_word_q);
+    old_value = coh_word_t'(old_word);
     for (int unsigned s = 0; s < NumSections; s++) begin
       for (int unsigned b = 0; b < NumBins; b++) begin
         for (int unsigned c = 0; c < 2; c++) begin
           coh_sum_t sum;
-          sum = coh_sum_t'($signed(old_word[s][b][c])) + coh_sum_t'($signed(sum_term[s][b][c][0])) +
-            coh_sum_t'($signed(sum_term[s][b][c][1])) + coh_sum_t'(sum_term_neg[s][b][c][0]) +
-            coh_sum_t'(sum_term_neg[s][b][c][1]);
+          sum = coh_sum_t'($signed(old_value[s][b][c])) +
+            coh_sum_t'($signed(sum_term[s][b][c][0])) + coh_sum_t'($signed(sum_term[s][b][c][1])) +
+            coh_sum_t'(sum_term_neg[s][b][c][0]) + coh_sum_t'(sum_term_neg[s][b][c][1]);
           new_word[s][b][c] = sat_coh(sum);
         end
       end
     end
-    wr_word_d = word_t'(new_word);
+    wr_word = word_t'(new_word);
   end
 
-  `ACG_FFLNR(wr_word_q, wr_word_d, stage_load[3], clk_i)
-
   // -------------------------------------------------------------------------------------------
-  // RAM accesses: accumulation read (S0 -> S1) and write (S3) in advance cycles, dump reads any
-  // cycle
+  // RAM accesses: accumulation read (S0 -> S1) and write (S1 -> out) in advance cycles, dump
+  // reads any cycle
   // -------------------------------------------------------------------------------------------
   always_comb begin : ram_access
     for (int unsigned x = 0; x < 2; x++) begin
@@ -425,8 +422,8 @@ module acg_acq_coh #(
   for (genvar x = 0; x < 2; x++) begin : gen_copy
     for (genvar e = 0; e < 2; e++) begin : gen_bank
       // No held copy of the read word: a bank is not written between a read and the last use
-      // of its word (the accumulation takes it at S1 -> S2, before the bank's next write; the
-      // dump reads only a released copy, which no item in flight writes).
+      // of its word (the accumulation uses it until the edge of its own write, the bank's next
+      // access; the dump reads only a finished copy, which no item in flight writes).
       acg_ram_1p #(
         .Words    (BankWords),
         .DataWidth(WordBits),
@@ -438,14 +435,14 @@ module acg_acq_coh #(
         .req_i  (ram_req[x][e]),
         .we_i   (ram_we[x][e]),
         .addr_i (ram_addr[x][e]),
-        .wdata_i(wr_word_q),
+        .wdata_i(wr_word),
         .wmask_i(1'b1),
         .rdata_o(ram_rdata[x][e])
       );
     end
   end
 
-  assign dump_rd_data_o = ram_rdata[dump_sel_copy_i][dump_sel_bank_i];
+  assign dump_rd_data_o = copy_word[dump_sel_copy_i];
   assign idle_o         = !(|valid_q) && !dwell_open_q;
 
   // -------------------------------------------------------------------------------------------
