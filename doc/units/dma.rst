@@ -572,8 +572,8 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   handset), slang ``-Wextra -Werror`` on ``acg_top`` of both configurations (no finding in the
   DMA, the package or the common cells), ``make lint-cells`` and ``make lint-asap7`` (with the
   two-clock RAM at four sizes), Verible format and lint on every file of ``rtl/dma`` and the new
-  cells: clean. Yosys elaboration of the wearable ``acg_top`` and of the new cells: no latch,
-  loop or multiple driver.
+  cells: clean. Yosys elaboration (``make elab``'s checks) of ``acg_top`` in both
+  configurations and of the new cells: no latch, loop or multiple driver.
 * ``dv/run_tests.py 'dma_*'`` on the committed tree: all 31 fail at their first write burst on
   the harness's expectation AWPROT = 0b000 (:doc:`../known_issues`). In a copy of the tree with
   that expectation at 0b010: 28 of 31 pass in both configurations (``dma_utilization`` 96.3 %
@@ -587,10 +587,12 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   by ``L`` bus cycles and AWREADY raised only while WVALID is high (no deadlock at any ``L``):
   handset 96.3 % for ``L`` up to 320, 86.7 % at 400, 71.2 % at 500 (the model
   ``16 B / (L + 45)`` above gives 86.9 % and 70.7 %); wearable 85.1 % at 256, 83.2 % at 320.
+  The same probe (``L = 0``) on the RTL before these changes wrote no burst: W waited for the
+  AW handshake and the memory waited for WVALID.
   The read-channel error log after a SLVERR burst (address, response, count, W1C) and RING_RD
   refusals outside ``RING_WR - 2^size .. RING_WR`` behaved as specified.
-* Top level (committed tree): ``top_regs_irq_dma_wearable``, ``top_open_loop_wearable``,
-  ``top_regs_windows_wearable`` and ``top_regs_map_wearable`` pass.
+* Top level (committed tree): ``top_regs_irq_dma_wearable``, ``top_regs_irq_dma_handset``,
+  ``top_open_loop_wearable``, ``top_regs_windows_wearable`` and ``top_regs_map_wearable`` pass.
 * Not run: ``make synth`` and ``make pnr`` after these changes, formal proofs, coverage and
   mutation runs; the enable refusal of a ring that would pass 2^40 is not yet covered by a unit
   test.
