@@ -346,6 +346,7 @@ module acg_lock #(
   logic                                    p_blk_end;
   logic                                    p_sym_end;
   logic                                    p_sym_valid;
+  logic                                    p_res_en;
   logic signed [             SumWidth-1:0] p_si;
   logic signed [             SumWidth-1:0] p_sq;
   logic        [            WideWidth-1:0] p_w;
@@ -400,6 +401,7 @@ module acg_lock #(
     .blk_end_o     (p_blk_end),
     .sym_end_o     (p_sym_end),
     .sym_valid_o   (p_sym_valid),
+    .res_en_o      (p_res_en),
     .si_o          (p_si),
     .sq_o          (p_sq),
     .w_o           (p_w),
@@ -540,7 +542,7 @@ module acg_lock #(
   logic signed [31:0] carr15_q;
   logic signed [31:0] carr19_q;
 
-  `ACG_FFLNR(sym10_q, (sym_copy_t'{en: p_en, sym_end: p_sym_end, sym_valid: p_sym_valid,
+  `ACG_FFLNR(sym10_q, (sym_copy_t'{en: p_res_en, sym_end: p_sym_end, sym_valid: p_sym_valid,
                                   sym_bit: p_sym_bit, sym_soft: p_sym_soft}), vld[10], clk_i)
   `ACG_FFLNR(sym14_q, sym10_q, vld[14], clk_i)
   `ACG_FFLNR(sym18_q, sym14_q, vld[18], clk_i)

@@ -108,7 +108,7 @@ module acg_lock_cn0 #(
   flags_t                flags14_q;
   flags_t                flags18_q;
   logic   [LenWidth-1:0] win4_q;
-  logic   [LenWidth-1:0] win8_q;
+  logic   [LenWidth-1:0] win7_q;
 
   assign flags_in = '{rst: rst_i, en: en_i, blk: blk_end_i};
 
@@ -117,7 +117,7 @@ module acg_lock_cn0 #(
   `ACG_FFLNR(flags14_q, flags10_q, vld_i[T14], clk_i)
   `ACG_FFLNR(flags18_q, flags14_q, vld_i[T18], clk_i)
   `ACG_FFLNR(win4_q, win_i, vld_i[T4], clk_i)
-  `ACG_FFLNR(win8_q, win4_q, vld_i[T8], clk_i)
+  `ACG_FFLNR(win7_q, win4_q, vld_i[T7], clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // Multiplier B and the block powers (t = 6..11)
@@ -144,10 +144,10 @@ module acg_lock_cn0 #(
       mulb_a = MulBWidth'(sq_i);
       mulb_b = MulBWidth'(sq_i);
     end else if (vld_i[T8]) begin
-      mulb_a = MulBWidth'($signed({1'b0, win8_q}));
+      mulb_a = MulBWidth'($signed({1'b0, win7_q}));
       mulb_b = $signed({1'b0, w_i[WLowBits-1:0]});
     end else if (vld_i[T9]) begin
-      mulb_a = MulBWidth'($signed({1'b0, win8_q}));
+      mulb_a = MulBWidth'($signed({1'b0, win7_q}));
       mulb_b = MulBWidth'($signed({1'b0, w_i[WideWidth-1:WLowBits]}));
     end
     mulb_p = prodb_t'(mulb_a) * prodb_t'(mulb_b);
@@ -215,7 +215,6 @@ module acg_lock_cn0 #(
   logic                        cnv13_q;
   logic        [StabWidth-1:0] cn0_min;
   logic        [ Cn0Width-1:0] cn0b14_q;
-  logic                        cnvb14_q;
 
   `ACG_FFLNR(dd11_q, (DiffWidth + 1)'(d9_q) - (DiffWidth + 1)'(cs_b.ds), vld_i[T11], clk_i)
   `ACG_FFLNR(first11_q, cs_b.nb == '0, vld_i[T11], clk_i)
@@ -239,7 +238,6 @@ module acg_lock_cn0 #(
 
   `ACG_FFLNR(cnv13_q, nb12_q >= cn0_min, vld_i[T13], clk_i)
   `ACG_FFLNR(cn0b14_q, cs_b.cn0, vld_i[T14], clk_i)
-  `ACG_FFLNR(cnvb14_q, cs_b.cn0_valid, vld_i[T14], clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // t = 13..16: logarithms of Ds' and Es' (one detector, shifter and table pair, two uses)
@@ -308,7 +306,6 @@ module acg_lock_cn0 #(
   logic                      ez17_q;
   logic                      cnv17_q;
   logic       [Cn0Width-1:0] cn0b18_q;
-  logic                      cnvb18_q;
 
   `ACG_FFLNR(dbd16_q, expd15_q + mand15_q, vld_i[T16], clk_i)
   `ACG_FFLNR(dbe17_q, expe16_q + mane16_q, vld_i[T17], clk_i)
@@ -318,7 +315,6 @@ module acg_lock_cn0 #(
   `ACG_FFLNR(ez17_q, ez14_q, vld_i[T17], clk_i)
   `ACG_FFLNR(cnv17_q, cnv13_q, vld_i[T17], clk_i)
   `ACG_FFLNR(cn0b18_q, cn0b14_q, vld_i[T18], clk_i)
-  `ACG_FFLNR(cnvb18_q, cnvb14_q, vld_i[T18], clk_i)
 
   always_comb begin : estimate
     cn0_19_d = cn0b18_q;
@@ -338,16 +334,15 @@ module acg_lock_cn0 #(
   end
 
   `ACG_FFLNR(cn0_19_q, cn0_19_d, vld_i[T19], clk_i)
-  `ACG_FFLNR(cnv19_q, flags18_q.blk ? cnv17_q : cnvb18_q, vld_i[T19], clk_i)
+  `ACG_FFLNR(cnv19_q, cnv17_q, vld_i[T19], clk_i)
   `ACG_FFLNR(cl20_q, cnv19_q && (cn0_19_q >= glob_i.cl_thr), vld_i[T20], clk_i)
 
   always_comb begin : cs_write_port
-    cs_wr                = vld_i[T20] && flags18_q.en && (flags18_q.blk || flags18_q.rst);
-    cs_wr_data.nb        = nb16_q;
-    cs_wr_data.ds        = ds16_q;
-    cs_wr_data.es        = es17_q;
-    cs_wr_data.cn0       = cn0_19_q;
-    cs_wr_data.cn0_valid = cnv19_q;
+    cs_wr          = vld_i[T20] && flags18_q.en && (flags18_q.blk || flags18_q.rst);
+    cs_wr_data.nb  = nb16_q;
+    cs_wr_data.ds  = ds16_q;
+    cs_wr_data.es  = es17_q;
+    cs_wr_data.cn0 = cn0_19_q;
   end
 
   assign cn0_o       = cn0_19_q;

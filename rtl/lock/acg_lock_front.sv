@@ -59,12 +59,13 @@ module acg_lock_front #(
   output logic sync_b_o,  // sync before (t 3..6)
   output logic [4:0] edge_b_o,  // edge before (t 3..6)
   output logic blk_end_o,  // block end (t 3..6)
-  output logic sym_end_o,  // symbol end (t 3..6)
-  output logic sym_valid_o,  // full symbol (t 3..6)
+  output logic sym_end_o,  // symbol end (t 7..10)
+  output logic sym_valid_o,  // full symbol (t 7..10)
+  output logic res_en_o,  // enabled (t 7..10)
   output logic signed [acg_lock_pkg::SumWidth-1:0] si_o,  // SI (t 6..9)
   output logic signed [acg_lock_pkg::SumWidth-1:0] sq_o,  // SQ (t 6..9)
   output logic [acg_lock_pkg::WideWidth-1:0] w_o,  // W (t 8..11)
-  output logic sym_bit_o,  // SS < 0 (t 6..9)
+  output logic sym_bit_o,  // SS < 0 of a full symbol (t 7..10)
   output logic signed [acg_pkg::SymSoftWidth-1:0] sym_soft_o,  // (t 7..10)
   output logic opt_o,  // opt' (t 10..13)
   output logic pess_o,  // pess' (t 10..13)
@@ -335,8 +336,6 @@ module acg_lock_front #(
   assign sync_b_o      = sync2_q;
   assign edge_b_o      = edge2_q;
   assign blk_end_o     = blk_end2_q;
-  assign sym_end_o     = sym_end2_q;
-  assign sym_valid_o   = sym_valid2_q;
 
   // ---------------------------------------------------------------------------------------------
   // Phase-lock, symbol and window RAMs: read at t = 3, written at t = 9, 9 and 8
@@ -508,8 +507,8 @@ module acg_lock_front #(
     di4_d = (PromptWidth + 1)'(ip2_q) - (win_full2_q ? (PromptWidth + 1)'(hist_rd_data_i.hi) : '0);
     dq4_d = (PromptWidth + 1)'(qp2_q) - (win_full2_q ? (PromptWidth + 1)'(hist_rd_data_i.hq) : '0);
     ss4_d = sync2_q ? sy_b.ss + SymWidth'(ip2_q) : '0;
-    qd4_d = (PromptWidth + 1)'(qp2_q) - (PromptWidth + 1)'(sy_b.q_first);
     qf4_d = first_sym2_q ? qp2_q : sy_b.q_first;
+    qd4_d = (PromptWidth + 1)'(qp2_q) - (PromptWidth + 1)'(qf4_d);
   end
 
   `ACG_FFLNR(ak2_q, ak2_d, vld_i[T4], clk_i)
@@ -565,9 +564,8 @@ module acg_lock_front #(
   `ACG_FFLNR(sh5_q, sh5_d, vld_i[T5], clk_i)
   `ACG_FFLNR(sbit5_q, ss4_q < 0, vld_i[T5], clk_i)
 
-  assign si_o      = si5_q;
-  assign sq_o      = sq5_q;
-  assign sym_bit_o = sbit5_q && sym_valid2_q;
+  assign si_o = si5_q;
+  assign sq_o = sq5_q;
 
   // ---------------------------------------------------------------------------------------------
   // t = 6: wideband power, reference sum and count, |fa|, soft value
@@ -668,6 +666,7 @@ module acg_lock_front #(
   logic                  sym_valid8_q;
   logic                  active8_q;
   logic                  fl_auto8_q;
+  logic                  sbit8_q;
 
   assign good8_d = (f7_q > 0);
 
@@ -681,6 +680,13 @@ module acg_lock_front #(
   `ACG_FFLNR(sym_valid8_q, sym_valid2_q, vld_i[T6], clk_i)
   `ACG_FFLNR(active8_q, active2_q, vld_i[T6], clk_i)
   `ACG_FFLNR(fl_auto8_q, fl_auto2_q, vld_i[T6], clk_i)
+  `ACG_FFLNR(sbit8_q, sbit5_q && sym_valid2_q, vld_i[T6], clk_i)
+
+  // The symbol results and the enable of the epoch for the result assembly (t = 7..10).
+  assign sym_end_o   = sym_end8_q;
+  assign sym_valid_o = sym_valid8_q;
+  assign sym_bit_o   = sbit8_q;
+  assign res_en_o    = en8_q;
 
   always_comb begin : cw_write_port
     cw_wr         = vld_i[T8] && en8_q;

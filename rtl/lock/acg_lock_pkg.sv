@@ -118,7 +118,6 @@ package acg_lock_pkg;
     logic signed [DiffWidth-1:0] ds;
     logic [NbpWidth-1:0]         es;
     logic [Cn0Width-1:0]         cn0;
-    logic                        cn0_valid;
   } lock_cs_t;
 
   // Bit-sync search.
