@@ -31,15 +31,17 @@ Features not yet built
 Failing tests
 -------------
 
-- ``acq_busy_short_w``: 80.8 % of the job cycles against the 90 % target (on the RTL of
-  commit ``af45bf1``), with 24 jobs of 3 to 10 blocks: every job's cycles exceed its
-  correlator's running cycles by 76 to 87 cycles, the wait between two dwells (the prefill of
-  the data register and code chains, longer than the unit page's C T / 8 cycles for the chains
-  alone), which such short dwells do not hide. test: acq_busy_short_w
-- ``acq_busy_handover_w``, ``acq_busy_handover``: 62.5 % and 62.2 % against the 90 % target
-  (same RTL): a handover job holds the correlator until its detection is decided (one final
-  dump) and each of its two dwells waits for its prefill. test: acq_busy_handover_w,
-  test: acq_busy_handover
+- ``acq_busy_short_w``: 80.8 % of the job cycles against the 90 % target, with 24 jobs of 3
+  to 10 blocks, on the RTL with three job contexts and the speculative start (commit
+  ``6de3deb``) as before it (``af45bf1``): every job's cycles but the first's (137, from the
+  dispatch) exceed its correlator's running cycles by 76 to 87 cycles, the front end's prefill
+  between two dwells, which dwells this short do not hide ("Acquisition, busy fraction of short and handover jobs" below).
+  test: acq_busy_short_w
+- ``acq_busy_handover_w``, ``acq_busy_handover``: 75.3 % and 88.5 % against the 90 % target on
+  the same RTL (62.5 % and 62.2 % before the three job contexts and the speculative start):
+  the correlator no longer waits for a detection's decision, but each of a job's two dwells,
+  the shortest a confirmation allows (4 and 9 blocks), still waits for the front end's prefill.
+  test: acq_busy_handover_w, test: acq_busy_handover
 
 - Results DMA unit harness against the revised DMA specification (:doc:`units/dma`): every test
   stops at its first write burst, because the harness's copy of the manager attributes

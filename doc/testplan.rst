@@ -373,6 +373,32 @@ Top level (``acg_top``)
   records equal the model's; the records' cycle fields sum to ACQ_CYC_MAC and ACQ_CYC_JOB; the
   running cycles are N T per dwell (the correlator forms S T products in every cycle it runs).
   Prints ``FIGURE acq_busy`` (ACQ_CYC_MAC / ACQ_CYC_JOB) against the requirement's 90 %.
+* ``top_acq_handover_loaded``: the scenario and checks of ``top_acq_handover`` while 120 more
+  channels (60 per lane) run open loop on codes of satellites not in the sky, started before
+  the first job; their epoch records are counted (at least four each), not modelled. The
+  latency from the confirmation to the new channel's first prompt accumulation is
+  ACQ_HO_LATENCY (confirmation to the first slot grant) plus the time from that grant to the
+  latest cycle at which the lane can have accumulated the slot's first group, which a passive
+  probe of the lane's slot ports (``TopSlotProbe``: grant and slot_done of
+  ``gen_lane[l].u_lane``) gives with the lane page's latencies (one group per cycle into stage
+  F, stage A six cycles after F, slot_done eight cycles after the last group entered F); the
+  slot's start index must be the handover's, and both lanes must be busy in at least 40 % of
+  the cycles from the job's publication to that slot's end. Prints ``FIGURE
+  acq_handover_latency_loaded`` (the worst of the four jobs) against one epoch plus 200 cycles.
+* ``top_acq_irq_{handset,wearable}``: at the nominal clocks, with the Q-Channel checker bound.
+  Two descriptors published, the read of the first answering SLVERR (then, after a clear and
+  a new enable, DECERR): the queue stops (ACQ_STATUS stopped and not running), ACQ_ERR_ADDR
+  and ACQ_ERR_RESP as ``acg_model.acq.run_queue`` on the same memory gives them, ACQ_TAIL at the
+  failing slot or one past it (never further: the second descriptor is not fetched), the
+  ReadError job-done record on the map ring equal to the model's; IRQ_RAW and IRQ_STATUS bit 5
+  and ``irq_error_o`` raised, the pin masked by IRQ_ENABLE and the raw bit not, both cleared by
+  the W1C and not raised again; ACQ_JOBS_DONE and bit 16 follow the record. A refused
+  descriptor after a new enable runs to its record (ACQ_JOBS_REFUSED). Then, the block idle and
+  the queue enabled, a quiesce is accepted: an ACQ_HEAD write publishing a placed descriptor
+  and an ACQ_CTRL enable write answer SLVERR, ACQ_CTRL, ACQ_STATUS, ACQ_HEAD, ACQ_TAIL, the
+  counters, ACQ_LAST and IRQ_RAW unchanged and no record for 2,000 cycles, QACTIVE raised and
+  QACCEPTn held low; ACQ_HO_POOL and a template word are written and read back; after Q_EXIT
+  the same ACQ_HEAD write is accepted and the descriptor runs to the model's record.
 
 Code generator (``acg_codegen``)
 --------------------------------
@@ -435,6 +461,20 @@ samples a test reads, the writer moves at the lane's rate instead of standing st
 * ``lane_loop_update_early``: each update written as soon as its epoch leaves the lane, so that
   the update for boundary e+2 often arrives while the one for e+1 still waits (counted and
   required); both apply at their boundaries.
+* ``lane_stale_update``: the run-generation drop of the channel state RAM page ("Run
+  generation"). One channel started three times (generations 1, 2, 3) while a second channel
+  runs on; for each epoch e of the restarted channel, after the slot opening e+1 was loaded: an
+  update of the current generation for e+2, the same followed by one of another generation
+  (an earlier run's mostly) for e+2 with other words, one of another generation alone, or
+  nothing; ``loop_upd_stored_o`` must be 1 for exactly the current ones. Around each restart
+  an update for boundary 2 is held valid in every cycle from before the START until after it:
+  with the replaced run's generation (stored before the START's cycle, dropped in and after
+  it, never applied in the new run) and with the new run's (dropped before and in the START's
+  cycle, stored and applied after it). Every epoch of every run (split by the epoch's
+  generation and the slots between the STARTs) and of the second channel equals the model
+  with only the current-generation updates of its run; each update is taken before the slot
+  load that opens its target; every case occurs and every run has epochs with
+  ``shadow_loop``.
 
 Tracking-loop engine (``acg_loop``)
 -----------------------------------
@@ -615,6 +655,21 @@ random code phase, Doppler and attenuation, Gaussian noise, quantized to the sto
 * ``acq_busy``, ``acq_busy_w``: four 64-block jobs (16 blocks per interval) at the three rates,
   one and several codes, samples in the buffer: ACQ_CYC_MAC is N T per job and the busy
   fraction ACQ_CYC_MAC / ACQ_CYC_JOB at least the 90 % target (printed as ``FIGURE acq_busy_*``).
+* ``acq_busy_short``, ``acq_busy_short_w``: 24 short jobs published at once on samples in the
+  buffer, priorities 0 to 7, random rates and code groups, no map dump: one or two intervals of
+  P + 2 to P + 4 blocks (longer than a dump, so the copy interlock never waits), each job's
+  correlator time long enough against its prefill (C T / 8 cycles) that the unit page's stated
+  waits leave at least 93 % (handset 10 to 24 blocks with two or four codes, wearable 3 to 10
+  blocks). Every record equals the model's, ACQ_CYC_MAC is the jobs' N T; prints ``FIGURE
+  acq_busy_short_<configuration>`` against the 90 % target and logs each job's cycle fields.
+* ``acq_busy_handover``, ``acq_busy_handover_w``: ten (wearable six) back-to-back handover jobs
+  on a strong satellite, each detected, confirmed and handed over to the next free pool
+  channel (scheduler stand-ins answering at once), no map dump, the codes per job as many as
+  keep H at least one code period (four on the handset, one on the wearable) and one interval
+  of at least P + 1 blocks covering H plus a code period. Every job-done record and handover
+  command equals the model's with the channel states carried from job to job, the channels
+  are taken in order, ACQ_CYC_MAC is 2 N T per job; prints ``FIGURE
+  acq_busy_handover_<configuration>`` against the 90 % target.
 * ``acq_map_mcode_w``: memory codes (one and two groups, a 1,000-chip code with BOC); every
   memory read inside a descriptor slot or a code's bytes.
 * ``acq_bypass_w``: bypass jobs (complex coherent records of every interval, with and without map
@@ -730,14 +785,60 @@ Targets. The specification states no detection or false-alarm figure, so these a
   cell against the mean of the noise cells in each chain's final map, converted to a coherent
   SNR through the Rice-to-Rayleigh mean ratio.
 
-``test_acq_sensitivity`` (pytest, ``dv/model/tests``, about 100 s): 30 signals at 45, 40 and
-30 dB-Hz and 60 at 35 dB-Hz, 150 noise-only jobs, each through ``acg_model.acq.run_dwell`` and
-the float search on the same samples and hypothesis grid. It prints ``FIGURE acq_pd_<cn0>dbhz``
+``test_acq_sensitivity`` (pytest, ``dv/model/tests``, about 100 s plus 130 s for the long
+dwell below): 30 signals at 45, 40 and 30 dB-Hz and 60 at 35 dB-Hz, 150 noise-only jobs, each
+through ``acg_model.acq.run_dwell`` and the float search on the same samples and hypothesis
+grid. It prints ``FIGURE acq_pd_<cn0>dbhz``
 and ``FIGURE acq_float_pd_<cn0>dbhz``, ``FIGURE acq_pfa``, ``FIGURE acq_float_pfa`` and
 ``FIGURE acq_impl_loss`` with their targets, and the agreement of the two searches' peaks;
 at 45 and 40 dB-Hz every job that both detect must have the model's peak 0 within half a chip
 and one bin of the float search's best. At 30 dB-Hz this dwell is below its reach (the
-textbook probability is near 0): the figure is reported, its target is 0.
+textbook probability is near 0): the figure is reported, its target is 0, and the point is
+measured again with the long dwell below.
+
+Long dwell (30 dB-Hz), derived before it was run. With 1 ms coherent sums the signal-to-noise
+ratio of one sum at 30 dB-Hz is C/N0 T = 0 dB before losses, and the square-law detector's
+non-coherent gain cannot make it up: with the model's budget the textbook probability is 0.03 %
+at ten sums and 27 % at a hundred. The dwell is therefore chosen from the same textbook
+detector (the square-law formula above, straddle-averaged, 0.2 % per job over 16,384 cells):
+
+* coherent interval ``ncoh`` = 64 blocks (4.004 ms at 2x), the longest whose data-bit edge loss
+  stays near 0.3 dB: with 20 ms bits a fraction T_coh / 20 ms of the intervals span a bit
+  edge, half of those see a sign change at a uniform position u and keep (1 - 2u)^2 of the
+  power, 1/3 on average, so the mean power is 1 - 0.1 x 2/3 and the loss
+  10 log10(1 / 0.933) = 0.30 dB;
+* eight bins of 125 Hz (half the sinc's null spacing 1 / T_coh, a straddle of at most 0.9 dB
+  as for the 1 ms dwell's 500 Hz bins): an assisted search of about +-500 Hz, the target's
+  Doppler drawn within the outer bin centres (-500 .. +375 Hz), so that its code Doppler moves
+  the code phase by less than 0.03 chip over the dwell;
+* ``ncnc`` = 20 (80 ms): the textbook probability with the float search's budget (data-bit
+  edges 0.30 dB, magnitude against squared sums 0.2 dB: 0.50 dB) passes 90 % at 19 intervals
+  (90.2 %) and is 92.1 % at 20; with the model's budget (plus the implementation-loss target,
+  1.70 dB) it is 69.9 %.
+
+Thresholds from theory, not from runs: under noise a cell's statistic is the sum of K = 20
+amplitudes of complex Gaussian values (Rayleigh for the float search's exact magnitude; for the
+model the alpha-max-plus-beta-min norm, the magnitude times max(|cos p|, |sin p|) + 3/8
+min(|cos p|, |sin p|) for a uniform phase p), and the floor estimates its mean (the signal's
+one cell among 16,384 moves it by less than 0.01 %). The threshold is the ratio to the mean
+that one cell passes with probability 0.2 % / 16,384 (the design point spread over the cells,
+a union bound), from the distribution of the sum computed by numerical convolution
+(``acq_sens.amplitude_sum_tail_ratio``): 1.666 for the magnitude, 1.667 for the norm, so
+``thr`` = 27 (1.6875, rounded up in 12.4 fixed point) for the model and 1.666 for the float
+search. The same computation for the 10 ms dwell gives 1.971 and 1.974, against the 2.03 and
+2.0 that the Gumbel fit of noise-only jobs chose there (a check of the method).
+
+Targets of the long dwell: on 30 signals at 30 dB-Hz (seeds 40000 + k) the detection rate at
+least the textbook probability less two binomial standard errors, 53.2 % for the model and
+82.2 % for the float search (``FIGURE acq_pd_30dbhz_80ms``, ``FIGURE
+acq_float_pd_30dbhz_80ms``); on 20 noise-only jobs (seeds 45000 + k) false alarms at most 1 %,
+that is none (``FIGURE acq_pfa_80ms``, ``FIGURE acq_float_pfa_80ms``); and, so that the
+threshold's noise distribution is checked with more than 20 jobs' maxima, the noise cells of
+those jobs above the ratio of a 10^-3 per-cell probability (1.384 for the norm, 1.383 for the
+magnitude) within +-30 % of the 328 the distribution gives (the cells of a map are correlated,
+which widens the spread of the count but not its mean). ``test_long_dwell_detection`` and
+``test_long_dwell_false_alarms`` (pytest, in ``test_acq_sensitivity``) run the 50 jobs through
+both chains in about two minutes more.
 
 ``acq_sens`` (``acg_tb_acq``, handset): the same scenario on the RTL, three signals at 45 and
 three at 35 dB-Hz (at 35 dB-Hz the first seeds whose float search finds the satellite with a
@@ -783,6 +884,31 @@ passed (107 s, the unit's peaks on the float search's best in all six jobs);
 ``top_acq_busy`` passed (218 s; ``acq_busy`` 97.7 %, target 90); ``top_acq_race_directed``
 and ``top_acq_race_random`` passed (538 s and 610 s; at random two pool clears refused the
 handover and one came after it, two host STARTs went first and one after).
+
+The tests of the busy fraction of short and handover jobs, the loaded-lane handover latency,
+the acquisition error interrupt and the quiesced ACQ_HEAD, and the run-generation drop were run
+from a clean checkout of commit ``af45bf1`` (the acquisition control with two job contexts)
+with those tests added, two at a time, not in a whole-suite run: ``acq_busy_short`` passed
+(``acq_busy_short_handset`` 93.7 %, target 90), ``acq_busy_short_w`` failed (80.8 %),
+``acq_busy_handover`` and ``acq_busy_handover_w`` failed (62.2 % and 62.5 %), every record
+equal to the model's in all four (:doc:`known_issues`); ``top_acq_handover_loaded`` passed
+(227 s; ``acq_handover_latency_loaded`` 59 cycles, target 6,549; ACQ_HO_LATENCY 21 to 35
+cycles with both lanes busy 66 to 69 % of the cycles); ``top_acq_irq_handset`` and
+``top_acq_irq_wearable`` passed (32 s and 11 s); ``top_acq_handover`` and
+``top_acq_race_directed`` passed again (221 s and 362 s) after the run scoreboard learnt to
+ignore load channels. ``lane_stale_update`` and ``lane_stale_update_w`` passed (5 s each; 43
+and 58 epochs bit-exact over the three runs and the second channel), and the comparison was
+seen to fail when the test's expectation applied the dropped updates. ``test_acq_sensitivity``
+with the long dwell (pytest, 236 s on a loaded machine, the long dwell 132 s of it) printed
+``acq_pd_30dbhz_80ms`` 60.0 % (target 53.2), ``acq_float_pd_30dbhz_80ms`` 86.7 % (target
+82.2), ``acq_pfa_80ms`` and ``acq_float_pfa_80ms`` 0.0 % (target 1.0), and 364 (model) and 306
+(float) noise cells above the 10^-3 ratio against the 328 expected; every other figure as
+before. Run again from a clean checkout of commit ``6de3deb`` (three job contexts and the
+speculative start landed): ``acq_busy_short`` passed (93.7 %), ``acq_busy_short_w`` 80.8 %,
+``acq_busy_handover`` 88.5 % and ``acq_busy_handover_w`` 75.3 % (known failures, every record
+equal to the model's), ``acq_busy`` and ``acq_busy_w`` passed (97.4 % and 97.9 %),
+``lane_stale_update`` and ``lane_stale_update_w`` passed; the top-level tests did not build at
+that commit (``acg_top`` not yet wired to the loop engine's ports of commit ``5444362``).
 
 The end-to-end top-level tests run the core and bus clocks eight times slower than nominal (the
 test list says why); the sample-path, register, interrupt and Q-Channel tests at the top level
