@@ -136,7 +136,11 @@ Limits of the implementation
   and handover jobs, before and after this control (same seeds): ``acq_busy_short_w`` 80.8 %
   both, ``acq_busy_short`` 93.7 % both, ``acq_busy_handover_w`` 62.5 % then 75.3 %,
   ``acq_busy_handover`` 62.2 % then 88.5 %; long jobs unchanged (``acq_busy``: 97.9 %
-  wearable, 97.4 % handset). A measurement outside the test suite (eight jobs queued at once
+  wearable, 97.4 % handset; ``top_acq_busy``: 97.7 %). The third context costs area in the
+  control: its handset part (``make synth-part-acg_acq-rest CONFIG=handset``, before
+  placement) went from 53,920 cells, 7,604.8 um2 and 9,620 flops (slack +602.4 ps) to 64,469
+  cells, 9,164.6 um2 and 11,572 flops (slack +533.4 ps), about 1.1 gate equivalents per
+  parallel search bin more. A measurement outside the test suite (eight jobs queued at once
   in the unit harness, not a committed test) found every gap between dwells equal to that
   prefill, with the unit's own busy fraction: wearable, jobs of four and eight blocks 75.4 %
   and 86.0 % (unchanged), handover jobs of six blocks without detection 62.6 % then 78.5 %,
