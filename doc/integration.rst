@@ -245,6 +245,12 @@ RAM mapping (``rtl/tech/asap7/``)
     pending word without reading the macro: the behavioural read-first rule is kept (old word
     in the cycle of the write, new word from the next cycle on) and the macro never sees that
     collision. Cost: two lane-wide registers per macro-mapped lane.
+  * Two-clock one-read one-write (``acg_ram_2clk``, the storage of ``acg_fifo_async_ram``):
+    every size, also below 4,096 bits, maps to ``fakeregfile_32x46`` (up to 32 words),
+    ``fakeregfile_64x64`` (up to 64) or ``fakeregfile_128x64`` (up to 128) in column tiles, the
+    write port on the write clock and the read port on the read clock (separate macro pins); no
+    pending register and no held read word, as the asynchronous FIFO never reads an address
+    near its write and takes the read word in the next cycle.
 
   The macros are black boxes in synthesis (port declarations in ``rtl/tech/asap7/``, Liberty
   views from the platform); the platform's Verilog models are not used, and there is no
@@ -272,9 +278,15 @@ RAM mapping (``rtl/tech/asap7/``)
      * - ``u_dma.gen_ring[0].u_ring.u_queue.u_ram``
        - 64 x 128
        - 2 ``fakeregfile_64x64``
+     * - ``u_dma.gen_ring[1..2].u_ring.u_queue.u_ram`` (map and snapshot queues)
+       - 64 x 128 each
+       - 2 ``fakeregfile_64x64`` each
      * - ``u_dma.u_axi_wr.u_buf.u_ram``
        - 32 x 129
        - 3 ``fakeregfile_32x46``
+     * - ``u_dma.u_w_cdc.i_ram``, ``u_dma.u_r_cdc.i_ram`` (crossing storage, two clocks)
+       - 16 x 129, 16 x 131
+       - 3 ``fakeregfile_32x46`` each
      * - ``u_loop.u_out.u_payload_ram``
        - 16 x 578
        - 13 ``fakeregfile_32x46``
@@ -325,6 +337,18 @@ Results, wearable (``make synth CONFIG=wearable``, the whole design)
   which is left to the hold repair after clock-tree synthesis. The ten worst paths of each
   group are in ``acg_timing.rpt``.
   Synthesis took 25 minutes, the timing report 6 minutes, on a shared machine.
+
+Results DMA, wearable (``make synth CONFIG=wearable UNIT=acg_dma``)
+  After the map and snapshot queues and the W and R crossing storage moved to RAM macros, the
+  burst trackers grew to 24 entries per ring and the enable's end check was registered: 62,618
+  cells, 10,811.2 um^2 of which 2,117.7 in macros (9 ``fakeregfile_32x46``, 6
+  ``fakeregfile_64x64``), 11,013 flops; worst setup slack at the slow corner ``clk_core``
+  +653.5 ps (``reg_req_i`` -> ``u_regs.rd_diff_q``, the RING_RD check's subtract behind the
+  port's input delay; +497.2 ps after the flow's design-rule repair, ``map_valid_i`` ->
+  ``gen_ring[1].u_ring.u_regs.dropped_q``), ``clk_bus`` +1,260.8 ps, crossings +1,127.8 ps.
+  The same run on the RTL before these changes: 107,324 cells, 15,442.8 um^2 (705.9 in
+  macros), 19,380 flops, ``clk_core`` +1,077.1 ps. Not placed or routed; the handset unit not
+  re-run.
 
 Results, handset (``make synth CONFIG=handset``, unit by unit)
   Run on 2026-12-19 with ``make synth CONFIG=handset`` (every unit; one unit:
