@@ -230,9 +230,12 @@ Limits of the implementation
   as ``acg_fifo_async`` does; its RAM access rule needs ``Stages`` source periods to exceed one
   destination period (true for the core and bus clocks where it is used), which no assertion
   checks.
-- Results DMA, synthesis: ``make synth`` not run after the queues and crossing storage moved to
-  RAM macros, the registered enable end check and the 24-entry burst trackers; the area and
-  slack of ``acg_dma`` in :doc:`integration` predate them.
+- Results DMA, synthesis: after the queues and crossing storage moved to RAM macros, the
+  registered enable end check and the 24-entry burst trackers, only the wearable unit was
+  synthesized (``make synth CONFIG=wearable UNIT=acg_dma``: 62,618 cells, 11,013 flops,
+  ``clk_core`` +653.5 ps; :doc:`integration`, "Results DMA, wearable"); the handset unit, the
+  whole design and layout not re-run. The new deepest core paths start at input ports (the
+  RING_RD check's subtract, the drop counter's three-input add).
 - Handset ``acg_top`` build: Verilator writes about 88 MB of C++ with the acquisition unit
   (per-channel scheduler logic of 128 channels, the unit's wide datapaths);
   ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. ``.ci/run`` took 30 minutes 35
