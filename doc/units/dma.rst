@@ -537,8 +537,12 @@ registers; the coalescing compares and adds run in parallel on flops and the hit
 select a result. The enable's end check (shift and 41-bit add) ends in a register of its own,
 so no clear of the run start depends on it in the same cycle. The RING_RD range check is split
 over the window's two cycles (subtract, then compare). The drop count's end-of-run addition
-takes the registered difference ``kept - RING_WR``. ``make synth`` has not been run after these
-changes. A rough check before them was: Yosys synthesis of the handset unit (the RAM models
+takes the registered difference ``kept - RING_WR``. ``make synth CONFIG=wearable UNIT=acg_dma``
+after these changes: worst ``clk_core`` setup slack +653.5 ps at the slow corner, on the RING_RD
+check's subtract behind the register port's input delay (+1,077.1 ps before the changes, in
+the same run of the unit; in the whole wearable design the end check's path had been the
+worst core path, +631.2 ps), ``clk_bus`` +1,260.8 ps (:doc:`../integration`, "Results DMA,
+wearable"). A rough check before them was: Yosys synthesis of the handset unit (the RAM models
 left out as black boxes), ABC mapping to the ASAP7 RVT slow-corner cells and OpenSTA without
 placement, buffering or wires. Leaving out the delay of the unbuffered high-fanout nets (the
 crossing pointers and the beat selects, which buffering splits), the longest
@@ -593,6 +597,8 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   refusals outside ``RING_WR - 2^size .. RING_WR`` behaved as specified.
 * Top level (committed tree): ``top_regs_irq_dma_wearable``, ``top_regs_irq_dma_handset``,
   ``top_open_loop_wearable``, ``top_regs_windows_wearable`` and ``top_regs_map_wearable`` pass.
-* Not run: ``make synth`` and ``make pnr`` after these changes, formal proofs, coverage and
-  mutation runs; the enable refusal of a ring that would pass 2^40 is not yet covered by a unit
-  test.
+* ``make synth CONFIG=wearable UNIT=acg_dma``: 62,618 cells, 11,013 flops, macros 9
+  ``fakeregfile_32x46`` and 6 ``fakeregfile_64x64`` (no array of the unit in flops), slack
+  above (before the changes: 107,324 cells, 19,380 flops).
+* Not run: the handset unit's synthesis, ``make pnr``, formal proofs, coverage and mutation
+  runs; the enable refusal of a ring that would pass 2^40 is not yet covered by a unit test.
