@@ -306,12 +306,13 @@ Read path
 bursts of up to 16 beats that never cross 4 KiB, ARID 3, ARCACHE 0b0011, ARPROT 0b010, up to
 four bursts in flight. R beats return in order (one ID) through the R crossing with their
 response code and ``last`` on the final beat of the request. RREADY is the R crossing's ready
-and the read-error crossing's room.
+while the read-error report register is free (it is full for one cycle after each failing
+burst), and a beat enters the R crossing exactly in the cycle of its R handshake.
 
 Read errors. Every R beat reaches the read client with its RRESP unchanged; in addition, a read
 burst with at least one beat not OKAY is reported once, at its RLAST, with the burst's ARADDR
-and its first non-OKAY response, through the read-error crossing to the core clock. There the
-DMA:
+and its first non-OKAY response: the report is taken into a register and from there into the
+read-error crossing to the core clock. There the DMA:
 
 * logs it in the read-channel error log (:doc:`../registers`, "Results DMA rings": RD_ERR_ADDR,
   RD_ERR_RESP, RD_ERR_COUNT): the first failing burst after the log was cleared sets the
