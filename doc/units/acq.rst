@@ -363,11 +363,12 @@ Job contexts, code buffers and dwell order
    only when the front end holds no dwell other than the detection dwell of the oldest undecided
    job (a confirmation, always of an older job, is not held): when a detection is decided, at
    most one dwell of a later job is in flight (issued, its last item not yet taken), and a
-   confirmation decided then runs right after that dwell, before every dwell not yet issued. The
-   dwell at most one behind is thus the only delay of a confirmation; its samples, ``n1``
-   onwards, must still be in the band buffer when it reads them (else it ends with ``Overrun``
-   like any dwell). A job started during a decision is never cancelled: it is an ordinary job
-   that started early, and every record of it is the one the model computes.
+   confirmation decided then runs right after that dwell, before every dwell not yet issued (with
+   two code-RAM buffers the bound holds by itself: a third job ready to issue would need a third
+   buffer). The dwell at most one behind is thus the only delay of a confirmation; its samples,
+   ``n1`` onwards, must still be in the band buffer when it reads them (else it ends with
+   ``Overrun`` like any dwell). A job started during a decision is never cancelled: it is an
+   ordinary job that started early, and every record of it is the one the model computes.
 
    Integration memory. A dwell that starts while a detection is undecided is a new dwell in the
    integrator's order ("Memories"). Its first coherent interval uses the other copy than the
