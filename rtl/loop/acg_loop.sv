@@ -26,7 +26,10 @@ module acg_loop #(
   parameter type reg_req_t = acg_pkg::reg_req_t,  // register access
   parameter type reg_rsp_t = acg_pkg::reg_rsp_t,  // register answer
   parameter int unsigned RecDepth = 8,  // record-buffer entries
-  parameter int unsigned UpdDepth = 8,  // update-queue entries per lane
+  // Update-queue entries per lane: a lane's epochs in flight each hold one (up to 7 with one
+  // lane; about 4 with two, whose channels alternate), so 4 keeps the wearable's 8 channels far
+  // within the latency target and 8 keeps the two-lane rate at one epoch per slot.
+  parameter int unsigned UpdDepth = (Cfg.num_lanes == 1) ? 4 : 8,
   localparam int unsigned NL = Cfg.num_lanes
 ) (
   input  logic                   clk_i,            // core clock

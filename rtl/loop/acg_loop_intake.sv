@@ -115,7 +115,6 @@ module acg_loop_intake #(
   ctx_aid_t   w3_in;
   ctx_aid_t   w3_sw;
   word_t      hc_d;
-  word_t      hc_q;
   loop_side_t dec_d;
   loop_side_t dec_q;
   logic       full_new_d;
@@ -172,7 +171,12 @@ module acg_loop_intake #(
 
   // The control-written flag as it stands after this epoch's switch.
   `ACG_FFLNR(ctrl_valid_q, ctrl_valid_i || sw_groups_d[GroupCtrl], at_switch_i, clk_i)
-  `ACG_FFLNR(hc_q, hc_d, at_decide_i, clk_i)
+  // BC + HC and the residual of the last update's word, ahead of the epoch's own word.
+  word_t                        base_q;
+  logic signed [DeltaWidth-1:0] d1_q;
+
+  `ACG_FFLNR(base_q, bc_q + hc_d, at_decide_i, clk_i)
+  `ACG_FFLNR(d1_q, residual(uc_q, bc_q + hc_d), at_decide_i, clk_i)
   `ACG_FFLNR(dec_q, dec_d, at_decide_i, clk_i)
   `ACG_FFLNR(full_new_q, full_new_d, at_decide_i, clk_i)
 
@@ -195,10 +199,10 @@ module acg_loop_intake #(
     return sum[AccWidth-1:0];
   endfunction
 
-  // sat_24 of a 32-bit word difference taken modulo 2^32.
-  function automatic logic signed [DeltaWidth-1:0] residual(word_t word, word_t bc, word_t hc);
+  // sat_24 of a 32-bit word difference taken modulo 2^32 (base = BC + HC).
+  function automatic logic signed [DeltaWidth-1:0] residual(word_t word, word_t base);
     logic signed [RateWidth-1:0] diff;
-    diff = $signed(word - bc - hc);
+    diff = $signed(word - base);
     if (diff > ((1 << (DeltaWidth - 1)) - 1)) begin
       return {1'b0, {(DeltaWidth - 1) {1'b1}}};
     end
@@ -247,8 +251,8 @@ module acg_loop_intake #(
     w0_new.prev_sym_end = epoch_i.lock.sym_end;
     samples             = epoch_i.epoch.end_idx - epoch_i.epoch.start_idx;
     side                = dec_q;
-    side.d              = residual(epoch_i.epoch.carr_rate, bc_q, hc_q);
-    side.d1             = residual(up_q ? uc_q : epoch_i.epoch.carr_rate, bc_q, hc_q);
+    side.d              = residual(epoch_i.epoch.carr_rate, base_q);
+    side.d1             = up_q ? d1_q : side.d;
     side.n              = (samples >= (1 << SampWidth)) ? '1 : SampWidth'(samples);
     side.lane           = (Cfg.num_lanes > 1) ? epoch_i.epoch.chan[0] : 1'b0;
     entry_o             = '0;

@@ -58,7 +58,10 @@ module acg_loop_out #(
 );
 
   localparam int unsigned CountWidth = $clog2(RecDepth + 1);
-  localparam int unsigned FifoLevelWidth = 2;
+  // One record in front of rec_o: a read-out every 3 cycles, above the record rate of record
+  // assembly (one per 4 + NF/2 cycles).
+  localparam int unsigned RecFifoDepth = 1;
+  localparam int unsigned FifoLevelWidth = 1;
   localparam int unsigned UpdLevelWidth = $clog2(UpdDepth + 1);
 
   typedef logic [EntryWidth-1:0] entry_idx_t;
@@ -116,7 +119,8 @@ module acg_loop_out #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin : read_out
     // One read in flight at most beside the FIFO contents; the pipeline has priority.
-    rd_req = (complete_q != '0) && ((32'(fifo_level) + 32'(rd_pending_q)) < 2) && !pipe_rd_i;
+    rd_req = (complete_q != '0) && ((32'(fifo_level) + 32'(rd_pending_q)) < RecFifoDepth)
+          && !pipe_rd_i;
   end
 
   always_comb begin : pointers
@@ -149,7 +153,7 @@ module acg_loop_out #(
 
   acg_fifo_sync #(
     .data_t(epoch_rec_in_t),
-    .Depth (2)
+    .Depth (RecFifoDepth)
   ) u_rec_fifo (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
