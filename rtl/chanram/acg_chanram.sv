@@ -50,6 +50,7 @@ module acg_chanram #(
   output acg_lane_pkg::lane_ctx_t ld_ctx_o,  // context
   output acg_pkg::chan_shadow_t ld_host_o,  // host shadow
   output logic ld_host_pending_o,  // host shadow applies now
+  output logic ld_host_prev_o,  // a host shadow applied at the previous boundary
   output acg_lane_pkg::loop_shadow_t ld_loop_o,  // loop shadow of the opened epoch
   output logic ld_loop_valid_o,  // that entry written since start
   output logic ld_epoch_open_o,  // the slot opens an epoch
@@ -126,6 +127,9 @@ module acg_chanram #(
   acg_lane_pkg::loop_shadow_t [                       1:0]      loop_rd_pair;
   logic                                                         ld_epoch_open_d;
   logic                                                         ld_host_pending_d;
+  logic                       [                   NCL-1:0]      host_prev_d;
+  logic                       [                   NCL-1:0]      host_prev_q;
+  logic                                                         ld_host_prev_d;
   logic                       [                       1:0]      ld_loop_valid_d;
   acg_pkg::chan_gen_t         [                   NCL-1:0]      gen_d;
   acg_pkg::chan_gen_t         [                   NCL-1:0]      gen_q;
@@ -347,10 +351,14 @@ module acg_chanram #(
     loop_valid_d      = loop_valid_q;
     ld_epoch_open_d   = epoch_open_q[ld_chan_i];
     ld_host_pending_d = epoch_open_q[ld_chan_i] && host_pending_q[ld_chan_i];
+    host_prev_d       = host_prev_q;
+    ld_host_prev_d    = host_prev_q[ld_chan_i];
     ld_loop_valid_d   = loop_valid_q[ld_chan_i];
     if (ld_req_i && epoch_open_q[ld_chan_i]) begin
       epoch_open_d[ld_chan_i]   = 1'b0;
       host_pending_d[ld_chan_i] = 1'b0;
+      // The next boundary's loop update was computed before a commit applied at this one.
+      host_prev_d[ld_chan_i]    = host_pending_q[ld_chan_i];
     end
     if (st_req_i && st_epoch_open_i) begin
       epoch_open_d[st_chan_i] = 1'b1;
@@ -365,6 +373,7 @@ module acg_chanram #(
       epoch_open_d[cmd_chan]   = 1'b1;
       host_pending_d[cmd_chan] = 1'b0;
       loop_valid_d[cmd_chan]   = 2'b00;
+      host_prev_d[cmd_chan]    = 1'b0;
     end
   end
 
@@ -382,6 +391,8 @@ module acg_chanram #(
   `ACG_FF(loop_valid_q, loop_valid_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(ld_epoch_open_o, ld_epoch_open_d, ld_req_i, clk_i)
   `ACG_FFLNR(ld_host_pending_o, ld_host_pending_d, ld_req_i, clk_i)
+  `ACG_FF(host_prev_q, host_prev_d, '0, clk_i, rst_ni)
+  `ACG_FFLNR(ld_host_prev_o, ld_host_prev_d, ld_req_i, clk_i)
   `ACG_FFLNR(ld_loop_valid_sampled, ld_loop_valid_d, ld_req_i, clk_i)
 
   // ---------------------------------------------------------------------------------------------

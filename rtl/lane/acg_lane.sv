@@ -88,6 +88,7 @@ module acg_lane #(
   acg_lane_pkg::lane_ctx_t ld_ctx;
   acg_pkg::chan_shadow_t ld_host;
   logic ld_host_pending;
+  logic ld_host_prev;
   acg_lane_pkg::loop_shadow_t ld_loop;
   logic ld_loop_valid;
   logic ld_epoch_open;
@@ -173,6 +174,7 @@ module acg_lane #(
     .ld_ctx_i             (ld_ctx),
     .ld_host_i            (ld_host),
     .ld_host_pending_i    (ld_host_pending),
+    .ld_host_prev_i       (ld_host_prev),
     .ld_loop_i            (ld_loop),
     .ld_loop_valid_i      (ld_loop_valid),
     .ld_epoch_open_i      (ld_epoch_open),
@@ -331,6 +333,7 @@ module acg_lane #(
     .ld_ctx_o         (ld_ctx),
     .ld_host_o        (ld_host),
     .ld_host_pending_o(ld_host_pending),
+    .ld_host_prev_o   (ld_host_prev),
     .ld_loop_o        (ld_loop),
     .ld_loop_valid_o  (ld_loop_valid),
     .ld_epoch_open_o  (ld_epoch_open),

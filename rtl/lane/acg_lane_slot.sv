@@ -53,6 +53,7 @@ module acg_lane_slot #(
   input acg_lane_pkg::lane_ctx_t ld_ctx_i,  // context
   input acg_pkg::chan_shadow_t ld_host_i,  // host shadow
   input logic ld_host_pending_i,  // applies now
+  input logic ld_host_prev_i,  // a host shadow applied at the previous boundary
   input acg_lane_pkg::loop_shadow_t ld_loop_i,  // loop shadow
   input logic ld_loop_valid_i,  // written
   input logic ld_epoch_open_i,  // epoch start
@@ -248,8 +249,9 @@ module acg_lane_slot #(
   assign unused_grant_first = pend_grant_q.first;
 
   // Shadows at an epoch start, in the contract's order: a host commit overrides a loop update
-  // for the same boundary; a loop-closed channel without its update is marked late. Stale or
-  // late loop updates never match the epoch being opened.
+  // for the same boundary; the boundary after a commit applies no loop update (it was computed
+  // from the epoch before the commit) and is not late; a loop-closed channel without its update
+  // is marked late. Stale or late loop updates never match the epoch being opened.
   always_comb begin : apply_shadows
     applied_ctx = ld_ctx_i;
     if (ld_epoch_open_i) begin
@@ -259,6 +261,8 @@ module acg_lane_slot #(
         applied_ctx.profile           = ld_host_i.profile;
         applied_ctx.tap_spacing       = ld_host_i.tap_spacing;
         applied_ctx.flags.shadow_host = 1'b1;
+      end else if (ld_host_prev_i) begin
+        applied_ctx.flags.shadow_loop = 1'b0;
       end else if (ld_loop_valid_i && (ld_loop_i.target_epoch == ld_ctx_i.epoch_idx)) begin
         applied_ctx.code_rate         = ld_loop_i.code_rate;
         applied_ctx.carr_rate         = ld_loop_i.carr_rate;

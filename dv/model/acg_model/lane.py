@@ -231,7 +231,9 @@ class LaneModel:
             flags = 0
             if epoch in late:
                 flags |= params.FLAG_LATE_UPDATE
-            elif epoch in loop_at and epoch not in host_at:
+            elif epoch in loop_at and epoch not in host_at and (epoch - 1) not in host_at:
+                # The boundary after a host commit applies no loop update: it was computed from
+                # the epoch before the commit (doc/architecture.rst, "Host shadow commits").
                 upd = loop_at[epoch]
                 gen.apply_shadow({"code_rate": upd["code_rate"]})
                 nco.set_rate(upd["carr_rate"])
