@@ -289,6 +289,7 @@ module acg_top #(
   logic                                                        evt_dma_error;
   logic                                                        loop_reg_req_valid;
   acg_pkg::reg_req_t                                           loop_reg_req;
+  logic                                                        lock_evt;
   logic                                                        loop_reg_rsp_valid;
   acg_pkg::reg_rsp_t                                           loop_reg_rsp;
   logic                                                        acq_reg_req_valid;
@@ -370,7 +371,7 @@ module acg_top #(
     .evt_acq_error_i   (evt_acq_error),
     .evt_job_done_i    (evt_job_done),
     // The lock unit is not in this release (doc/known_issues.rst).
-    .evt_lock_i        (1'b0),
+    .evt_lock_i        (lock_evt),
     .irq_job_done_o    (irq_job_done_o),
     .irq_ring_o        (irq_ring_o),
     .irq_lock_o        (irq_lock_o),
@@ -471,8 +472,6 @@ module acg_top #(
   logic       [NumLanes-1:0] upd_valid;
   logic       [NumLanes-1:0] upd_ready;
   loop_upd_t  [NumLanes-1:0] upd;
-  logic       [NumLanes-1:0] upd_stored;
-  chan_idx_t  [NumLanes-1:0] upd_stored_chan;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
     logic                         cmd_valid;
@@ -638,6 +637,40 @@ module acg_top #(
 
   end
 
+  // ---- Lock, C/N0 and bit-sync unit --------------------------------------------------------
+  // Its register window (0x0B000) is not forwarded by the register file yet: the unit runs on
+  // its reset parameters (doc/known_issues.rst).
+  logic              lock_valid;
+  logic              lock_ready;
+  lock_epoch_t       lock_epoch;
+  logic              lock_idle;
+  logic              lock_rsp_valid;
+  acg_pkg::reg_rsp_t lock_rsp;
+
+  acg_lock #(
+    .Cfg         (Cfg),
+    .epoch_out_t (epoch_out_t),
+    .lock_epoch_t(lock_epoch_t),
+    .chan_idx_t  (chan_idx_t),
+    .reg_req_t   (acg_pkg::reg_req_t),
+    .reg_rsp_t   (acg_pkg::reg_rsp_t)
+  ) u_lock (
+    .clk_i          (clk_core_i),
+    .rst_ni         (rst_core_n),
+    .epoch_valid_i  (epoch_valid),
+    .epoch_ready_o  (epoch_ready),
+    .epoch_i        (epoch_out),
+    .out_valid_o    (lock_valid),
+    .out_ready_i    (lock_ready),
+    .out_o          (lock_epoch),
+    .reg_req_valid_i(1'b0),
+    .reg_req_i      ('0),
+    .reg_rsp_valid_o(lock_rsp_valid),
+    .reg_rsp_o      (lock_rsp),
+    .evt_lock_o     (lock_evt),
+    .idle_o         (lock_idle)
+  );
+
   // ---- Tracking-loop engine ---------------------------------------------------------------
   logic          epoch_rec_valid;
   logic          epoch_rec_ready;
@@ -646,31 +679,28 @@ module acg_top #(
 
   acg_loop #(
     .Cfg           (Cfg),
-    .epoch_out_t   (epoch_out_t),
+    .lock_epoch_t  (lock_epoch_t),
     .epoch_rec_in_t(epoch_rec_in_t),
     .loop_upd_t    (loop_upd_t),
-    .chan_idx_t    (chan_idx_t),
     .reg_req_t     (acg_pkg::reg_req_t),
     .reg_rsp_t     (acg_pkg::reg_rsp_t)
   ) u_loop (
-    .clk_i            (clk_core_i),
-    .rst_ni           (rst_core_n),
-    .epoch_valid_i    (epoch_valid),
-    .epoch_ready_o    (epoch_ready),
-    .epoch_i          (epoch_out),
-    .upd_valid_o      (upd_valid),
-    .upd_ready_i      (upd_ready),
-    .upd_o            (upd),
-    .upd_stored_o     (upd_stored),
-    .upd_stored_chan_o(upd_stored_chan),
-    .rec_valid_o      (epoch_rec_valid),
-    .rec_ready_i      (epoch_rec_ready),
-    .rec_o            (epoch_rec),
-    .reg_req_valid_i  (loop_reg_req_valid),
-    .reg_req_i        (loop_reg_req),
-    .reg_rsp_valid_o  (loop_reg_rsp_valid),
-    .reg_rsp_o        (loop_reg_rsp),
-    .idle_o           (loop_idle)
+    .clk_i          (clk_core_i),
+    .rst_ni         (rst_core_n),
+    .epoch_valid_i  (lock_valid),
+    .epoch_ready_o  (lock_ready),
+    .epoch_i        (lock_epoch),
+    .upd_valid_o    (upd_valid),
+    .upd_ready_i    (upd_ready),
+    .upd_o          (upd),
+    .rec_valid_o    (epoch_rec_valid),
+    .rec_ready_i    (epoch_rec_ready),
+    .rec_o          (epoch_rec),
+    .reg_req_valid_i(loop_reg_req_valid),
+    .reg_req_i      (loop_reg_req),
+    .reg_rsp_valid_o(loop_reg_rsp_valid),
+    .reg_rsp_o      (loop_reg_rsp),
+    .idle_o         (loop_idle)
   );
 
   // ---- Results DMA ----------------------------------------------------------------------------
@@ -793,7 +823,7 @@ module acg_top #(
   logic block_idle_q;
 
   always_comb begin : idle_detect
-    block_idle_d = dma_idle && loop_idle && acq_idle;
+    block_idle_d = dma_idle && lock_idle && loop_idle && acq_idle;
     for (int unsigned b = 0; b < NumBands; b++) begin
       block_idle_d &= !band_evt[b].running;
     end
@@ -821,10 +851,10 @@ module acg_top #(
   );
 
   // ---- Outputs with no consumer in this release (doc/known_issues.rst) ----------------------
-  // The loop engine's update pops (upd_stored, upd_stored_chan) have no consumer: the
-  // scheduler's loop gate takes the lane's stored pulse, which drops updates of earlier runs.
+  // The lock unit's register answer has no consumer until the register file forwards its
+  // window.
   logic unused_outputs;
-  assign unused_outputs = ^{snap_ready, upd_stored, upd_stored_chan};
+  assign unused_outputs = ^{snap_ready, lock_rsp_valid, lock_rsp};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
@@ -843,7 +873,6 @@ module acg_top #(
     `ACG_ASSERT(loop_gate_stored, gen_lane[l].upd_lane_stored |-> upd_valid[l] && upd_ready[l],
                 clk_core_i, rst_core_n)
   end
-  `ACG_ASSERT(loop_pop_is_handshake, upd_stored == (upd_valid & upd_ready), clk_core_i, rst_core_n)
   // An accepted quiesce finds, and keeps, the block idle.
   `ACG_ASSERT(quiesced_idle, quiesced |-> block_idle_q && regs_idle, clk_core_i, rst_core_n)
 `endif
