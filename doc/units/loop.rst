@@ -30,16 +30,17 @@ half-cycle reduction of a 2^-16-cycle angle), ``bitlen(m)`` is the number of bit
 non-negative integer m (``bitlen(0) = 0``), ``|x|`` the exact absolute value. Every intermediate
 value is an exact integer unless a step says otherwise.
 
-Files: ``rtl/loop/acg_loop_pkg.sv`` (widths, formats, arctangent table, parameter, state and
-coefficient layouts, register offsets), ``rtl/loop/acg_loop.sv`` (top of the unit: intake,
-slot schedule, RAMs, record buffer, update queues), ``rtl/loop/acg_loop_front.sv`` (finger
-selection, symbol sums, normalization and envelopes), ``rtl/loop/acg_loop_cordic.sv``
-(iterative CORDIC), ``rtl/loop/acg_loop_div.sv`` (iterative divider),
-``rtl/loop/acg_loop_mul.sv`` (pipelined multiplier with the coefficient scale),
-``rtl/loop/acg_loop_filt.sv`` (the sequenced filter datapath), ``rtl/loop/acg_loop_regs.sv``
-(register window and commands), ``rtl/loop/acg_loop_out.sv`` (record buffer read-out and
-update queues). The file list ``rtl/acg_rtl.f`` holds them in dependency order under
-"Tracking-loop engine".
+Files: ``rtl/loop/acg_loop_pkg.sv`` (widths, formats, arctangent table, coefficient, context
+and side-field layouts, the slot schedule, register offsets), ``rtl/loop/acg_loop.sv`` (top of
+the unit: slot schedule, claims, per-channel flags, context RAM and its ports),
+``rtl/loop/acg_loop_intake.sv`` (parameter switch, decisions, finger selection, symbol sums,
+record entry), ``rtl/loop/acg_loop_front.sv`` (normalization, envelopes, DLL operands),
+``rtl/loop/acg_loop_cordic.sv`` (iterative CORDIC), ``rtl/loop/acg_loop_div.sv`` (iterative
+divider), ``rtl/loop/acg_loop_mul.sv`` (pipelined multiplier with the coefficient scale),
+``rtl/loop/acg_loop_filt.sv`` (the sequenced filter datapath and the update),
+``rtl/loop/acg_loop_out.sv`` (record buffer, read-out and update queues),
+``rtl/loop/acg_loop_regs.sv`` (register window and commands). The file list ``rtl/acg_rtl.f``
+holds them in dependency order under "Tracking-loop engine".
 
 Parameters
 ----------
@@ -60,7 +61,13 @@ Parameters
    * - ``RecDepth``
      - record buffer entries (default 8, power of two, 4..64)
    * - ``UpdDepth``
-     - loop-update queue entries per lane (default 4, 2..16)
+     - loop-update queue entries per lane (2..16; default 4 with one lane, 8 with two). Each
+       epoch in flight holds an entry of its lane from its claim to the update's hand-over, so
+       the engine takes one epoch per slot only while a lane has fewer than ``UpdDepth``
+       epochs in flight: 8 covers the 7 slots of the schedule, and with two lanes, whose
+       channels alternate, 4 per lane does; with one lane and 4 entries the wearable's 8
+       channels closing together take about 30 slots instead of 8, far within the latency
+       target
 
 Constants of ``acg_loop_pkg``: ``LoopSets = 4 * num_bands`` coefficient sets (handset 8,
 wearable 4), ``NumCoefs`` = 10 coefficients per set, ``CordicIters`` = 15, ``EpochCycles`` = 8
@@ -82,11 +89,12 @@ domain.
    reg_rsp_valid_o, reg_rsp_o : reg_rsp_t                             answer, one cycle later
    idle_o                                                             Q-Channel idle term
 
-``epoch_ready_o`` is high in the intake cycle of an epoch slot (see "Microarchitecture") when
-the offered epoch can be taken: no epoch of the same channel is in flight, a record-buffer entry
-and an entry of the lane's update queue are free, and no register command is draining or acting.
-It depends on ``epoch_valid_i``, ``epoch_i.epoch.chan`` and registered state only. The lock unit
-holds its output while ``epoch_ready_o`` is low. ``upd_o[l]`` goes to lane l (the update's
+An offered epoch is *claimed* in the first cycle of an epoch slot (see "Microarchitecture")
+when no epoch of the same channel is in flight, a record-buffer entry and an entry of the lane's
+update queue are free, and no register command is draining or acting; ``epoch_ready_o`` then
+rises in the slot's cycle ``TAccept`` = 4, when the engine takes the epoch (the intake reads the
+channel's context words in between, while the lock unit holds its output, as the valid/ready
+rule makes it). ``epoch_ready_o`` is a function of registered state only. ``upd_o[l]`` goes to lane l (the update's
 channel satisfies ``chan mod NL = l``); the lane's channel state RAM always accepts it.
 
 ``idle_o`` (from flops) is high when no epoch is in flight, no record-buffer entry is held, every
@@ -575,7 +583,8 @@ DLL (``Bc`` the code-loop noise bandwidth, ``Tm`` the period, ``g = (2 - Dc)/2``
    ``Bc Tm = 0.1``.
 
 Recommended profiles (1 ms epochs, data channel, ``lock_sel = 0``)
-   Pull-in: first-order wide FLL ``Bf = 3 Hz`` (``fll_wide = 1``) with a second-order PLL
+   ``G = 1`` is written as ``M_G = 65535``, ``S_G = 16`` (the gains act with a shift of at least
+   16). Pull-in: first-order wide FLL ``Bf = 3 Hz`` (``fll_wide = 1``) with a second-order PLL
    ``Bp = 10 Hz``; tracking: third-order PLL ``Bp = 15 Hz``, no FLL; long (after bit sync):
    ``coh_sym = 1``, L = 20, third-order PLL ``Bp = 10 Hz`` at ``Tm = 20 ms``. In the
    floating-point model of this page (Costas PLL, 20 ms data bits, tracking set from epoch 900)
@@ -794,65 +803,89 @@ Microarchitecture
 -----------------
 
 The engine is a time-shared datapath with a fixed schedule. Time is divided into *epoch slots*
-of ``EpochCycles`` = 8 core cycles; at most one epoch is taken per slot, in the slot's first
-cycle (the intake cycle), and every operation of an epoch takes place at a fixed cycle offset
-from its intake. A resource (the CORDIC, the divider, each multiplier, the adders of the filter)
-is used by at most one operation per offset modulo 8, so up to ``ceil(latency / 8)`` epochs are
-in flight, each in its own schedule stage, without a conflict and without a stall; a slot whose
-intake found no epoch flows through empty. Per-epoch working values that live longer than one
-slot are kept in small RAMs indexed by the epoch's slot number (``latency / 8`` words), not in
-delay lines.
+of ``EpochCycles`` = 8 core cycles; at most one epoch is claimed per slot, in its first cycle
+(offset t = 0), and every operation of an epoch takes place at a fixed offset t from its claim
+(constants ``T*`` of ``acg_loop_pkg``). A resource is used by at most one operation per offset
+modulo 8 (checked at elaboration), so up to 7 epochs are in flight, each in its own slot of the
+schedule, without a conflict and without a stall; a slot without a claim flows through empty.
+A register written at offset t is read at most at t + 8, when the next epoch writes it; the few
+values read later sit in two banks indexed by the slot's parity, and the per-epoch context is
+the epoch's record-buffer entry, re-read by the filter at fixed offsets, instead of delay lines.
 
-Intake
-   In the intake cycle the epoch is taken when no epoch of its channel is in flight (its
-   channel is compared with the in-flight slots'), a record-buffer entry and an update-queue
-   entry of its lane are free, and no register command is draining or acting. Its
-   ``epoch_out_t`` and lock fields are written into its record-buffer entry, and the channel's
-   parameter and state words are read from their RAMs; the RAM outputs are registered before
-   any arithmetic uses them.
-Front (``acg_loop_front``)
-   Finger selection, the symbol sums, the block normalization of the prompt and the envelopes
-   of early and late (one adder level per cycle).
-CORDIC (``acg_loop_cordic``)
-   One vectoring CORDIC, two micro-rotations per cycle (eight cycles for the 15 iterations),
-   shared by the PLL and the FLL: the prompt angle ``th`` gives both.
-Divider (``acg_loop_div``)
-   Restoring division, two quotient bits per cycle, in parallel with the CORDIC.
-Filter (``acg_loop_filt``, ``acg_loop_mul``)
-   Two pipelined signed multipliers (25 x 25 bits; partial products and their reduction in one
-   stage, the carry-propagate add and the coefficient shift in the next) and one wide adder per
-   schedule stage, sequenced by the schedule: per epoch the replica advances ``y`` and ``v1``,
-   the symbol mean, the five innovation terms, the controller gain, the word conversion, the
-   two code-filter terms and the code aiding (as two partial products), at most 16 products
-   per slot. Each stage holds one multiplier level or one adder level (a selection, a
-   saturation by sign comparison or a fixed shift may follow).
-State write-back and outputs
-   The new state is written into the state RAM at the end of the schedule (the channel's next
-   epoch is taken only after it); the update enters the lane's queue, which ``upd_o[l]`` drains
-   at one update per cycle; the record buffer completes in intake order and is read out into a
-   two-entry FIFO in front of ``rec_o``.
+.. list-table::
+   :header-rows: 1
 
-Memories (behind ``acg_ram_2p``)
-   the active parameters (one word per channel), the pending parameters and their condition,
-   the state (one word per channel), the record buffer (``RecDepth`` entries), the slot RAMs of
-   the schedule, the coefficient sets. The wide per-channel words are read once per epoch and
-   written once, so each is one RAM word; in the wearable configuration they exceed the
-   flow's flop limit and map to macros.
+   * - offsets
+     - block
+     - work
+   * - 0 .. 4
+     - intake (``acg_loop_intake``)
+     - claim (t = 0: context word 0 read); word 0 registered, word 2 read (1); parameter switch,
+       word 2 written back switched, word 3 read (2); word 3 written back switched, profile,
+       initialization and period decisions, BC + HC (3); epoch taken (``epoch_ready_o``),
+       finger selection, symbol sums, residual words ``D``, ``D1``, the epoch count ``N``,
+       word 0 written back, record entry written with the side fields (4)
+   * - 5 .. 19
+     - front (``acg_loop_front``)
+     - magnitudes (5), larger and smaller (6), normalization shift and envelope sums (7),
+       shifted prompt into the CORDIC and envelopes (8), difference and sum (9), divider shift
+       (10), divider operands (11); CORDIC 9 .. 16 (two micro-rotations per cycle, the angle
+       registered at 16), divider 12 .. 19 (two quotient bits per cycle, ``e_d`` at 19)
+   * - 18 .. 33
+     - filter, carrier (``acg_loop_filt``)
+     - record entry read A (18), word 1 read (19); ``y`` issued (20); discriminators and record
+       fields (21); ``m``, ``fp``, time update (23); symbol sum (24); FLL innovation (25);
+       PLL innovation (27); corrections (30 .. 32); ``p2``, ``w2``, ``pc`` (32, 33); word 1
+       written (33)
+   * - 23 .. 27
+     - filter, code
+     - ``T6``, ``T7`` issued (23, 24), ``C'`` (26), ``FK`` (27)
+   * - 34 .. 48
+     - filter, words
+     - controller product (34), command ``v`` (36), word conversion (37 .. 39); words 3 and 2
+       and record entry read B re-read (37, 38); ``P`` and ``BC'`` (40), carrier word (41),
+       code aiding (41 .. 45), code base and sum (46), update words (47); update into the
+       lane's queue and word 2 written (48)
+
+Context RAM (``acg_ram_2p``, ``4 NC`` words of ``CtxWidth`` = 295 bits at ``{channel, word}``)
+   word 0: active control and profile parameters, the pending ones with their groups,
+   condition and epoch, the symbol sums; word 1: the predictor ``p``, ``w``, ``a``, ``yp``,
+   ``s``, ``q``, the FLL reference and ``C``; word 2: ``BC``, ``BK``, ``uc``, ``uk``, ``up``,
+   the active and pending ratio; word 3: the active and pending aiding and override words. The
+   pipeline reads at offsets 0, 1, 2, 19, 37, 38 and writes at 2, 3, 4, 33, 48 (each offset
+   modulo 8 once per port); a command uses the ports only while no epoch is in flight. Every
+   read word is registered before arithmetic uses it. The per-channel flags (state valid,
+   control group written, pending groups) are flops.
+Record buffer (``RecDepth`` entries)
+   a payload RAM of the epoch (``lock_epoch_t``) with the intake's side fields, written at
+   offset 4 and read by the filter at 18 and 38 (the read-out uses the other cycles); a field
+   RAM of the discriminator fields, written at 21. An entry completes at offset 39, after the
+   filter's last read, in claim order; the entries are read out in order into a one-record
+   register in front of ``rec_o``, one every 3 cycles at most.
+Multipliers (``acg_loop_mul``)
+   two, each a signed 25 x 23 product in one stage and the coefficient's power-of-two scale
+   in the next; multiplier A carries ``y``, ``T6``, ``T7``, the symbol mean, F2, F3, K2, K3 (one
+   per offset modulo 8), multiplier B carries K1, ``v1``, G, W and the two partial products of
+   the code aiding.
+Coefficient sets
+   flops of the register block, read by the filter through the set index of each stage.
 
 Decoupling of updates and records
-   The update of an epoch never waits for a record: it enters its lane's update queue as soon
-   as it is formed, whatever the state of the record buffer. An epoch is taken only with a free
-   record-buffer entry; with record assembly taking one record per ``4 + NF/2`` cycles (at most
-   8) and the engine one epoch per 8 cycles, the buffer fills only while ``rec_ready_i`` is
-   held low, and then only the intake waits, never an update of an epoch already taken.
+   The update of an epoch never waits for a record: it enters its lane's update queue at offset
+   48 whatever the state of the record read-out. An epoch is claimed only with a free
+   record-buffer entry; with record assembly taking one record per ``4 + NF/2`` cycles (at
+   most 8) and the engine one epoch per 8 cycles, the buffer fills only while ``rec_ready_i``
+   is held low, and then only the claims wait, never an update of an epoch already taken.
 
 Latency and throughput
-   One epoch per 8 cycles (51.15 M epochs per second); latency from the intake cycle to
-   ``upd_valid_o`` and to the record entry's completion: at most 64 cycles (measured figure in
-   "Verification status"). With all 128 channels closing together the last update is written
-   about ``128 * 8 + 64`` cycles after the first epoch reaches the engine, plus the lock unit's
-   own time in front: within the specification's 1,500 cycles from epoch close to write-back.
-
+   One epoch per 8 cycles (51.15 M epochs per second at the core clock) while the update
+   queues have room (``UpdDepth``). An epoch offered waits for the next slot start (at most 7
+   cycles) and its update is in the lane's queue 48 cycles after its claim, at ``upd_o`` from
+   offset 49. With all 128 channels of the handset offered together (two lanes, record
+   assembly taking one record per 8 cycles) a throwaway harness measured 1,068 cycles from the
+   first offer to the last update (``128 * 8 + 44``); the lock unit in front adds its own
+   latency. The specification's target of 1,500 cycles from epoch close to write-back holds
+   at the unit; the figure at ``acg_top`` is the verification side's.
 Changes outside the engine
    The host-commit rule of "Stale updates" adds the flag ``host_prev`` to the channel state RAM
    (one flop per local channel, an output ``ld_host_prev_o`` sampled like
@@ -868,7 +901,17 @@ a host commit undone by the next update, the CORDIC's zero vector, the DLL slope
 the unsigned aiding ratio, parameter changes not tied to boundaries, updates waiting for
 records, the unregistered reference RAM output, the FLL's pull-in range). The unit tests of the
 earlier engine were written against its ports and this page's predecessor; they are updated
-from this page by the verification side. The figures quoted above (realized noise bandwidths,
-pull-in and long-integration results) come from a floating-point model of the equations of this
-page written apart from the RTL; the bit-exact reference model and the tests are written from
-this page independently of the RTL.
+from this page by the verification side. The figures quoted in "Coefficient design" (realized
+noise bandwidths, pull-in and long-integration results) come from a floating-point model of the
+equations of this page written apart from the RTL.
+
+Run on the RTL: Verilator ``-Wall`` and slang ``-Wextra -Werror`` lint with ``acg_loop`` as top
+in both configurations and with ``acg_top`` (the lock unit's own files aside), Verible format
+and lint on the unit's files, and the Yosys elaboration of ``acg_loop`` (wearable: no latch,
+loop or multiple driver). A throwaway harness outside the test suite (not committed) ran 8
+channels of the wearable configuration for 900 epochs each, with pull-in, tracking and long
+coherent integration profiles, Costas PLL with 20 ms data bits and noise, host aiding, the DLL,
+a host commit, a false-lock correction, a RESET, an override on and off and deferred parameter
+writes at an epoch and at a commit, and compared every update and record with the bit-exact
+reference model of ``dv/model``: no mismatch in 7,200 epochs. The same harness measured the
+latency figure above. Synthesis figures are in :doc:`../integration`.
