@@ -338,7 +338,7 @@ Results, wearable (``make synth CONFIG=wearable``, the whole design)
   group are in ``acg_timing.rpt``.
   Synthesis took 25 minutes, the timing report 6 minutes, on a shared machine.
 
-Results DMA, wearable (``make synth CONFIG=wearable UNIT=acg_dma``)
+Results DMA (``make synth CONFIG=<wearable|handset> UNIT=acg_dma``)
   After the map and snapshot queues and the W and R crossing storage moved to RAM macros, the
   burst trackers grew to 24 entries per ring and the enable's end check was registered: 62,618
   cells, 10,811.2 um^2 of which 2,117.7 in macros (9 ``fakeregfile_32x46``, 6
@@ -347,8 +347,11 @@ Results DMA, wearable (``make synth CONFIG=wearable UNIT=acg_dma``)
   port's input delay; +497.2 ps after the flow's design-rule repair, ``map_valid_i`` ->
   ``gen_ring[1].u_ring.u_regs.dropped_q``), ``clk_bus`` +1,260.8 ps, crossings +1,127.8 ps.
   The same run on the RTL before these changes: 107,324 cells, 15,442.8 um^2 (705.9 in
-  macros), 19,380 flops, ``clk_core`` +1,077.1 ps. Not placed or routed; the handset unit not
-  re-run.
+  macros), 19,380 flops, ``clk_core`` +1,077.1 ps. Handset, same sources: 64,155 cells,
+  11,042.2 um^2 (2,117.7 in macros), 11,316 flops, ``clk_core`` +600.5 ps (``snap_valid_i`` ->
+  ``gen_ring[2].u_ring.u_regs.kept_q``, the kept-record count behind the port's input delay;
+  +591.4 ps after repair), ``clk_bus`` +1,245.9 ps, crossings +1,236.4 ps, against 109,133
+  cells, 19,675 flops and +1,083.1 ps in the table below. Not placed or routed.
 
 Results, handset (``make synth CONFIG=handset``, unit by unit)
   Run on 2026-12-19 with ``make synth CONFIG=handset`` (every unit; one unit:

@@ -231,11 +231,11 @@ Limits of the implementation
   destination period (true for the core and bus clocks where it is used), which no assertion
   checks.
 - Results DMA, synthesis: after the queues and crossing storage moved to RAM macros, the
-  registered enable end check and the 24-entry burst trackers, only the wearable unit was
-  synthesized (``make synth CONFIG=wearable UNIT=acg_dma``: 62,618 cells, 11,013 flops,
-  ``clk_core`` +653.5 ps; :doc:`integration`, "Results DMA, wearable"); the handset unit, the
-  whole design and layout not re-run. The new deepest core paths start at input ports (the
-  RING_RD check's subtract, the drop counter's three-input add).
+  registered enable end check and the 24-entry burst trackers, only the unit was synthesized
+  (``make synth UNIT=acg_dma``: wearable 62,618 cells, 11,013 flops, ``clk_core`` +653.5 ps;
+  handset 64,155 cells, 11,316 flops, +600.5 ps; :doc:`integration`, "Results DMA"); the whole
+  design and layout not re-run. The new deepest core paths start at input ports (the RING_RD
+  check's subtract, the kept-record and drop counters of the map and snapshot inputs).
 - Handset ``acg_top`` build: Verilator writes about 88 MB of C++ with the acquisition unit
   (per-channel scheduler logic of 128 channels, the unit's wide datapaths);
   ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. ``.ci/run`` took 30 minutes 35

@@ -542,8 +542,9 @@ takes the registered difference ``kept - RING_WR``. ``make synth CONFIG=wearable
 after these changes: worst ``clk_core`` setup slack +653.5 ps at the slow corner, on the RING_RD
 check's subtract behind the register port's input delay (+1,077.1 ps before the changes, in
 the same run of the unit; in the whole wearable design the end check's path had been the
-worst core path, +631.2 ps), ``clk_bus`` +1,260.8 ps (:doc:`../integration`, "Results DMA,
-wearable"). A rough check before them was: Yosys synthesis of the handset unit (the RAM models
+worst core path, +631.2 ps), ``clk_bus`` +1,260.8 ps; handset +600.5 ps, on the kept-record
+count behind the snapshot input's port delay (:doc:`../integration`, "Results DMA"). A rough
+check before them was: Yosys synthesis of the handset unit (the RAM models
 left out as black boxes), ABC mapping to the ASAP7 RVT slow-corner cells and OpenSTA without
 placement, buffering or wires. Leaving out the delay of the unbuffered high-fanout nets (the
 crossing pointers and the beat selects, which buffering splits), the longest
@@ -600,6 +601,8 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   ``top_open_loop_wearable``, ``top_regs_windows_wearable`` and ``top_regs_map_wearable`` pass.
 * ``make synth CONFIG=wearable UNIT=acg_dma``: 62,618 cells, 11,013 flops, macros 9
   ``fakeregfile_32x46`` and 6 ``fakeregfile_64x64`` (no array of the unit in flops), slack
-  above (before the changes: 107,324 cells, 19,380 flops).
-* Not run: the handset unit's synthesis, ``make pnr``, formal proofs, coverage and mutation
-  runs; the enable refusal of a ring that would pass 2^40 is not yet covered by a unit test.
+  above (before the changes: 107,324 cells, 19,380 flops). ``make synth CONFIG=handset
+  UNIT=acg_dma``: 64,155 cells, 11,316 flops, the same macros (before: 109,133 cells, 19,675
+  flops).
+* Not run: ``make pnr``, formal proofs, coverage and mutation runs; the enable refusal of a
+  ring that would pass 2^40 is not yet covered by a unit test.
