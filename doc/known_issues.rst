@@ -40,8 +40,8 @@ Failing tests
 - ``acq_busy_handover_w``, ``acq_busy_handover``: 75.3 % and 88.5 % against the 90 % target on
   the same RTL (62.5 % and 62.2 % before the three job contexts and the speculative start):
   the correlator no longer waits for a detection's decision, but each of a job's two dwells,
-  the shortest a confirmation allows (4 and 9 blocks), still waits for the front end's prefill.
-  test: acq_busy_handover_w, test: acq_busy_handover
+  the shortest a confirmation allows (4 and 9 blocks), still waits for the front end's prefill
+  (same figures at ``21073de``). test: acq_busy_handover_w, test: acq_busy_handover
 
 - Results DMA unit harness against the revised DMA specification (:doc:`units/dma`): every test
   stops at its first write burst, because the harness's copy of the manager attributes
@@ -277,7 +277,7 @@ Targets not yet measured
   four channels started behind the writer, ACQ_HO_LATENCY 21 cycles against one epoch plus
   200) and with both lanes busy (``top_acq_handover_loaded``: 120 more channels running on
   noise at the writer, lanes busy 66 to 69 % of the cycles, confirmation to first prompt
-  accumulation at most 59 cycles); the worst case of the scheduler's choice (lanes filled
+  accumulation at most 59 cycles with two job contexts, 61 with three); the worst case of the scheduler's choice (lanes filled
   with long slots of channels catching up, every channel of the lane eligible at once) is not
   measured.
 - Epoch close to NCO write-back: measured in the loop engine's unit harness only

@@ -908,7 +908,15 @@ speculative start landed): ``acq_busy_short`` passed (93.7 %), ``acq_busy_short_
 ``acq_busy_handover`` 88.5 % and ``acq_busy_handover_w`` 75.3 % (known failures, every record
 equal to the model's), ``acq_busy`` and ``acq_busy_w`` passed (97.4 % and 97.9 %),
 ``lane_stale_update`` and ``lane_stale_update_w`` passed; the top-level tests did not build at
-that commit (``acg_top`` not yet wired to the loop engine's ports of commit ``5444362``).
+that commit (``acg_top`` not yet wired to the loop engine's ports of commit ``5444362``), nor
+run at ``8e6c83b`` (the top-level testbench not yet following the rewritten loop model). They
+were therefore run on the acquisition RTL of ``6de3deb`` in the rest of the design of
+``9949516`` (the three job contexts landed, before the loop engine's rewrite):
+``top_acq_handover_loaded`` passed (``acq_handover_latency_loaded`` 61 cycles, ACQ_HO_LATENCY
+21 to 37 cycles, lanes busy 66 to 69 %), ``top_acq_handover`` (21 cycles), ``top_acq_busy``
+(97.7 %), ``top_acq_irq_handset`` and ``top_acq_irq_wearable`` passed. The unit busy tests
+gave the same figures again at ``21073de`` (the dwell issue's comment and a cover point
+changed since).
 
 The end-to-end top-level tests run the core and bus clocks eight times slower than nominal (the
 test list says why); the sample-path, register, interrupt and Q-Channel tests at the top level
