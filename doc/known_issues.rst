@@ -277,9 +277,9 @@ Targets not yet measured
   four channels started behind the writer, ACQ_HO_LATENCY 21 cycles against one epoch plus
   200) and with both lanes busy (``top_acq_handover_loaded``: 120 more channels running on
   noise at the writer, lanes busy 66 to 69 % of the cycles, confirmation to first prompt
-  accumulation at most 59 cycles with two job contexts, 61 with three); the worst case of the scheduler's choice (lanes filled
-  with long slots of channels catching up, every channel of the lane eligible at once) is not
-  measured.
+  accumulation at most 59 cycles with two job contexts, 61 with three); the worst case of the
+  scheduler's choice (lanes filled with long slots of channels catching up, every channel of
+  the lane eligible at once) is not measured.
 - Epoch close to NCO write-back: measured in the loop engine's unit harness only
   (``make test TESTS=loop_latency``: all 128 channels closing together, worst 971 core cycles
   against the target of 1,500), not at the top level.
