@@ -35,8 +35,8 @@ Failing tests
   to 10 blocks, on the RTL with three job contexts and the speculative start (commit
   ``6de3deb``) as before it (``af45bf1``): every job's cycles but the first's (137, from the
   dispatch) exceed its correlator's running cycles by 76 to 87 cycles, the front end's prefill
-  between two dwells, which dwells this short do not hide ("Acquisition, busy fraction of short and handover jobs" below).
-  test: acq_busy_short_w
+  between two dwells, which dwells this short do not hide ("Acquisition, busy fraction of
+  short and handover jobs" below). test: acq_busy_short_w
 - ``acq_busy_handover_w``, ``acq_busy_handover``: 75.3 % and 88.5 % against the 90 % target on
   the same RTL (62.5 % and 62.2 % before the three job contexts and the speculative start):
   the correlator no longer waits for a detection's decision, but each of a job's two dwells,
