@@ -65,6 +65,31 @@ module acg_loop_intake #(
 
   `ACG_FFLNR(w0_q, ctx_front_t'(ctx_rd_data_i[$bits(ctx_front_t)-1:0]), at_word0_i, clk_i)
 
+  // The epoch's fields the decisions read, registered with word 0 (the epoch is held from the
+  // claim on), so that no input reaches an adder or a comparison.
+  typedef struct packed {
+    logic [acg_pkg::EpochIdxWidth-1:0] epoch_idx;
+    logic                              idx_zero;
+    acg_pkg::epoch_flags_t             flags;
+    acg_pkg::lock_status_t             status;
+    logic                              sym_end;
+    logic                              fll_corr;
+  } ep_fields_t;
+
+  ep_fields_t ep_d;
+  ep_fields_t ep_q;
+
+  always_comb begin : ep_fields
+    ep_d.epoch_idx = epoch_i.epoch.epoch_idx;
+    ep_d.idx_zero  = (epoch_i.epoch.epoch_idx == '0);
+    ep_d.flags     = epoch_i.epoch.flags;
+    ep_d.status    = epoch_i.lock.status;
+    ep_d.sym_end   = epoch_i.lock.sym_end;
+    ep_d.fll_corr  = epoch_i.lock.fll_corr;
+  end
+
+  `ACG_FFLNR(ep_q, ep_d, at_word0_i, clk_i)
+
   // ---------------------------------------------------------------------------------------------
   // TSwitch: the pending groups apply when their condition holds for this epoch
   // ---------------------------------------------------------------------------------------------
@@ -84,9 +109,9 @@ module acg_loop_intake #(
   always_comb begin : switch_decision
     logic [31:0] since;
     logic        cond;
-    since = epoch_i.epoch.epoch_idx - w0_q.pend_epoch;
+    since = ep_q.epoch_idx - w0_q.pend_epoch;
     case (w0_q.pend_mode)
-      SwitchCommit: cond = epoch_i.epoch.flags.shadow_host || (epoch_i.epoch.epoch_idx == '0);
+      SwitchCommit: cond = ep_q.flags.shadow_host || ep_q.idx_zero;
       SwitchEpoch:  cond = ($signed(since) >= 0);
       default:      cond = 1'b0;
     endcase
@@ -138,10 +163,10 @@ module acg_loop_intake #(
       w3_sw.ovr = w3_in.pend_ovr;
     end
     hc_d   = w3_sw.aid.carr;
-    locked = ctrl_q.lock_sel ? epoch_i.lock.status.opt_lock : epoch_i.lock.status.pess_lock;
-    if (epoch_i.lock.status.false_lock || !locked) begin
+    locked = ctrl_q.lock_sel ? ep_q.status.opt_lock : ep_q.status.pess_lock;
+    if (ep_q.status.false_lock || !locked) begin
       set = sets_q.set_pull;
-    end else if (epoch_i.lock.status.bit_sync) begin
+    end else if (ep_q.status.bit_sync) begin
       set = sets_q.set_long;
     end else begin
       set = sets_q.set_track;
@@ -150,8 +175,8 @@ module acg_loop_intake #(
     mode = modes_i[set[SetIdxWidth-1:0]];
     enable = ctrl_valid_q && ctrl_q.enable;
     host_override = ctrl_valid_q && ctrl_q.host_override;
-    init = !state_valid_i || (epoch_i.epoch.epoch_idx == '0) || epoch_i.epoch.flags.shadow_host
-        || epoch_i.epoch.flags.late_update || !enable || host_override || epoch_i.lock.fll_corr;
+    init = !state_valid_i || ep_q.idx_zero || ep_q.flags.shadow_host || ep_q.flags.late_update
+        || !enable || host_override || ep_q.fll_corr;
     long_int = mode.coh_sym && !init;
     full_new_d = long_int && (w0_q.prev_sym_end || w0_q.full);
     dec_d = '0;
@@ -159,14 +184,14 @@ module acg_loop_intake #(
     dec_d.pilot = ctrl_q.pilot;
     dec_d.wide = mode.fll_wide;
     dec_d.long_int = long_int;
-    dec_d.meas = !init && (!long_int || (epoch_i.lock.sym_end && full_new_d));
+    dec_d.meas = !init && (!long_int || (ep_q.sym_end && full_new_d));
     dec_d.s_start = long_int && w0_q.prev_sym_end;
     dec_d.s_acc = long_int && !w0_q.prev_sym_end && w0_q.full;
     dec_d.init = init;
     dec_d.host_override = host_override;
-    dec_d.upd = enable && !epoch_i.epoch.flags.overrun;
-    dec_d.corr = epoch_i.lock.fll_corr && enable && !host_override;
-    dec_d.partial = epoch_i.epoch.flags.partial;
+    dec_d.upd = enable && !ep_q.flags.overrun;
+    dec_d.corr = ep_q.fll_corr && enable && !host_override;
+    dec_d.partial = ep_q.flags.partial;
   end
 
   // The control-written flag as it stands after this epoch's switch.
@@ -212,7 +237,14 @@ module acg_loop_intake #(
     return diff[DeltaWidth-1:0];
   endfunction
 
-  always_comb begin : period_inputs
+  // TDecide: the epoch's fields the arithmetic of TAccept uses are registered first, so no
+  // input reaches an adder (the epoch is held from the claim on).
+  loop_six_t                 raw_d;
+  word_t                     carr_q;
+  logic      [SampWidth-1:0] n_d;
+  logic      [SampWidth-1:0] n_q;
+
+  always_comb begin : epoch_fields
     acc_t [acg_pkg::MaxFingers-1:0] acc_i;
     acc_t [acg_pkg::MaxFingers-1:0] acc_q;
     logic [acg_pkg::SampleIdxWidth-1:0] samples;
@@ -223,12 +255,21 @@ module acg_loop_intake #(
       acc_i[finger] = epoch_i.epoch.acc_i[finger];
       acc_q[finger] = epoch_i.epoch.acc_q[finger];
     end
-    raw.ie = acc_i[ctrl_q.fe];
-    raw.qe = acc_q[ctrl_q.fe];
-    raw.ip = acc_i[ctrl_q.fp];
-    raw.qp = acc_q[ctrl_q.fp];
-    raw.il = acc_i[ctrl_q.fl];
-    raw.ql = acc_q[ctrl_q.fl];
+    raw_d.ie = acc_i[ctrl_q.fe];
+    raw_d.qe = acc_q[ctrl_q.fe];
+    raw_d.ip = acc_i[ctrl_q.fp];
+    raw_d.qp = acc_q[ctrl_q.fp];
+    raw_d.il = acc_i[ctrl_q.fl];
+    raw_d.ql = acc_q[ctrl_q.fl];
+    samples  = epoch_i.epoch.end_idx - epoch_i.epoch.start_idx;
+    n_d      = (samples >= (1 << SampWidth)) ? '1 : SampWidth'(samples);
+  end
+
+  `ACG_FFLNR(raw, raw_d, at_decide_i, clk_i)
+  `ACG_FFLNR(carr_q, epoch_i.epoch.carr_rate, at_decide_i, clk_i)
+  `ACG_FFLNR(n_q, n_d, at_decide_i, clk_i)
+
+  always_comb begin : period_inputs
     if (dec_q.s_start) begin
       pi_d = raw;
     end else if (dec_q.s_acc) begin
@@ -248,12 +289,11 @@ module acg_loop_intake #(
     w0_new.sets         = sets_q;
     w0_new.sums         = dec_q.long_int ? pi_d : w0_q.sums;
     w0_new.full         = full_new_q;
-    w0_new.prev_sym_end = epoch_i.lock.sym_end;
-    samples             = epoch_i.epoch.end_idx - epoch_i.epoch.start_idx;
+    w0_new.prev_sym_end = ep_q.sym_end;
     side                = dec_q;
-    side.d              = residual(epoch_i.epoch.carr_rate, base_q);
+    side.d              = residual(carr_q, base_q);
     side.d1             = up_q ? d1_q : side.d;
-    side.n              = (samples >= (1 << SampWidth)) ? '1 : SampWidth'(samples);
+    side.n              = n_q;
     side.lane           = (Cfg.num_lanes > 1) ? epoch_i.epoch.chan[0] : 1'b0;
     entry_o             = '0;
     entry_o.side        = side;
