@@ -18,6 +18,8 @@ names a technology.
      - per-bit synchronizer for single bits and gray-coded buses
    * - ``acg_rst_sync``
      - reset synchronizer: asynchronous assertion, synchronous release, scan bypass
+   * - ``acg_cdc_clear``
+     - one side of the clear handshake of a crossing: a reset of one side told to the other
    * - ``acg_pulse_sync``
      - one-cycle pulse across clock domains (toggle and acknowledge)
    * - ``acg_cdc_bundle``
@@ -97,35 +99,64 @@ Metastability emulation
 Reset scheme of the crossing cells
 ----------------------------------
 
-``acg_pulse_sync``, ``acg_cdc_bundle`` and ``acg_fifo_async`` each have a source side and a
-destination side, and a reset of either side resets both sides. Each side builds its internal
-reset as
+Reset-crossing rule
+  **No flop of a crossing cell is reset by the other side's reset, and no output of a side
+  changes between the edges of that side's clock.** Each side of ``acg_pulse_sync``,
+  ``acg_cdc_bundle``, ``acg_fifo_async`` and ``acg_fifo_async_ram`` is reset asynchronously by
+  its own reset input only; a reset of the other side reaches it as data, through the clear
+  handshake of ``acg_cdc_clear``, and clears its crossing state synchronously, with flops of its
+  own clock. So a consumer flop without reset never samples a valid flag, a pointer or a word
+  that an asynchronous reset of the other domain is changing: ``dst_valid_o``, ``dst_data_o``,
+  ``dst_pulse_o``, ``src_ready_o`` and ``src_busy_o`` are decoded from flops of their own domain
+  (``dst_data_o`` of a FIFO from storage that is never reset and never rewritten while it is
+  presented).
 
-* its own reset input, AND
-* the other side's reset input, passed through an ``acg_rst_sync`` clocked by this side's
-  clock: asserted asynchronously with the other side's reset, released synchronously
-  ``Stages`` edges of this side's clock after it.
+The clear handshake (``acg_cdc_clear``, one instance per side)
+  * A side's reset sets its request (``req_q``, reset value 1); the request stays up until the
+    other side's acknowledge has been seen, so a reset of any length reaches the other side at
+    any clock ratio.
+  * The other side's request, synchronized, is this side's ``clear_o``: while it is high, the
+    side holds its pointers, toggles and requests cleared (synchronously) and transfers
+    nothing. The synchronized request is also the acknowledge sent back.
+  * ``link_o`` is high when this side's request has been acknowledged and no request and no
+    acknowledge of either side has been seen in this and the previous cycle (four-phase
+    handshake complete). A side transfers only while linked: ``src_ready_o`` and
+    ``src_busy_o``, ``dst_valid_o`` and ``dst_pulse_o`` include it.
+  * Resets that follow each other within one handshake merge into one clear.
 
-Consequences:
+Ordering against the payload
+  The synchronizers of the payload of a cell (gray pointers, toggles, the bundle's request and
+  acknowledge) have ``Stages + 1`` flops, the clear handshake's ``Stages``. A reset changes the
+  reset side's pointer, toggle or request asynchronously, possibly several bits at once; the
+  other side sees ``clear_o`` rise no later than any such change leaves its payload
+  synchronizer, and ignores the payload from then until it is linked again. When the link
+  returns, every payload synchronizer shows the cleared value of the other side: the pointer was
+  cleared at least one handshake round trip earlier.
 
-* Both sides enter reset together (asynchronously) and leave it separately, each synchronously
-  to its own clock. Every pointer, toggle and request on both sides is then at its reset value,
-  so a one-sided reset under traffic empties the crossing: a word or pulse in flight is lost,
-  none is created or duplicated.
-* The source-side ready (``src_ready_o``) is low, and ``src_busy_o`` is high, while the source
-  side is in reset and for one cycle after, so no word or pulse is accepted and then dropped.
-  After a release of both resets at the same time, the source side accepts ``Stages + 1``
-  source edges after the release.
-* The destination side's outputs drop without a handshake when the source side is reset
-  (``dst_valid_o`` of the FIFO falls). A consumer on the destination side whose own reset is
-  not asserted sees the FIFO become empty.
-* Hazard and constraint: the assertion of one side's reset must reach the flops of the other
-  side within one period of the other side's clock. Otherwise the other side could, in the
-  window, synchronize a pointer or toggle that the first side has already reset (a multi-bit
-  jump) and present one spurious word or pulse. The reset paths are constrained accordingly
-  (see `Constraints for synthesis`_).
-* The ``acg_rst_sync`` instances inside the crossing cells have ``test_mode_i`` tied to 0: the
-  crossing cells have no test-mode input. See `Choices beyond the contract`_.
+Consequences
+  * A reset of either side empties the crossing. A word or pulse in flight is lost; none is
+    created, duplicated or torn.
+  * The other side learns of the reset ``Stages`` to ``Stages + 1`` of its clock edges after
+    the assertion. Until then it goes on as before: a FIFO destination may still deliver, for
+    those cycles, words that were complete in the FIFO before a source reset, and a source may
+    still accept, in those cycles after a destination reset, words that the clear then drops.
+    The other side's outputs change at its own clock edges, possibly after the reset has been
+    released (a short reset of a fast side).
+  * After the last reset release a side transfers again about four synchronizer delays later
+    (an estimate from the handshake, not a measurement: about 30 source cycles with a
+    2.444 ns source and a 12.2 ns destination clock after a release of both resets together;
+    the cell tests allow 40).
+  * There is no timing constraint on the reset assertion between the sides: the resets are not
+    crossing nets. The clear handshake nets (``clr_*_async``) are constrained like the other
+    single-bit crossings.
+
+Test mode
+  The crossing cells have a ``test_mode_i`` input (static; it defaults to 0 where a
+  stand-alone instance leaves it open, every instance of the design connects the block's
+  ``test_mode_i``). In test mode the clear handshake is bypassed (``clear_o = 0``,
+  ``link_o = 1``): each side is controlled by its own reset input alone, which the block's
+  ``acg_rst_sync`` instances pass straight from the reset pins in test mode, so every flop of a
+  crossing cell is reset directly by scan.
 
 acg_sync
 --------
@@ -195,6 +226,34 @@ Assertions
   The three are not disabled by the reset, which is their subject; each starts from an edge that
   saw the input reset low, so the state before the first edge is not checked.
 
+acg_cdc_clear
+-------------
+
+Function
+  One side of the clear handshake of a crossing cell (see `Reset scheme of the crossing
+  cells`_): ``req_async_o`` is set by this side's reset and held until ``ack_async_i`` is seen;
+  ``clear_o`` is the synchronized ``req_async_i``, which is also ``ack_async_o``; ``link_o``
+  is high when this side's request is acknowledged and no request or acknowledge of either side
+  was seen in this and the previous cycle. ``test_mode_i = 1``: ``clear_o = 0``,
+  ``link_o = 1``. Two instances, one per side, make a reset report between two domains on
+  their own: the front end uses such a pair to tell the core of a port reset.
+
+Parameters
+  ``Stages`` (>= 2, default 2) for its two synchronizers.
+
+Latency
+  ``clear_o`` rises ``Stages`` to ``Stages + 1`` edges after the other side's reset asserts and
+  stays high until the other side has seen the acknowledge (at least one round trip).
+
+CDC constraints
+  ``req_async_*`` and ``ack_async_*``: ``set_max_delay -datapath_only`` of one period of the
+  receiving clock (single bits into ``acg_sync``).
+
+Assertions
+  ``test_mode_known``; ``req_only_from_reset`` (a dropped request rises only with a reset);
+  ``no_link_in_clear`` (no link while clearing or while this side's request is up); cover
+  ``cover_peer_reset``.
+
 acg_pulse_sync
 --------------
 
@@ -203,34 +262,34 @@ Function
   flips a request toggle; the destination synchronizes it, emits a pulse on each change and
   returns its copy of the toggle as the acknowledge, which the source synchronizes.
   ``src_busy_o`` is high from the cycle after an accepted pulse until the acknowledge is back,
-  and while either side is in reset and for one cycle after (see
-  `Reset scheme of the crossing cells`_).
+  and while the crossing is not linked (see `Reset scheme of the crossing cells`_). The
+  destination takes a toggle change only while linked; a clear sets both toggles to 0.
 
 Parameters
   ``Stages`` (>= 2, default 2), for every synchronizer of the cell.
 
 Latency
-  ``dst_pulse_o`` rises ``Stages`` to ``Stages + 1`` destination edges after the source edge that
-  takes the pulse (``dst_pulse_o`` is the XOR of two destination flops). ``src_busy_o`` stays
-  high for about ``Stages + 1`` cycles of each clock (measured: 5 source cycles for
-  ``Stages = 2`` with a 10 ns source and a 14 ns destination period).
+  ``dst_pulse_o`` rises ``Stages + 1`` to ``Stages + 2`` destination edges after the source
+  edge that takes the pulse (``dst_pulse_o`` is decoded from destination flops: the link, the
+  synchronized toggle and its copy). ``src_busy_o`` stays high for about ``Stages + 2`` cycles
+  of each clock (one more than before the clear handshake; the earlier measurement of 5 source
+  cycles for ``Stages = 2`` with a 10 ns source and a 14 ns destination period was made on the
+  cell with ``Stages``-flop toggle synchronizers and has not been repeated).
 
 Handshake rules
   The source pulses only while ``src_busy_o`` is low. A pulse while ``src_busy_o`` is high is a
   protocol error: it is dropped and ``src_pulse_not_busy`` fires. This includes the cycles in
-  which either side is in reset, and the first cycle after the source side leaves reset.
+  which the crossing is not linked.
 
 CDC constraints
   ``req_toggle_async`` (source flop to destination synchronizer) and ``ack_toggle_async``
   (destination flop to source synchronizer): ``set_max_delay -datapath_only`` of one period of
-  the receiving clock. ``src_rst_ni`` into the destination side and ``dst_rst_ni`` into the
-  source side: asynchronous assertion, delay below one period of the receiving clock, release
-  timed by the reset synchronizers.
+  the receiving clock; the clear handshake nets the same. The resets do not cross.
 
 Assertions
   * ``src_pulse_known``: ``src_pulse_i`` is never unknown.
   * ``src_pulse_not_busy``: no pulse while busy (disabled only by ``src_rst_ni``, so a pulse
-    while the destination reset holds the source side is flagged).
+    while the crossing is not linked is flagged).
   * ``src_busy_after_pulse``: an accepted pulse makes the cell busy in the next cycle.
   * ``dst_pulse_single``: a received pulse lasts one cycle.
   * Cover ``cover_dst_pulse``.
@@ -244,36 +303,40 @@ Function
   the word until the request has been acknowledged and the acknowledge has dropped again. The
   destination synchronizes the request, captures the word on its rising edge into
   ``dst_data_o`` (reset ``'0``) and pulses ``dst_valid_o`` for one cycle; its acknowledge
-  follows the synchronized request. No bit of the word passes a synchronizer.
+  follows the synchronized request while linked (a word sent before the destination has linked
+  is taken at the link). A clear drops the source request and returns ``dst_data_o`` to ``'0``
+  without a pulse. No bit of the word passes a synchronizer.
 
 Parameters
   ``data_t`` (default ``logic``), ``Stages`` (>= 2, default 2).
 
 Latency and throughput
-  ``dst_valid_o`` rises ``Stages + 1`` to ``Stages + 2`` destination edges after the source
-  handshake. One word per four-phase round trip, about ``2 * (Stages + 1)`` cycles of each clock
-  (measured: ready again 11 source cycles after the handshake for ``Stages = 2``, 10 ns source,
-  14 ns destination period).
+  ``dst_valid_o`` rises ``Stages + 2`` to ``Stages + 3`` destination edges after the source
+  handshake. One word per four-phase round trip, about ``2 * (Stages + 2)`` cycles of each clock
+  (the earlier measurement, ready again 11 source cycles after the handshake for
+  ``Stages = 2`` with a 10 ns source and a 14 ns destination period, was made with
+  ``Stages``-flop request and acknowledge synchronizers; one cycle of each clock more is
+  expected now, not measured).
 
 Handshake rules
   Source side: valid/ready. ``src_ready_o`` is high when the cell is idle (no request, no
-  acknowledge), low while either side is in reset and for one cycle after. Destination side:
+  acknowledge) and the crossing is linked. Destination side:
   ``dst_valid_o`` is a one-cycle pulse with no ready; the destination never back-pressures;
   ``dst_data_o`` holds the last word between pulses.
 
 CDC constraints
   ``req_async`` and ``data_async`` (source to destination): ``set_max_delay -datapath_only`` of
-  one destination period; the word is launched with the request and sampled at least ``Stages``
-  destination periods later. ``ack_async`` (destination to source): one source period. Resets as
-  for ``acg_pulse_sync``.
+  one destination period; the word is launched with the request and sampled at least
+  ``Stages + 1`` destination periods later. ``ack_async`` (destination to source): one source
+  period. Clear handshake as for ``acg_pulse_sync``.
 
 Assertions
   * ``src_valid_known``; assumptions ``src_valid_held``, ``src_data_stable`` on the input.
   * ``src_data_held``: the source register is stable while the request or the acknowledge is up.
-  * ``src_req_until_ack``: the request drops only after the acknowledge.
+  * ``src_req_until_ack``: the request drops only after the acknowledge or with a clear.
   * ``src_no_accept_in_flight``: no word is accepted while a transfer is in flight.
   * ``dst_valid_single``: ``dst_valid_o`` lasts one cycle; ``dst_data_held``: ``dst_data_o``
-    changes only with ``dst_valid_o``.
+    changes only with ``dst_valid_o`` or after a clear.
   * Cover ``cover_src_wait``.
 
 acg_fifo_async
@@ -294,24 +357,29 @@ Parameters
   ``Stages`` (>= 2, default 2).
 
 Latency and throughput
-  A word written at a source edge is visible (``dst_valid_o``) ``Stages`` to ``Stages + 1``
-  destination edges later; a pop frees its entry for the source ``Stages`` to ``Stages + 1``
-  source edges later. ``src_ready_o`` and ``dst_valid_o`` are decoded from flops only. One word
-  per cycle on each side; the rate is sustained at the slower clock when ``Depth`` covers the
-  pointer round trip of about ``2 * (Stages + 1)`` cycles. Measured with equal clocks and both
-  sides always willing: ``Depth = 8`` gives one word per cycle for ``Stages`` 2 and 3;
-  ``Depth = 4`` gives 2/3 of a word per cycle for ``Stages = 2`` and 1/2 for ``Stages = 3``.
+  A word written at a source edge is visible (``dst_valid_o``) ``Stages + 1`` to
+  ``Stages + 2`` destination edges later; a pop frees its entry for the source ``Stages + 1`` to
+  ``Stages + 2`` source edges later (the pointer synchronizers have ``Stages + 1`` flops, see
+  `Reset scheme of the crossing cells`_). ``src_ready_o`` and ``dst_valid_o`` are decoded from
+  flops of their own domain only. One word per cycle on each side; the rate is sustained at the
+  slower clock when ``Depth`` covers the pointer round trip of about ``2 * (Stages + 2)``
+  cycles. Measured before the extra synchronizer stage, with equal clocks and both sides always
+  willing: ``Depth = 8`` gave one word per cycle for ``Stages`` 2 and 3; ``Depth = 4`` gave 2/3
+  of a word per cycle for ``Stages = 2`` and 1/2 for ``Stages = 3`` (the throughput tests
+  ``fifo_async_random_*`` pass on the cell as it is, at ``Depth = 8``).
 
 Handshake rules
-  Valid/ready on both sides. ``src_ready_o`` is low while full, while either side is in reset
-  and for one cycle after. ``dst_valid_o`` holds until ``dst_ready_i``, except that a reset of
-  the source side empties the FIFO (see `Reset scheme of the crossing cells`_).
+  Valid/ready on both sides. ``src_ready_o`` is low while full and while the crossing is not
+  linked. ``dst_valid_o`` holds until ``dst_ready_i``, except that a reset of the source side
+  empties the FIFO: ``dst_valid_o`` falls at the destination edge where the clear is seen (see
+  `Reset scheme of the crossing cells`_).
 
 Read-during-write
   The source writes an entry only when the FIFO is not full, so never the entry the destination
   is reading: an entry is rewritten only after the read pointer has moved past it and that
   pointer has crossed back. The entry is written at the same source edge that advances the
-  write pointer, and is used by the destination at least ``Stages`` destination periods later.
+  write pointer, and is used by the destination at least ``Stages + 1`` destination periods
+  later. Storage is not reset, so a reset of the source side never changes the word presented.
 
 CDC constraints
   Asynchronous nets between the halves, all launched by flops:
@@ -322,10 +390,10 @@ CDC constraints
   * ``rptr_gray_async`` (destination to source): the same with one destination period.
   * ``data_async`` (source storage flops to the destination read multiplexer and on to the
     destination's consumers): ``set_max_delay -datapath_only`` of one destination period
-    (the real budget is ``Stages`` destination periods less the pointer delay).
-  * ``src_rst_ni`` into the destination half and ``dst_rst_ni`` into the source half:
-    asynchronous assertion with a delay below one period of the receiving clock; release timed
-    by the reset synchronizers ``i_src_rst_sync`` and ``i_dst_rst_sync``.
+    (the real budget is ``Stages + 1`` destination periods less the pointer delay).
+  * ``clr_*_async`` (the clear handshake between the halves, ``i_clear`` in each):
+    ``set_max_delay -datapath_only`` of one period of the receiving clock. The resets do not
+    cross.
 
 Assertions (source half)
   * ``src_valid_known``; assumptions ``src_valid_held``, ``src_data_stable``.
@@ -334,15 +402,15 @@ Assertions (source half)
     pointer, converted from gray) never exceeds ``Depth``; ``full_at_depth``: the gray full flag
     equals "level is ``Depth``".
   * ``wptr_gray_matches``: the gray register is the gray code of the binary pointer;
-    ``wptr_gray_one_bit``: it changes by at most one bit per cycle.
+    ``wptr_gray_one_bit``: it changes by at most one bit per cycle, except at a clear.
   * ``rptr_behind_wptr``: the synchronized read pointer never moves backwards (the level grows
-    only by a push).
+    only by a push); ``push_only_linked``. The level relations are checked while linked.
   * Cover ``cover_full``.
 
 Assertions (destination half)
   * ``dst_ready_known``; ``dst_valid_held`` and ``dst_data_stable`` on the output.
   * ``no_underflow``: a pop needs a word; ``fill_in_range`` as on the source side.
-  * ``rptr_gray_matches``, ``rptr_gray_one_bit``.
+  * ``rptr_gray_matches``, ``rptr_gray_one_bit`` (except at a clear).
   * ``wptr_forward``: the synchronized write pointer never moves backwards (the level drops only
     by a pop).
   * Cover ``cover_last_word_popped``.
@@ -354,7 +422,8 @@ Function
   Asynchronous FIFO of ``Depth`` words of ``data_t`` for words too wide to keep in flops: the
   words are written into an ``acg_ram_2clk`` (write port on ``src_clk_i``, read port on
   ``dst_clk_i``) at a source-side address counter, and only the address of each word crosses,
-  through an ``acg_fifo_async`` of ``Depth`` addresses. On the destination side an address at
+  through the two halves of an ``acg_fifo_async`` of ``Depth`` addresses. On the destination
+  side an address at
   the crossing's output is popped and read from the RAM in the same cycle when the output FIFO
   (an ``acg_fifo_sync`` of three words) has room for it counting the read in flight; the RAM
   word enters the output FIFO in the next cycle.
@@ -364,7 +433,7 @@ Parameters
 
 Latency and throughput
   Two destination cycles more than ``acg_fifo_async``: a word written at a source edge is at
-  ``dst_valid_o`` ``Stages + 2`` to ``Stages + 3`` destination edges later. One word per cycle
+  ``dst_valid_o`` ``Stages + 3`` to ``Stages + 4`` destination edges later. One word per cycle
   on each side; ``Depth`` words in the RAM plus up to three in the output FIFO.
 
 Handshake rules
@@ -372,26 +441,30 @@ Handshake rules
 
 Read-during-write
   The RAM is never read and written at one address in overlapping cycles: an address is read
-  at least ``Stages`` destination edges after its write (the address crossing), and rewritten
-  only after the address was popped and the read pointer crossed back, at least ``Stages``
-  source edges after the destination edge that read it. The word read is taken into the output
-  FIFO at the next destination edge, so ``Stages`` source periods must exceed one destination
-  period (the cell is used between the 409.2 MHz core and 400 MHz bus clocks).
+  at least ``Stages + 1`` destination edges after its write (the address crossing), and
+  rewritten only after the address was popped and the read pointer crossed back, at least
+  ``Stages + 1`` source edges after the destination edge that read it. The word read is taken
+  into the output FIFO at the next destination edge, so ``Stages + 1`` source periods must
+  exceed one destination period (the cell is used between the 409.2 MHz core and 400 MHz bus
+  clocks). After a clear the source rewrites addresses only once linked again, a whole
+  handshake after the destination's last read.
 
 Reset
-  A reset of either side empties the FIFO, as ``acg_fifo_async``: the address crossing resets
-  both its halves, and the destination's output FIFO is reset by its own reset combined with
-  the source reset through an ``acg_rst_sync``. The source address counter is reset by the
-  source reset only; the crossing carries each word's address, so no counter on the other side
-  has to agree with it.
+  A reset of either side empties the FIFO, as ``acg_fifo_async``: the address crossing clears
+  through its clear handshake, and the destination's output FIFO (reset by the destination
+  reset only) and the RAM read in flight are flushed, at destination edges, while the
+  destination half is not linked. The source address counter is reset by the source reset
+  only; the crossing carries each word's address, so no counter on the other side has to agree
+  with it.
 
 CDC constraints
   Those of ``acg_fifo_async`` for the address crossing, and the RAM's write-to-read path
   (source clock to destination clock) of one destination period, like ``data_async``.
 
 Assertions
-  ``src_valid_known``; ``read_room``: a RAM read finds room in the output FIFO;
-  ``out_level_bounded``; ``dst_valid_held`` and ``dst_data_stable`` on the output.
+  ``src_valid_known``; ``read_room``: a RAM read finds room in the output FIFO (outside a
+  clear); ``out_level_bounded``; ``valid_matches``; ``dst_valid_held`` and
+  ``dst_data_stable`` on the output while linked.
 
 acg_fifo_sync
 -------------
@@ -643,8 +716,57 @@ Technology models (``rtl/tech/behav/``)
   A latch transparent while ``clk_i`` is low holding ``en_i || test_en_i``, and an AND gate. It
   is the only latch of the design.
 
-The ASAP7 mapping (``rtl/tech/asap7/``) comes with synthesis; it keeps these port lists and
-latencies.
+ASAP7 mapping (``rtl/tech/asap7/``)
+-----------------------------------
+
+The flow's file list replaces each behavioural model by the file of the same name here (syn/
+settings); the port lists and latencies stay the same.
+
+``acg_tech_sync``
+  ``Stages`` instances of the platform flop ``DFFASRHQNx1_ASAP7_75t_R`` (asynchronous reset and
+  set, inverted output), each taking the previous flop's ``QN`` with no logic between them; the
+  stage polarity alternates, each stage is reset or set to the reset state of its polarity, and
+  an odd chain ends in an inverter after the last flop. The instances ``gen_stage[k].i_stage``
+  carry the ``keep`` and ``dont_touch`` attributes: Yosys neither merges, retimes nor removes
+  them. OpenROAD does not read Verilog attributes; the integration guide names the
+  ``set_dont_touch`` that keeps placement and repair from resizing them or buffering between
+  stages.
+
+``acg_tech_clk_gate``
+  The platform's integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA = en_i``,
+  ``SE = test_en_i``, ``GCLK``), a latch-based gate of the Liberty class
+  ``latch_posedge_precontrol``, kept with the same attributes (the platform lists its ICG cells
+  as dont_use for its own mapping; this instance is deliberate).
+
+``acg_tech_ram_1p``, ``acg_tech_ram_2p``, ``acg_tech_ram_2clk``
+  Tiling onto the platform's ``fakeram`` and ``fakeregfile`` macros (see the headers).
+
+Port declarations
+  ``fakeram*.sv``, ``fakeregfile*.sv``, ``DFFASRHQNx1_ASAP7_75t_R.sv`` and
+  ``ICGx1_ASAP7_75t_R.sv`` declare the ports of the platform macros and cells for synthesis and
+  lint; the flow black-boxes them and reads the Liberty views.
+
+Simulation models (``rtl/tech/asap7/sim/``)
+  Behavioural models of the eight macros the RAM mapping instantiates (``fakeram_32x46``,
+  ``fakeram7_64x21``, ``fakeram7_128x64``, ``fakeram_256x64``, ``fakeram7_256x256``,
+  ``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``), under the platform's
+  names and pins, for simulating a netlist of the mapping only (Icarus, with the platform's
+  standard-cell Verilog); the platform's own macro models are not used (they OR a write into
+  the word, and the register-file models have one-port pins). They share two models:
+
+  * ``acg_sim_fakeram``: one access per rising edge; a write replaces the word; the read word is
+    on ``rd_out`` from the edge of the read until the next rising edge and unknown after any
+    edge without a read (the Liberty times ``rd_out`` from every rising edge whatever ``ce_in``
+    and ``we_in``); an unknown control or address with ``ce_in`` high corrupts the whole array,
+    and that and an address beyond the macro are reported as errors.
+  * ``acg_sim_fakeregfile``: a write of the bits selected by ``wmask_in`` on ``wclk``, a read on
+    ``rclk`` defined until the next ``rclk`` edge; a read of a word written at the same instant
+    or within ``RwWindowPs`` before it, or written while its read is under way, returns unknown
+    and is reported (the RAM wrappers' access rule).
+
+  A mapping that reads the macro output later than the cycle after the read (``ReadHold = 0``
+  of ``acg_tech_ram_1p`` assumes the output holds until the next write) reads unknown in these
+  models; see :doc:`known_issues`.
 
 Constraints for synthesis
 -------------------------
@@ -682,9 +804,8 @@ The crossing cells name their asynchronous nets ``*_async`` and their synchroniz
      - ``data_async`` through the read multiplexer
      - max delay one destination period
    * - all crossing cells
-     - each raw reset into the other side (through the ``acg_rst_sync`` clear pins and the
-       reset AND gate to the flops)
-     - max delay one period of the receiving clock
+     - ``clr_*_async``: the clear handshake between the sides (``acg_cdc_clear``)
+     - max delay one period of the receiving clock; no reset crosses between the sides
 
 Where one value is easier to apply, ``set_max_delay -datapath_only`` of the shorter of the two
 clock periods on every ``*_async`` net satisfies all rows of a crossing cell. One destination
@@ -704,16 +825,20 @@ rules; they are part of the cells' behaviour.
   parameters listed in the contract.
 * ``acg_ram_1p`` and ``acg_ram_2p`` give ``Words`` and ``DataWidth`` the defaults 64 and 32 so
   that the cells elaborate on their own; ``Words`` must be at least 2.
-* The combined reset of the contract's ``acg_fifo_async`` is applied to ``acg_pulse_sync`` and
-  ``acg_cdc_bundle`` as well: without it a one-sided reset of the bundle could let the
-  destination sample a source register that is being reloaded, and a one-sided reset of the
-  pulse synchronizer could create a spurious pulse.
-* ``src_ready_o`` (bundle, FIFO) is low and ``src_busy_o`` (pulse) is high while either side is
-  in reset and for one cycle after, so nothing is accepted and then dropped by the reset.
+* A reset of one side reaches the other side of every crossing cell through the clear
+  handshake (`Reset scheme of the crossing cells`_), not as an asynchronous reset: an
+  asynchronous reset of the consumer's flops from the other domain changed its valid flag and
+  word between its clock edges. Without a clear of both sides a one-sided reset of the bundle
+  could let the destination sample a source register that is being reloaded, and a one-sided
+  reset of the pulse synchronizer could create a spurious pulse.
+* ``src_ready_o`` (bundle, FIFO) is low and ``src_busy_o`` (pulse) is high while the crossing is
+  not linked. In the ``Stages`` to ``Stages + 1`` cycles before a side sees the other side's
+  reset it still accepts words (a FIFO or bundle source) or delivers words already in the FIFO
+  (a FIFO destination); the clear then drops the words accepted.
 * ``acg_fifo_sync`` holds ``ready_o`` low in a flush cycle; the output word may still be taken.
-* The crossing cells have no ``test_mode_i``; their internal reset synchronizers are not
-  bypassed in scan. A ``test_mode_i`` input on ``acg_pulse_sync``, ``acg_cdc_bundle`` and
-  ``acg_fifo_async`` would make those resets controllable in scan.
+* The crossing cells have a ``test_mode_i`` input that bypasses the clear handshake in scan; it
+  defaults to 0 so that stand-alone instances (the cell harnesses) need not connect it, and
+  every instance in the block connects the block's ``test_mode_i``.
 * ``acg_fifo_async`` needs a packed ``data_t``.
 * The port lists of ``acg_fifo_async_src`` and ``acg_fifo_async_dst`` are defined by these
   cells (the contract names only the halves).

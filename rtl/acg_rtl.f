@@ -15,6 +15,7 @@ rtl/tech/behav/acg_tech_ram_2clk.sv
 // Common cells
 rtl/common/acg_sync.sv
 rtl/common/acg_rst_sync.sv
+rtl/common/acg_cdc_clear.sv
 rtl/common/acg_pulse_sync.sv
 rtl/common/acg_cdc_bundle.sv
 rtl/common/acg_fifo_async_src.sv
