@@ -88,7 +88,8 @@ lint-cells:
 # default size (flops) and at sizes that map to every macro.
 ASAP7_MACROS := $(addprefix rtl/tech/asap7/,fakeram_32x46.sv fakeram7_64x21.sv \
                 fakeram7_128x64.sv fakeram_256x64.sv fakeram7_256x256.sv fakeregfile_32x46.sv \
-                fakeregfile_64x64.sv fakeregfile_128x64.sv)
+                fakeregfile_64x64.sv fakeregfile_128x64.sv DFFASRHQNx1_ASAP7_75t_R.sv \
+                ICGx1_ASAP7_75t_R.sv)
 ASAP7_LINT   := acg_tech_ram_1p: acg_tech_ram_1p:-GWords=1024,-GDataWidth=320,-GMaskWidth=4 \
                 acg_tech_ram_1p:-GWords=64,-GDataWidth=6144,-GReadHold=0 \
                 acg_tech_ram_1p:-GWords=32,-GDataWidth=200,-GMaskWidth=2 \
@@ -99,7 +100,9 @@ ASAP7_LINT   := acg_tech_ram_1p: acg_tech_ram_1p:-GWords=1024,-GDataWidth=320,-G
                 acg_tech_ram_2p:-GWords=1024,-GDataWidth=32,-GMaskWidth=2 \
                 acg_tech_ram_2clk: acg_tech_ram_2clk:-GWords=16,-GDataWidth=131 \
                 acg_tech_ram_2clk:-GWords=64,-GDataWidth=100 \
-                acg_tech_ram_2clk:-GWords=128,-GDataWidth=64
+                acg_tech_ram_2clk:-GWords=128,-GDataWidth=64 \
+                acg_tech_ram_1p:-GWords=1024,-GDataWidth=320,-GReadHold=0 \
+                acg_tech_sync: acg_tech_sync:-GStages=3,-GResetValue=1 acg_tech_clk_gate:
 
 lint-asap7:
 	@for run in $(ASAP7_LINT); do \

@@ -9,7 +9,8 @@
 # wrapper syn/wrap/acg_syn_<name>.sv (type parameters) is synthesized under the wrapper's name
 # with the unit's ports (syn/acg_unit.tcl); a unit without type parameters is its own top.
 # Sources are the entries of rtl/acg_rtl.f; a file of rtl/tech/asap7/ replaces the behavioural
-# model of the same name in rtl/tech/behav/ (the two RAM models). Timing: slow corner (WC)
+# model of the same name in rtl/tech/behav/ (the RAM models, the synchronizer and the clock
+# gate). Timing: slow corner (WC)
 # for synthesis and setup, fast corner (BC) as the second corner.
 
 ACG_ROOT   := $(abspath $(dir $(DESIGN_CONFIG))..)
@@ -78,8 +79,12 @@ acg_map_tech    = $(if $(filter $(notdir $(1)),$(ACG_ASAP7_SRCS)),$\
 # macros from their Liberty views).
 ACG_MACROS     := fakeram_32x46 fakeram7_64x21 fakeram7_128x64 fakeram_256x64 fakeram7_256x256 \
                   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+# Standard cells that the ASAP7 synchronizer and clock-gate mappings instantiate: their port
+# declarations, also black boxes (the flow reads the cells from the platform's Liberty).
+ACG_STD_CELLS  := DFFASRHQNx1_ASAP7_75t_R ICGx1_ASAP7_75t_R
 ACG_WRAP_SRCS  := $(if $(ACG_WRAPPER),$(ACG_ROOT)/syn/wrap/acg_syn_pkg.sv $(ACG_WRAPPER))
-export VERILOG_FILES        = $(foreach m,$(ACG_MACROS),$(ACG_ROOT)/rtl/tech/asap7/$(m).sv) \
+export VERILOG_FILES        = $(foreach m,$(ACG_MACROS) $(ACG_STD_CELLS),$\
+                                $(ACG_ROOT)/rtl/tech/asap7/$(m).sv) \
                               $(foreach f,$(ACG_LIST_FILES),$(ACG_ROOT)/$(call acg_map_tech,$(f))) \
                               $(ACG_WRAP_SRCS)
 export VERILOG_INCLUDE_DIRS = $(ACG_ROOT)/rtl/include
