@@ -13,9 +13,10 @@ Files: ``rtl/sbuf/acg_sbuf.sv`` (RAM banks, slot schedule, writer, write index) 
 Memory organization
 -------------------
 
-The buffer is two one-port RAM banks behind ``acg_ram_1p``. A bank word is a *row* of four
-sample words (32 samples); row ``r = j / 4`` of word ``j`` lives in bank ``r mod 2`` at bank
-address ``r / 2``, word ``j mod 4`` in write lane ``j mod 4`` of the row.
+The buffer is two one-port RAM banks behind ``acg_ram_1p``, without a write mask. A bank word
+is a *row* of four sample words (32 samples); row ``r = j / 4`` of word ``j`` lives in bank
+``r mod 2`` at bank address ``r / 2``, word ``j mod 4`` in lane ``j mod 4`` of the row. Rows are
+always written whole (see "Write path and write index").
 
 .. list-table::
    :header-rows: 1
@@ -26,20 +27,25 @@ address ``r / 2``, word ``j mod 4`` in write lane ``j mod 4`` of the row.
      - per band
    * - handset
      - 8,192 (65,536 samples, 10 bits each)
-     - 1,024 rows x 320 bits (4 lanes of 80), 327,680 bits
+     - 1,024 rows x 320 bits (4 words of 80), 327,680 bits
      - 80 KiB
    * - wearable
      - 2,048 (16,384 samples, 6 bits each)
-     - 256 rows x 192 bits (4 lanes of 48), 49,152 bits
+     - 256 rows x 192 bits (4 words of 48), 49,152 bits
      - 12 KiB
 
 Both sizes exceed the 4,096 bits up to which the ASAP7 flow accepts a flop array, so every bank
-maps to one-port macros. Those macros have no write mask: the technology mapping builds each
-write lane from its own macro column (handset 1,024 x 80, wearable 256 x 48 per lane), all
-lanes of a bank sharing the address and request, and writes only the selected lane. The access
-rule the behavioural model and the assertions enforce is the macros' rule: **one access per bank
-per cycle**, read or write, never both; a read returns the row one cycle later and the data
-holds until the next read.
+maps to one-port macros. Those macros have no write mask; as the banks are written in whole
+rows, a bank is one RAM of the row's width, tiled from macros with no column padded per word
+(with a write mask of four lanes each 80-bit lane was a column of its own: on ``fakeram_256x64``
+macros two 64-bit columns per lane, 37.5 % of the bits unused, 128 macros in the handset). The
+ASAP7 mapping's kind rule now takes ``fakeram_256x64`` for both configurations: 20 macros per
+handset bank (4 row tiles x 5 columns, 80 in the handset) and 3 per wearable bank (6 in the
+wearable); these counts follow from the mapping's rule and were not taken from a synthesis run.
+The access rule the behavioural model and the assertions enforce is the macros' rule: **one
+access per bank per cycle**, read or write, never both; a read returns the row one cycle later.
+The read engine takes the row at the edge that ends that cycle, so the RAM keeps no copy of the
+read word (``ReadHold = 0``: the word is defined until the next write of the bank).
 
 Slot schedule and read ports
 ----------------------------
@@ -109,11 +115,28 @@ Write path and write index
 
 ``wr_valid_i`` words are taken whenever the band runs (``band_run_i``); others are ignored. The
 first word of a stream (``wr_sos_i``) and a band start (rising ``band_run_i``) restart the word
-address at 0. The taken word sits in one register and is written in the next cycle with the
-write lane of its address; ``status_o.wr_idx`` (the absolute sample index, 48 bits) advances by 8
-at the edge that writes the word, and the overrun limit ``wr_idx - (8 sbuf_words -
-SbufGuardSamples)`` advances with it, so a row read in any cycle is checked against exactly the
-words in the RAM in that cycle. ``wr_idx`` returns to 0 at each band start and keeps its value
+address at 0.
+
+Row staging. The writer keeps a row register of four words. A word taken in cycle ``c``
+enters the lane of its address (``j mod 4``) in the row register at the edge that ends cycle
+``c``; the lanes below it hold the earlier words of the same row, taken in earlier cycles, and
+the lanes above it hold stale words (of the previous row or stream). In cycle ``c + 1`` the whole
+row register is written to the row's bank at the row's address, whatever the slot (the writer
+has priority). Every word taken therefore rewrites its row: the row is written once per word,
+four times in all, and the last write holds all four words.
+
+When a staged word becomes readable. Word ``j`` is readable from the edge that ends cycle
+``c + 1`` (the edge that writes its row with it), exactly as with a masked write of the word
+alone: ``status_o.wr_idx`` (the absolute sample index, 48 bits) advances by 8 at that edge, and
+the overrun limit ``wr_idx - (8 sbuf_words - SbufGuardSamples)`` advances with it, so a row read
+in any cycle is checked against exactly the words in the RAM in that cycle. The status rules
+keep their form, stated per row read: the words of a row at or beyond ``wr_idx`` at the read are
+not written (``SbufNotWritten``), whatever the RAM holds in their lanes (the stale lanes of a
+row write are always at or beyond ``wr_idx``); a word below the overrun limit is overrun. A row
+write can replace stale lanes only with stale words: the lanes above the new word belong to the
+row's words of the previous lap, ``8 sbuf_words`` samples back, which are already below the
+overrun limit since ``SbufGuardSamples`` (256) is at least one row (32 samples), or to a
+previous stream, which the band start made not written. ``wr_idx`` returns to 0 at each band start and keeps its value
 while the band is stopped. It is far wider than the RAM's word address (it never wraps in
 practice) and it is the band's time base: band sample k has the port count
 ``START_TAG + D k`` for its newest input (:doc:`frontend`, "Start tag and port count"), so every
@@ -164,8 +187,10 @@ Assertions
 ----------
 
 Parameter checks (configuration, word and status widths, depth a whole number of rows), known
-inputs, the writer writes every taken word in the next cycle, one owner per bank per cycle, a
-reader reads only in its own slot, ``wr_idx`` moves by whole words, the overrun limit and its
+inputs, the writer writes every taken word in the next cycle, one lane of the row register
+loaded per word taken and the row written holding it, the staging count (a word enters lane
+``k`` only after lanes ``0 .. k-1`` of its row), one owner per bank per cycle, a reader reads
+only in its own slot, ``wr_idx`` moves by whole words, the overrun limit and its
 valid flag always match ``wr_idx``. In the read engine: request and response stability, row
 buffer bounds, burst order, zero samples unless ``SbufOk``, and an independent simulation-only
 check of every group's status with full 48-bit indices against the write index seen by each of
@@ -173,6 +198,9 @@ its row reads.
 
 What was run
 ------------
+
+After the row staging (whole-row writes, no write mask, ``ReadHold = 0``): see the last items
+of this list. The earlier runs, with masked word writes:
 
 * ``make test TESTS='sbuf_*' BUILD=build/sbuf JOBS=2``: the eight sample-buffer unit tests
   (every read port at random offsets across three wraparounds with random back-pressure, a

@@ -1,9 +1,11 @@
 // Sample buffer of one band: a circular RAM of sbuf_words sample words, its writer and its read
 // ports (num_lanes lane ports, then the acquisition and the snapshot port).
-// Memory: two one-port RAM banks (acg_ram_1p, four write lanes of one word) of 32-sample rows;
-// row r = word index / 4 lives in bank r mod 2. Access rule of the one-port macros: one access
-// per bank and cycle (asserted). The writer has priority: a word taken in cycle c is written
-// in cycle c + 1 whatever the slot. Readers share the rest by a fixed four-cycle slot schedule
+// Memory: two one-port RAM banks (acg_ram_1p, no write mask) of 32-sample rows; row r = word
+// index / 4 lives in bank r mod 2. Access rule of the one-port macros: one access per bank and
+// cycle (asserted). The writer stages the words of the current row in a row register and writes
+// the whole row with each word: a word taken in cycle c enters its lane of the row register and
+// the row is written in cycle c + 1 whatever the slot (the writer has priority); the lanes past
+// the new word hold stale words, which the write index marks as not written. Readers share the rest by a fixed four-cycle slot schedule
 // (doc/units/sbuf.rst): lane l may read bank 0 in phase l and bank 1 in phase 1 - l, the
 // acquisition and snapshot ports bank 1 in phase 2 and bank 0 in phase 3 of alternate periods;
 // a slot whose bank the writer takes that cycle is lost and the reader reads at its next one.
@@ -87,7 +89,7 @@ module acg_sbuf #(
   logic                           wr_fire_q;  // the taken word is written this cycle
   word_addr_t                     wr_addr_q;
   logic                           wr_sos_q;
-  sbuf_word_t                     wr_word_q;
+  sbuf_word_t  [    RowWords-1:0] wr_row_q;  // words of the current row, staged
   logic                           wr_bank;  // bank the writer takes this cycle
   sample_idx_t                    wr_idx_d;
   sample_idx_t                    wr_idx_q;
@@ -98,8 +100,7 @@ module acg_sbuf #(
   logic        [             1:0] bank_req;
   logic        [             1:0] bank_we;
   bank_addr_t  [             1:0] bank_addr;
-  word_mask_t                     bank_wmask;
-  row_t                           bank_wdata;
+  word_mask_t                     stage_load;  // row-register lane of the word taken
   row_t        [             1:0] bank_rdata;
   // Read engines
   logic        [NumReadPorts-1:0] port_ram_req;
@@ -180,7 +181,18 @@ module acg_sbuf #(
   `ACG_FF(wr_fire_q, wr_fire_d, 1'b0, clk_i, rst_ni)
   `ACG_FFLNR(wr_addr_q, in_addr, wr_take, clk_i)
   `ACG_FFLNR(wr_sos_q, wr_sos_i, wr_take, clk_i)
-  `ACG_FFLNR(wr_word_q, wr_word_i, wr_take, clk_i)
+
+  // Row register: the word taken enters the lane of its address; the other lanes keep the
+  // earlier words of the row (or stale words beyond the write index).
+  always_comb begin : stage_lanes
+    for (int unsigned w = 0; w < RowWords; w++) begin
+      stage_load[w] = wr_take && (32'(in_addr[LaneWidth-1:0]) == w);
+    end
+  end
+
+  for (genvar w = 0; w < RowWords; w++) begin : gen_stage
+    `ACG_FFLNR(wr_row_q[w], wr_word_i, stage_load[w], clk_i)
+  end
   `ACG_FF(wr_idx_q, wr_idx_d, '0, clk_i, rst_ni)
   `ACG_FF(lo_idx_q, lo_idx_d, LoStart, clk_i, rst_ni)
 
@@ -194,10 +206,6 @@ module acg_sbuf #(
   // RAM banks: each cycle one owner per bank, the writer or the read port of the slot
   // -------------------------------------------------------------------------------------------
   always_comb begin : bank_access
-    bank_wdata = {RowWords{wr_word_q}};
-    for (int unsigned w = 0; w < RowWords; w++) begin
-      bank_wmask[w] = 32'(wr_addr_q[LaneWidth-1:0]) == w;
-    end
     for (int unsigned k = 0; k < 2; k++) begin
       bank_req[k]  = wr_fire_q && (32'(wr_bank) == k);
       bank_we[k]   = bank_req[k];
@@ -212,18 +220,21 @@ module acg_sbuf #(
   end
 
   for (genvar k = 0; k < 2; k++) begin : gen_bank
+    // Whole rows, no mask. The read word is taken by the read engine in the cycle after the
+    // read, so no copy of it is kept (ReadHold = 0).
     acg_ram_1p #(
       .Words    (BankRows),
       .DataWidth(RowBits),
-      .MaskWidth(RowWords)
+      .MaskWidth(1),
+      .ReadHold (1'b0)
     ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (bank_req[k]),
       .we_i   (bank_we[k]),
       .addr_i (bank_addr[k]),
-      .wdata_i(bank_wdata),
-      .wmask_i(bank_wmask),
+      .wdata_i(wr_row_q),
+      .wmask_i(1'b1),
       .rdata_o(bank_rdata[k])
     );
   end
@@ -277,6 +288,30 @@ module acg_sbuf #(
   `ACG_ASSERT(write_word_known, wr_valid_i |-> !$isunknown({wr_sos_i, wr_word_i}), clk_i, rst_ni)
   // Every word taken is written in the next cycle: the writer is never stalled.
   `ACG_ASSERT(write_next_cycle, wr_take |=> bank_we[wr_bank], clk_i, rst_ni)
+  // Staging: one lane loads per word taken, the lane of the word's address, and the row
+  // written holds the word taken in the cycle before in that lane.
+  `ACG_ASSERT(stage_one_lane, $onehot0(stage_load) && (wr_take == (stage_load != '0)), clk_i,
+              rst_ni)
+  `ACG_ASSERT(stage_word_written,
+              wr_take |=> wr_row_q[wr_addr_q[LaneWidth-1:0]] == $past(wr_word_i), clk_i, rst_ni)
+  // Staging count: the lanes of the row register loaded since the row's first word. A word
+  // enters lane k only after lanes 0 .. k-1 of its row, so every row written holds the stream's
+  // words in the lanes the write index counts as written.
+  word_mask_t stage_filled_d;
+  word_mask_t stage_filled_q;
+  always_comb begin : stage_count
+    stage_filled_d = stage_filled_q;
+    if (stage_load[0]) begin
+      stage_filled_d = word_mask_t'(1);
+    end else if (stage_load != '0) begin
+      stage_filled_d = stage_filled_q | stage_load;
+    end
+  end
+  `ACG_FF(stage_filled_q, stage_filled_d, '0, clk_i, rst_ni)
+  `ACG_ASSERT(
+    stage_in_order,
+    (stage_load != '0) && !stage_load[0] |-> ((stage_load - 1'b1) & ~stage_filled_q) == '0, clk_i,
+    rst_ni)
   // The write index moves by one word at each write, except at a band or stream start.
   `ACG_ASSERT(wr_idx_step, !$past(run_rise) && !$past(wr_fire_q && wr_sos_q) |-> (wr_idx_q == $past
                            (wr_idx_q)) || (wr_idx_q == $past(wr_idx_q)
