@@ -101,6 +101,14 @@ export ADDER_MAP_FILE     =
 # Target of ABC's mapping: the core clock, the fastest (the flow cannot read it from the SDC,
 # whose periods are Tcl variables).
 export ABC_CLOCK_PERIOD_IN_PS = 2443.8
+# The acquisition engine, whose figure of merit is its area, maps with the flow's ABC area script
+# (strash, dch, map, then buffering and sizing for the same clock target) instead of the speed
+# script's five delay-oriented rounds, which on its parts took most of the run's time; its
+# timing is checked on the result like every unit's. ABC_AREA=0 on the command line restores the
+# speed script.
+ifeq ($(ACG_UNIT),acg_acq)
+  export ABC_AREA ?= 1
+endif
 
 # ---- Corners: slow (WC) for synthesis and setup, fast (BC) for hold -----------------------
 export CORNER       = WC
