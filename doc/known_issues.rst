@@ -7,11 +7,11 @@ by ``make test`` and reported as a known failure without failing the run.
 Features not yet built
 ----------------------
 
-- Lock, C/N0 and bit-sync unit: built as a unit (``rtl/lock``, :doc:`units/lock`) but not yet
-  wired into ``acg_top`` (lanes -> ``acg_lock`` -> ``acg_loop`` waits for the loop engine's
-  ``lock_epoch_t`` input), so the epoch-record fields it fills (``cn0``, ``lock``) read 0 and no
-  lock-change interrupt is raised; ``acg_regs`` does not forward the window 0x0B000 yet (it
-  answers SLVERR there).
+- Lock, C/N0 and bit-sync unit: built (``rtl/lock``, :doc:`units/lock`) and wired into
+  ``acg_top`` between the lanes and the loop engine (lanes -> ``acg_lock`` -> ``acg_loop``), its
+  lock-change event to the register file; ``acg_regs`` does not forward the window 0x0B000 yet
+  (it answers SLVERR there), so the unit runs on its reset parameters and its status and
+  C/N0 registers cannot be read.
 - Lock unit throughput: one epoch per four cycles by its schedule; the figure for 128 channels
   closing together (about 536 cycles) is computed, not measured.
 - Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gave 53,036 cells and 8,412
@@ -111,6 +111,28 @@ Other tests: see :doc:`testplan`, "What was run".
 
 Limits of the implementation
 ----------------------------
+
+- Loop engine, code loop: it keeps the zero-delay coefficients of the thesis (the carrier
+  filter predicts across the two-boundary delay, the code filter does not); by the linear model
+  of :doc:`units/loop` the delay raises the DLL's realized noise bandwidth by up to 15 % at
+  ``Bc T = 0.02`` (the supported range) and by about 40 % at 0.05.
+- Loop engine, pull-in at low C/N0: the recommended pull-in set (wide first-order FLL 3 Hz,
+  second-order PLL 10 Hz, 1 ms) pulled a data channel in from +-400 to +-450 Hz in 30 of 30
+  floating-point runs at 35 and 45 dB-Hz, but in 16 of 30 at 32 dB-Hz and 1 of 30 at 30 dB-Hz;
+  below 35 dB-Hz the requirement's +-400 Hz is left to a narrower set or to the lock unit's
+  false-lock detection.
+- Loop engine, long coherent integration: the FLL innovation is not formed with ``coh_sym``
+  (F2 and F3 are ignored there), and a channel that enters the long integration in the middle
+  of a symbol measures nothing until the next symbol start (hold updates meanwhile).
+- Loop engine, adders: the filter's additions sit in dedicated adders of the schedule steps
+  (one adder level per step, about 25 wide adders), not in one adder sequenced over the slot;
+  the CORDIC, the divider and the two multipliers are the shared resources.
+- Loop engine, one lane: with ``UpdDepth`` = 4 (the default with one lane) an epoch is claimed
+  only while its lane has fewer than 4 epochs in flight, so the wearable's 8 channels closing
+  together take about 30 slots (about 240 cycles) instead of 8.
+- Lane reference model: the host-commit rule of the timing contract (the boundary after a
+  commit applies no loop update, :doc:`architecture`) was added to ``acg_model.lane`` together
+  with the channel state RAM change that implements it, not independently of it.
 
 - Lock unit, false-frequency-lock detection (:doc:`units/lock`, section 3.7.3 of the
   tracking-loop thesis): the page's drift adds ``Qc - qc_prev`` within each symbol, which
@@ -263,6 +285,11 @@ Verification gaps
   start write racing a quiesce request, QACTIVE rising after a write refused while quiesced,
   the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle, the
   lock-change interrupt (unit not built).
+- The loop engine's unit tests and harness (``dv/tests/loop``, ``dv/tb/loop``) and the
+  top-level tests that program the loop engine predate the time-shared engine's ports, register
+  window and reference model (for instance ``top_open_loop_wearable`` and
+  ``top_regs_windows_wearable`` stop on the model's removed ``carrier_coefs`` and
+  ``REG_STG_PULLIN``); they are updated from :doc:`units/loop` and fail until then.
 - The design-review items of the register decode (raw offsets and bit slices in
   ``acg_regs_chan``) are not yet reworked.
 
@@ -280,9 +307,11 @@ Targets not yet measured
   accumulation at most 59 cycles with two job contexts, 61 with three); the worst case of the
   scheduler's choice (lanes filled with long slots of channels catching up, every channel of
   the lane eligible at once) is not measured.
-- Epoch close to NCO write-back: measured in the loop engine's unit harness only
-  (``make test TESTS=loop_latency``: all 128 channels closing together, worst 971 core cycles
-  against the target of 1,500), not at the top level.
+- Epoch close to NCO write-back: for the time-shared loop engine measured only in a harness
+  outside the suite (handset, all 128 channels offered together, record assembly one record per
+  8 cycles: 1,068 cycles from the first offer to the last update, against the target of
+  1,500; the lock unit in front not included); not at the top level. The moonshot of 400
+  cycles is out of reach at one epoch per 8-cycle slot (at least 1,024 for 128 channels).
 - DMA write-data utilization: measured in the DMA's unit harness only
   (``make test TESTS='dma_utilization*'``: handset 96.3 %, wearable 86.7 %, with a memory that
   answers each burst at once), not at the top level. At the specified write-response latency

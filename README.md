@@ -49,9 +49,12 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   and per-finger accumulation with saturation; channel contexts in a state RAM with shadow
   banks applied at epoch boundaries; channel scheduler by earliest epoch deadline with
   read-pointer tracking and overrun stop.
-- Tracking-loop engine: Costas PLL with a CORDIC atan2 discriminator, cross/dot FLL,
-  normalized early-minus-late DLL, second- and third-order FLL-assisted filters, NCO
-  write-back at the boundary of the timing contract, host aiding and override.
+- Tracking-loop engine: a time-shared datapath (one epoch per 8-cycle slot, one CORDIC and two
+  multipliers) fed by the lock unit: Costas or pilot PLL and the FLL on one CORDIC angle,
+  normalized early-minus-late DLL, a predictive second- or third-order FLL-assisted carrier
+  filter across the two-boundary update delay, lock-driven profiles with a wide pull-in FLL,
+  long coherent integration over data symbols, false-lock correction, host aiding and
+  override, parameter switches at a chosen epoch boundary.
 - Results DMA: epoch-record ring (and the ring engine for the map and snapshot rings), 128-bit
   INCR bursts without 4 KiB crossings, four AXI IDs, interrupt coalescing, record data
   acknowledged before the ring index moves, per-ring stop on SLVERR/DECERR with the address
@@ -111,7 +114,7 @@ in `doc/known_issues.rst`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| epoch close to NCO write-back, 128 channels closing together (loop-engine harness) | worst 971, median 467 core cycles | at most 1,500 | `make test TESTS=loop_latency` |
+| epoch close to NCO write-back, 128 channels closing together (time-shared loop engine alone, harness outside the suite) | 1,068 core cycles, first offer to last update | at most 1,500 | not yet a test of the suite |
 | epoch-record DMA write-data utilization, coalesced (DMA harness) | 96.3 % handset, 86.7 % wearable | at least 80 % | `make test TESTS='dma_utilization*'` |
 | main scenario: four channels, 76 epoch records, all bit-exact with the model; prompt I/Q power ratio 14 to 99, carrier error within 20 Hz | pass | | `make scenario` |
 | acquisition detection against an independent floating-point search (model Monte-Carlo, handset, GPS L1 C/A, 1 ms x 10, eight 500 Hz bins) | 100 % at 45 and 40 dB-Hz, 21.7 % at 35 dB-Hz (float search 33.3 %), 0 % at 30 dB-Hz; false alarms 0 %; implementation loss 0.76 dB | targets in `doc/testplan.rst`, "Acquisition sensitivity" | `make test` (pytest `test_acq_sensitivity`) |
