@@ -203,7 +203,8 @@ Bands (0x02000 + 0x40 * b)
    * - +0x04
      - BAND_STATUS = 0
      - RO / W1C
-     - [0] running (RO), [1] configuration refused (W1C), [2] stopped by FIFO overflow (W1C)
+     - [0] running (RO), [1] configuration refused (W1C), [2] stopped by FIFO overflow (W1C),
+       [3] stopped by a reset of its port (W1C)
    * - +0x08, +0x0C
      - WR_IDX_LO, _HI
      - RO

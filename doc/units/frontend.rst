@@ -51,8 +51,8 @@ Files (``rtl/frontend/``):
        histogram bank and its sequence number
    * - ``acg_fe_ctrl.sv``
      - core
-     - band enable with the configuration check, refusal, stop, the run messages to the
-       ports, the arming of the band writers
+     - band enable with the configuration check, refusal, stop (enable, overflow, port
+       reset), the run messages to the ports, the arming of the band writers
    * - ``acg_fe_band_wr.sv``
      - core
      - band writer: FIFO of the band's source port to the buffer's write port
@@ -105,8 +105,10 @@ one 16-bit add per branch, well inside the period.
      - 1
 
 A word is offered to the FIFO 6 sample cycles after the pin sample that completes it. The
-FIFO crossing takes 2 to 3 core cycles and the band writer one more, so the word reaches the
-buffer's write port 6 sample cycles plus 3 to 4 core cycles after that pin sample.
+FIFO crossing takes 3 to 4 core cycles (its pointer synchronizers have three flops, see
+:doc:`../common_cells`, "Reset scheme of the crossing cells") and the band writer one more, so
+the word reaches the buffer's write port 6 sample cycles plus 4 to 5 core cycles after that pin
+sample.
 
 Polyphase decimating filter
    For ``D >= 2`` the filter has ``N = 4D`` taps. Input ``n = Dq + p`` contributes
@@ -180,6 +182,9 @@ Per port (all through the common cells of :doc:`../common_cells`):
    * - sample -> core
      - ``acg_cdc_bundle``
      - completed histogram bank with its sequence number
+   * - sample -> core
+     - ``acg_cdc_clear`` pair
+     - port reset report: one event in the core per reset of the port
    * - asynchronous -> sample
      - ``acg_sync``
      - ``time_capture_i``, and the histogram hold level
@@ -198,12 +203,16 @@ and per port the wanted run state, generation and configuration.
   sticky status.
 * An accepted enable runs the band from the next cycle, copies ``FE_CFG`` and gives the port a
   new run generation. The port's wanted state is sent as one run message; messages coalesce
-  while one is in flight, and a newer generation restarts the port (pipeline, filter state,
+  while one is in flight, and every message restarts the port (pipeline, filter state,
   blanking, packing, start tag all restart from zero). Configuration written while the band
   runs therefore acts only at the next enable.
+* Every accepted enable restarts the port. An enable accepted while a message is in flight
+  leaves a restart pending for the port, and the next message is sent with the newest run
+  generation and configuration, whatever the generation value: the two-bit generation returns to
+  the value in flight after four enables, so it is never the test of whether a start is owed.
 * The band writer is armed once the crossing has delivered the band's own start message and is
-  idle again. An armed writer drops words until the first word marked ``sos`` and then writes
-  every word, so no word of an earlier run reaches the new stream.
+  idle again, with no restart pending. An armed writer drops words until the first word marked
+  ``sos`` and then writes every word, so no word of an earlier run reaches the new stream.
 * A falling enable stops the band; the port is sent a stop message.
 * Any mapping of ports to bands is allowed (port p to band b), one port per band.
 
@@ -217,11 +226,32 @@ register is still full, that word and every later word of the run are dropped: t
 counter increments per dropped word (32 bits, saturating), the port's overflow flag is set for
 the run, and an assertion checks that every completed word is either written or counted as
 dropped, never both or neither. In the core, the first overflow snapshot of the band's run
-generation sets the sticky ``fifo_overflow`` (W1C) and stops the band with a one-cycle
-``overflow_stop`` event; the words already in the FIFO are an unbroken prefix of the stream,
+generation, taken while the port's message crossing is idle with no restart pending (a snapshot
+taken before the port applied the last message always arrives before that), sets the sticky
+``fifo_overflow`` (W1C) and stops the band with a one-cycle ``overflow_stop`` event; the words already in the FIFO are an unbroken prefix of the stream,
 and the words after the first drop never reach the buffer. Re-enabling the band starts a new
 stream with a new start tag (the port count goes on). Words of ports that feed no running band
 are drained and discarded.
+
+Port reset
+----------
+
+A reset of a port (``rf_rst_ni[p]``) while a band runs on it stops the band, as an overflow
+does, with its own cause:
+
+* The port's reset sets the request of the sample-side half of a pair of ``acg_cdc_clear``
+  cells (``u_rst_rf``, ``u_rst_core``), held until the core side acknowledges, so a reset of any
+  length is seen. The core-side half's ``clear_o`` rises ``2`` to ``3`` core edges after the
+  reset asserts; its rising edge is the one-cycle ``port_rst`` event of the port (resets
+  within one handshake, about two round trips of the two clocks, give one event).
+* ``acg_fe_ctrl`` stops every running band of that port in the cycle of the event
+  (``running`` falls the next cycle) and raises ``port_reset_stop`` on ``band_evt_o`` for one
+  cycle; the register file keeps it as ``BAND_STATUS[3]`` (W1C). A port reset in the cycle of an
+  overflow report shows only ``port_reset_stop``; an enable accepted in that cycle runs.
+* The band's channels stop with it through the schedulers' band-stop path (``ChanOverrun``
+  with the overrun event and interrupt), as for an overflow stop.
+* The port's crossings empty through their clear handshakes; the stop message the stop causes
+  reaches the port once its reset is released. Re-enabling the band starts a new stream.
 
 Interfaces and assumptions
 --------------------------
@@ -230,9 +260,10 @@ Interfaces and assumptions
   pulses and the hold level (synchronized into the sample clock in the port).
 * ``band_evt_o[b].running`` drives the buffer's ``band_run_i``; ``band_decim_o[b]`` is the
   factor D of the running band (for the scheduler's weighted slack).
-* A port reset while the core runs empties the FIFO (the FIFO resets both sides) and the band
-  stops sending words; the band must be re-enabled.
-* ``test_mode_i`` is unused inside the unit (the reset synchronizers are outside it).
+* A port reset while the core runs empties the FIFO (its clear handshake) and stops the band
+  (see "Port reset"); the band must be re-enabled.
+* ``test_mode_i`` goes to every crossing of the unit (clear handshakes bypassed in scan); the
+  reset synchronizers are outside the unit.
 
 Assertions
 ----------
@@ -241,10 +272,14 @@ Every module ends with parameter checks and concurrent assertions: known control
 valid/ready stability of the FIFO, snapshot and histogram outputs and of the run messages,
 word kept or dropped (never both), the drop counter, no word kept after the first drop of a
 run, blanked samples exactly zero, saturation symmetric, histogram bins never wrapping, a port
-feeding at most one running band, writes only from an armed writer of a running band.
+feeding at most one running band, writes only from an armed writer of a running band, a port
+reset stopping its band with the event and one cause shown, an accepted start always sent.
 
 What was run
 ------------
+
+After the port-reset stop, the pending restart and the crossing clear handshakes: see the
+last items of this list. The earlier runs:
 
 * ``make test TESTS='fe_*' BUILD=build/fe JOBS=2``: the 31 front-end unit tests of
   ``dv/testlist.py`` (every decimation factor, both formats, rounding and saturation, blanking,

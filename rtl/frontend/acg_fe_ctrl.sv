@@ -5,13 +5,16 @@
 // num_ports, supported decimation code, no 4-bit format on a 2-bit port, histogram window code
 // <= 12, port not feeding the other band, lower band first when both start in one cycle). A
 // refused enable changes nothing and raises cfg_refused; an accepted one starts the band at
-// once with a copy of FE_CFG and a new run generation of its port. A falling enable, or an
-// overflow reported by the band's port for the band's generation, stops it (overflow_stop).
-// Each port's wanted state (run, generation, configuration) is sent as one message through its
-// crossing whenever it differs from the last one sent; messages coalesce while one is in
-// flight, and a newer generation restarts the port. A band is armed (its writer may take words)
-// once the crossing has delivered the band's own start message and is idle again, so every word
-// of an earlier run has left the FIFO by then (doc/units/frontend.rst).
+// once with a copy of FE_CFG and a new run generation of its port. A falling enable stops it;
+// an overflow reported by the band's port for the band's run stops it with overflow_stop, a
+// reset of the band's port (port_rst_i) with port_reset_stop. Each port's wanted state (run,
+// generation, configuration) is sent as one message through its crossing whenever it differs
+// from the last one sent; messages coalesce while one is in flight, and an enable accepted
+// meanwhile leaves a restart pending that the next message carries, whatever the generation
+// (every message restarts the port). A band is armed (its writer may take words) once the
+// crossing has delivered the band's own start message and is idle again with no restart
+// pending, so every word of an earlier run has left the FIFO by then; overflow reports count
+// only in that state (doc/units/frontend.rst).
 // Latency: band running the cycle after the enable edge is seen; events are one-cycle pulses a
 // cycle after the cause. Handshakes: messages valid/ready (held until taken); snapshots are
 // one-cycle pulses of the crossing.
@@ -41,7 +44,9 @@ module acg_fe_ctrl #(
   // Port snapshots (core side of each crossing)
   input  logic                      [NumPorts-1:0]      snap_valid_i,  // one-cycle pulse
   input  acg_fe_pkg::fe_port_snap_t [NumPorts-1:0]      snap_i,
-  output logic                      [NumPorts-1:0]      ovf_evt_o      // first overflow of a run
+  output logic                      [NumPorts-1:0]      ovf_evt_o,     // first overflow of a run
+  // Port resets (core clock)
+  input  logic                      [NumPorts-1:0]      port_rst_i     // one-cycle: port reset
 );
 
   localparam int unsigned HistWinMax = 12;
@@ -58,6 +63,8 @@ module acg_fe_ctrl #(
   logic                     [NumBands-1:0] accept;
   logic                     [NumBands-1:0] refuse;
   logic                     [NumBands-1:0] ovf_stop;
+  logic                     [NumBands-1:0] rst_stop;  // the band's port was reset
+  logic                     [NumBands-1:0] rst_stop_q;
   logic                     [NumBands-1:0] run_d;
   logic                     [NumBands-1:0] run_q;
   port_idx_t                [NumBands-1:0] port_q;
@@ -85,6 +92,9 @@ module acg_fe_ctrl #(
   logic                     [NumPorts-1:0] ovf_seen_d;
   logic                     [NumPorts-1:0] ovf_seen_q;
   logic                     [NumPorts-1:0] ovf_evt;
+  logic                     [NumPorts-1:0] restart_d;
+  logic                     [NumPorts-1:0] restart_q;  // an accepted start not yet loaded
+  logic                     [NumPorts-1:0] port_idle;  // last message delivered, none pending
 
   // -------------------------------------------------------------------------------------------
   // Enable edges and the configuration check
@@ -141,11 +151,17 @@ module acg_fe_ctrl #(
     factor_d = factor_q;
     for (int unsigned b = 0; b < NumBands; b++) begin
       ovf_stop[b] = 1'b0;
+      rst_stop[b] = 1'b0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (run_q[b] && (32'(port_q[b]) == p) && ovf_evt[p] && (snap_i[p].gen == gen_q[b])) begin
           ovf_stop[b] = 1'b1;
         end
+        if (run_q[b] && (32'(port_q[b]) == p) && port_rst_i[p]) begin
+          rst_stop[b] = 1'b1;
+        end
       end
+      // A port reset wins over an overflow report of the same cycle: it is the cause shown.
+      ovf_stop[b] = ovf_stop[b] && !rst_stop[b];
       if (accept[b]) begin
         run_d[b]    = 1'b1;
         factor_d[b] = acg_fe_coef_pkg::FirFactor[req_cfg[b].decim];
@@ -155,7 +171,7 @@ module acg_fe_ctrl #(
             gen_d[b] = want_gen_q[p] + port_gen_t'(1);
           end
         end
-      end else if (en_fall[b] || ovf_stop[b]) begin
+      end else if (en_fall[b] || ovf_stop[b] || rst_stop[b]) begin
         run_d[b] = 1'b0;
       end
     end
@@ -168,7 +184,8 @@ module acg_fe_ctrl #(
     `ACG_FF(gen_q[b], gen_d[b], '0, clk_i, rst_ni)
     `ACG_FF(factor_q[b], factor_d[b], 6'd1, clk_i, rst_ni)
     `ACG_FF(refused_q[b], refuse[b], 1'b0, clk_i, rst_ni)
-    `ACG_FF(ovf_stop_q[b], ovf_stop[b], 1'b0, clk_i, rst_ni)
+    `ACG_FF(ovf_stop_q[b], ovf_stop[b] && !accept[b], 1'b0, clk_i, rst_ni)
+    `ACG_FF(rst_stop_q[b], rst_stop[b] && !accept[b], 1'b0, clk_i, rst_ni)
   end
 
   // -------------------------------------------------------------------------------------------
@@ -191,14 +208,28 @@ module acg_fe_ctrl #(
     end
   end
 
+  // A start accepted for a port stays pending until a message is loaded for the port.
+  always_comb begin : restart_pending
+    restart_d = restart_q & ~msg_load;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned b = 0; b < NumBands; b++) begin
+        if (accept[b] && (32'(band_ctrl_i[b].port) == p)) begin
+          restart_d[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A start is sent when one is pending, not when the generation differs: the two-bit
+  // generation can return to the value sent while a message waits in the crossing.
   always_comb begin : messages
     msg_valid_d = msg_valid_q;
     msg_d       = msg_q;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       msg_sent[p] = msg_valid_q[p] && msg_ready_i[p];
-      msg_load[p] = !msg_valid_q[p]
-                 && ((want_run[p] != sent_run_q[p])
-                 || (want_run[p] && (want_gen_q[p] != sent_gen_q[p])));
+      msg_load[p]  = !msg_valid_q[p]
+                  && ((want_run[p] != sent_run_q[p]) || (want_run[p] && restart_q[p]));
+      port_idle[p] = !msg_valid_q[p] && msg_ready_i[p] && !restart_q[p];
       if (msg_load[p]) begin
         msg_valid_d[p] = 1'b1;
         msg_d[p].run   = want_run[p];
@@ -216,8 +247,10 @@ module acg_fe_ctrl #(
   always_comb begin : overflow
     ovf_seen_d = ovf_seen_q;
     for (int unsigned p = 0; p < NumPorts; p++) begin
+      // A snapshot taken before the port applied the last message arrives before the crossing
+      // is idle again; one taken after it belongs to the run of sent_gen_q.
       ovf_evt[p] = snap_valid_i[p] && snap_i[p].overflow && (snap_i[p].gen == sent_gen_q[p])
-                && !ovf_seen_q[p];
+                && port_idle[p] && !ovf_seen_q[p];
       if (msg_sent[p] && msg_q[p].run) begin
         ovf_seen_d[p] = 1'b0;
       end else if (ovf_evt[p]) begin
@@ -234,6 +267,7 @@ module acg_fe_ctrl #(
     `ACG_FFL(sent_run_q[p], msg_q[p].run, msg_sent[p], 1'b0, clk_i, rst_ni)
     `ACG_FFL(sent_gen_q[p], msg_q[p].gen, msg_sent[p], '0, clk_i, rst_ni)
     `ACG_FF(ovf_seen_q[p], ovf_seen_d[p], 1'b0, clk_i, rst_ni)
+    `ACG_FF(restart_q[p], restart_d[p], 1'b0, clk_i, rst_ni)
   end
 
   // -------------------------------------------------------------------------------------------
@@ -241,16 +275,17 @@ module acg_fe_ctrl #(
   // -------------------------------------------------------------------------------------------
   always_comb begin : outputs
     for (int unsigned b = 0; b < NumBands; b++) begin
-      band_evt_o[b].running       = run_q[b];
-      band_evt_o[b].cfg_refused   = refused_q[b];
-      band_evt_o[b].overflow_stop = ovf_stop_q[b];
-      band_decim_o[b]             = factor_q[b];
-      band_run_o[b]               = run_q[b];
-      band_port_o[b]              = port_q[b];
-      band_armed_o[b]             = 1'b0;
+      band_evt_o[b].port_reset_stop = rst_stop_q[b];
+      band_evt_o[b].running         = run_q[b];
+      band_evt_o[b].cfg_refused     = refused_q[b];
+      band_evt_o[b].overflow_stop   = ovf_stop_q[b];
+      band_decim_o[b]               = factor_q[b];
+      band_run_o[b]                 = run_q[b];
+      band_port_o[b]                = port_q[b];
+      band_armed_o[b]               = 1'b0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (run_q[b] && (32'(port_q[b]) == p) && sent_run_q[p] && (sent_gen_q[p] == gen_q[b])
-            && msg_ready_i[p] && !msg_valid_q[p]) begin
+            && port_idle[p]) begin
           band_armed_o[b] = 1'b1;
         end
       end
@@ -280,6 +315,18 @@ module acg_fe_ctrl #(
     `ACG_ASSERT(port_feeds_one_band, run_q[0] && run_q[1] |-> port_q[0] != port_q[1], clk_i, rst_ni)
   end
   `ACG_ASSERT(band_ctrl_known, !$isunknown(band_ctrl_i), clk_i, rst_ni)
+  `ACG_ASSERT(port_rst_known, !$isunknown(port_rst_i), clk_i, rst_ni)
+  // A band stops on its port's reset with the event, and has no second cause shown.
+  for (genvar b = 0; b < NumBands; b++) begin : gen_stop_checks
+    `ACG_ASSERT(rst_stop_stops, rst_stop[b] && !accept[b] |=> !run_q[b] && rst_stop_q[b], clk_i,
+                rst_ni)
+    `ACG_ASSERT(one_stop_cause, !(rst_stop_q[b] && ovf_stop_q[b]), clk_i, rst_ni)
+  end
+  // An accepted start is always sent: a restart stays pending until a message is loaded.
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_restart_checks
+    `ACG_ASSERT(restart_loaded, restart_q[p] && !msg_valid_q[p] && want_run[p] |-> msg_load[p],
+                clk_i, rst_ni)
+  end
   `ACG_ASSERT(accept_or_refuse, (accept & refuse) == '0, clk_i, rst_ni)
   // An armed band always runs, and its port is the one the last message started.
   `ACG_ASSERT(armed_running, (band_armed_o & ~run_q) == '0, clk_i, rst_ni)

@@ -4,9 +4,11 @@
 // Per port p (rf_clk_i[p] domain): acg_fe_port; core -> sample: the run message through an
 // acg_cdc_bundle; sample -> core: the sample words through a 16-word acg_fifo_async, the status
 // snapshot and the completed histogram bank through one acg_cdc_bundle each; acg_fe_port_stat
-// keeps the port's status registers in the core domain. Core domain: acg_fe_ctrl (band enable,
-// refusal, stop and run messages) and one acg_fe_band_wr per band.
-// Latency: a word reaches the band buffer write port 6 sample cycles (acg_fe_port) plus 3 to 4
+// keeps the port's status registers in the core domain; a pair of acg_cdc_clear halves reports
+// a reset of the port to the core (port_rst). Core domain: acg_fe_ctrl (band enable, refusal,
+// stop, run messages, stop on a port reset) and one acg_fe_band_wr per band. test_mode_i goes
+// to every crossing (clear handshakes bypassed in scan).
+// Latency: a word reaches the band buffer write port 6 sample cycles (acg_fe_port) plus 4 to 5
 // core cycles (FIFO crossing, band writer) after the pin sample that completes it.
 // Handshakes: the band write port is a one-cycle valid with no back-pressure, at most one word
 // per core cycle. FIFOs of ports that feed no running band are drained and their words
@@ -27,7 +29,7 @@ module acg_frontend #(
   input logic rst_core_ni,  // core reset, synchronized
   input logic [NumPorts-1:0] rf_clk_i,  // sample clock per port
   input logic [NumPorts-1:0] rf_rst_ni,  // sample reset, synchronized
-  input logic test_mode_i,  // scan mode (unused here)
+  input logic test_mode_i,  // scan mode: crossing clear handshakes bypassed (static)
   // RF pins (rf_clk_i[p])
   input logic [NumPorts-1:0] rf_valid_i,  // sample enable
   input logic [NumPorts-1:0][RfBits-1:0] rf_i_i,  // I, sign/magnitude
@@ -65,10 +67,7 @@ module acg_frontend #(
   logic                      [NumBands-1:0][1:0] band_port;
   logic                      [NumBands-1:0]      band_armed;
   logic                      [NumBands-1:0]      band_wr_ready;
-  logic                                          unused_test_mode;
-
-  // The front end has no clock gate or scan-specific path of its own.
-  assign unused_test_mode = test_mode_i;
+  logic                      [NumPorts-1:0]      port_rst;  // one-cycle: the port was reset
 
   // -------------------------------------------------------------------------------------------
   // Per port: conditioner, crossings and status
@@ -86,6 +85,16 @@ module acg_frontend #(
     logic                      hist_ready_rf;
     acg_fe_pkg::fe_hist_bank_t hist_rf;
     logic                      hist_valid_core;
+    // Port reset report: a clear handshake between the port's and the core's domains.
+    logic                      rst_rf_req_async;
+    logic                      rst_rf_ack_async;
+    logic                      rst_core_req_async;
+    logic                      rst_core_ack_async;
+    logic                      port_rst_seen;
+    logic                      port_rst_seen_q;
+    logic                      unused_rst_rf_clear;
+    logic                      unused_rst_rf_link;
+    logic                      unused_rst_core_link;
 
     acg_cdc_bundle #(
       .data_t(acg_fe_pkg::fe_port_msg_t),
@@ -99,7 +108,8 @@ module acg_frontend #(
       .dst_clk_i  (rf_clk_i[p]),
       .dst_rst_ni (rf_rst_ni[p]),
       .dst_valid_o(msg_valid_rf),
-      .dst_data_o (msg_rf)
+      .dst_data_o (msg_rf),
+      .test_mode_i(test_mode_i)
     );
 
     acg_fe_port #(
@@ -141,7 +151,8 @@ module acg_frontend #(
       .dst_rst_ni (rst_core_ni),
       .dst_valid_o(fifo_valid_core[p]),
       .dst_ready_i(fifo_ready_core[p]),
-      .dst_data_o (fifo_data_core[p])
+      .dst_data_o (fifo_data_core[p]),
+      .test_mode_i(test_mode_i)
     );
 
     acg_cdc_bundle #(
@@ -156,7 +167,8 @@ module acg_frontend #(
       .dst_clk_i  (clk_core_i),
       .dst_rst_ni (rst_core_ni),
       .dst_valid_o(snap_valid_core[p]),
-      .dst_data_o (snap_core[p])
+      .dst_data_o (snap_core[p]),
+      .test_mode_i(test_mode_i)
     );
 
     acg_cdc_bundle #(
@@ -171,8 +183,43 @@ module acg_frontend #(
       .dst_clk_i  (clk_core_i),
       .dst_rst_ni (rst_core_ni),
       .dst_valid_o(hist_valid_core),
-      .dst_data_o (hist_core[p])
+      .dst_data_o (hist_core[p]),
+      .test_mode_i(test_mode_i)
     );
+
+    // The core-side half sees the port's request from its reset until the port side has seen
+    // the acknowledge: one rising edge per port reset (resets during one handshake merge).
+    acg_cdc_clear #(
+      .Stages(2)
+    ) u_rst_rf (
+      .clk_i      (rf_clk_i[p]),
+      .rst_ni     (rf_rst_ni[p]),
+      .test_mode_i(test_mode_i),
+      .req_async_o(rst_rf_req_async),
+      .ack_async_o(rst_rf_ack_async),
+      .req_async_i(rst_core_req_async),
+      .ack_async_i(rst_core_ack_async),
+      .clear_o    (unused_rst_rf_clear),
+      .link_o     (unused_rst_rf_link)
+    );
+
+    acg_cdc_clear #(
+      .Stages(2)
+    ) u_rst_core (
+      .clk_i      (clk_core_i),
+      .rst_ni     (rst_core_ni),
+      .test_mode_i(test_mode_i),
+      .req_async_o(rst_core_req_async),
+      .ack_async_o(rst_core_ack_async),
+      .req_async_i(rst_rf_req_async),
+      .ack_async_i(rst_rf_ack_async),
+      .clear_o    (port_rst_seen),
+      .link_o     (unused_rst_core_link)
+    );
+
+    `ACG_FF(port_rst_seen_q, port_rst_seen, 1'b0, clk_core_i, rst_core_ni)
+
+    assign port_rst[p] = port_rst_seen && !port_rst_seen_q;
 
     acg_fe_port_stat #(
       .Cfg(Cfg)
@@ -209,7 +256,8 @@ module acg_frontend #(
     .msg_o       (msg),
     .snap_valid_i(snap_valid_core),
     .snap_i      (snap_core),
-    .ovf_evt_o   (ovf_evt)
+    .ovf_evt_o   (ovf_evt),
+    .port_rst_i  (port_rst)
   );
 
   // -------------------------------------------------------------------------------------------

@@ -222,6 +222,7 @@ package acg_pkg;
 
   // Band status events for the register file.
   typedef struct packed {
+    logic port_reset_stop;     // one-cycle event: the band stopped on a reset of its port
     logic running;
     logic cfg_refused;         // one-cycle event: an enable was refused
     logic overflow_stop;       // one-cycle event: the band stopped on a FIFO overflow

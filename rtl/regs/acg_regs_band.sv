@@ -1,10 +1,11 @@
 // Register block 0x02000 + 0x40 b: band b.
 //
 // Function: BAND_CTRL (read/write level to the front end as band_ctrl_o; the front end acts on
-// the enable edges); BAND_STATUS with the running bit and two sticky bits kept here, set by the
-// front end's one-cycle events (configuration refused, stopped by FIFO overflow) and cleared by
-// writing one (an event in the same cycle wins); WR_IDX read LO then HI through a holding
-// register per band. evt_band_refused_o is the OR of the bands' refusal events.
+// the enable edges); BAND_STATUS with the running bit and three sticky bits kept here, set by
+// the front end's one-cycle events (configuration refused, stopped by FIFO overflow, stopped by
+// a reset of its port) and cleared by writing one (an event in the same cycle wins); WR_IDX
+// read LO then HI through a holding register per band. evt_band_refused_o is the OR of the
+// bands' refusal events.
 // Latency: sticky bits set one cycle after the event; evt_band_refused_o is combinational.
 // Access: executes when exec_i is high; bands beyond num_bands, unmapped offsets and writes to
 // WR_IDX are refused. Handshakes: none.
@@ -50,6 +51,7 @@ module acg_regs_band #(
   localparam int unsigned StRunning = 0;
   localparam int unsigned StRefused = 1;
   localparam int unsigned StOverflowStop = 2;
+  localparam int unsigned StPortResetStop = 3;
 
   localparam int unsigned HiWidth = SampleIdxWidth - 32;
   localparam int unsigned BandIdxWidth = (NumBands > 1) ? $clog2(NumBands) : 1;
@@ -65,6 +67,7 @@ module acg_regs_band #(
   logic                                  wr_idx_lo_read;
   logic      [NumBands-1:0]              refused_q;
   logic      [NumBands-1:0]              overflow_stop_q;
+  logic      [NumBands-1:0]              port_reset_stop_q;
   logic      [NumBands-1:0][HiWidth-1:0] wr_idx_hi;
   logic      [NumBands-1:0]              refused_evt;
 
@@ -86,9 +89,10 @@ module acg_regs_band #(
         rdata_o[CtrlPortLsb+:2] = band_ctrl_o[band_idx].port;
       end
       OffStatus: begin
-        rdata_o[StRunning]      = band_evt_i[band_idx].running;
-        rdata_o[StRefused]      = refused_q[band_idx];
-        rdata_o[StOverflowStop] = overflow_stop_q[band_idx];
+        rdata_o[StRunning]       = band_evt_i[band_idx].running;
+        rdata_o[StRefused]       = refused_q[band_idx];
+        rdata_o[StOverflowStop]  = overflow_stop_q[band_idx];
+        rdata_o[StPortResetStop] = port_reset_stop_q[band_idx];
       end
       OffWrIdxLo: begin
         rdata_o = band_status_i[band_idx].wr_idx[31:0];
@@ -120,26 +124,31 @@ module acg_regs_band #(
     band_ctrl_t               ctrl_q;
     logic                     refused_d;
     logic                     overflow_stop_d;
+    logic                     port_reset_stop_d;
     logic       [HiWidth-1:0] wr_idx_hi_q;
 
     assign hit = band_ok && (band_idx == BandIdxWidth'(b));
 
     always_comb begin : sticky_status
-      ctrl_d.enable   = wdata_i[CtrlEnable];
-      ctrl_d.port     = wdata_i[CtrlPortLsb+:2];
-      refused_d       = refused_q[b];
-      overflow_stop_d = overflow_stop_q[b];
+      ctrl_d.enable     = wdata_i[CtrlEnable];
+      ctrl_d.port       = wdata_i[CtrlPortLsb+:2];
+      refused_d         = refused_q[b];
+      overflow_stop_d   = overflow_stop_q[b];
+      port_reset_stop_d = port_reset_stop_q[b];
       if (status_write && hit) begin
-        refused_d       = refused_d && !wdata_i[StRefused];
-        overflow_stop_d = overflow_stop_d && !wdata_i[StOverflowStop];
+        refused_d         = refused_d && !wdata_i[StRefused];
+        overflow_stop_d   = overflow_stop_d && !wdata_i[StOverflowStop];
+        port_reset_stop_d = port_reset_stop_d && !wdata_i[StPortResetStop];
       end
-      refused_d       = refused_d || band_evt_i[b].cfg_refused;
-      overflow_stop_d = overflow_stop_d || band_evt_i[b].overflow_stop;
+      refused_d         = refused_d || band_evt_i[b].cfg_refused;
+      overflow_stop_d   = overflow_stop_d || band_evt_i[b].overflow_stop;
+      port_reset_stop_d = port_reset_stop_d || band_evt_i[b].port_reset_stop;
     end
 
     `ACG_FFL(ctrl_q, ctrl_d, ctrl_write && hit, '0, clk_i, rst_ni)
     `ACG_FF(refused_q[b], refused_d, 1'b0, clk_i, rst_ni)
     `ACG_FF(overflow_stop_q[b], overflow_stop_d, 1'b0, clk_i, rst_ni)
+    `ACG_FF(port_reset_stop_q[b], port_reset_stop_d, 1'b0, clk_i, rst_ni)
     `ACG_FFL(wr_idx_hi_q, band_status_i[b].wr_idx[SampleIdxWidth-1:32], wr_idx_lo_read && hit, '0,
              clk_i, rst_ni)
 
@@ -161,11 +170,15 @@ module acg_regs_band #(
 `ifdef ACG_ASSERTIONS_ENABLED
   `ACG_ASSERT(exec_selected, exec_i |-> sel_i, clk_i, rst_ni)
   for (genvar b = 0; b < NumBands; b++) begin : gen_check_band
-    `ACG_ASSERT(events_known, !$isunknown({band_evt_i[b].cfg_refused, band_evt_i[b].overflow_stop}),
-                clk_i, rst_ni)
+    `ACG_ASSERT(
+      events_known, !$isunknown(
+      {band_evt_i[b].cfg_refused, band_evt_i[b].overflow_stop, band_evt_i[b].port_reset_stop}),
+      clk_i, rst_ni)
     // Set wins over clear.
     `ACG_ASSERT(refused_sticky, band_evt_i[b].cfg_refused |=> refused_q[b], clk_i, rst_ni)
     `ACG_ASSERT(overflow_sticky, band_evt_i[b].overflow_stop |=> overflow_stop_q[b], clk_i, rst_ni)
+    `ACG_ASSERT(port_reset_sticky, band_evt_i[b].port_reset_stop |=> port_reset_stop_q[b], clk_i,
+                rst_ni)
   end
 `endif
 
