@@ -45,14 +45,25 @@ Resets
 
 Each domain has an active-low asynchronous reset input: ``rst_core_ni``, ``rst_bus_ni`` and
 ``rf_rst_ni[p]``. Each is synchronized inside (asynchronous assertion, deassertion after two
-edges of its own clock); ``test_mode_i`` bypasses the synchronizers for scan. The resets may be
-asserted and released in any order; the clock-crossing FIFOs treat a reset of either side as a
-reset of both, so no partial word crosses. The recommended sequence is: assert all, run all
-clocks, release ``rst_bus_ni`` and ``rst_core_ni``, then the port resets; wait 16 core cycles
-before the first register access. A port reset while the core runs stops the band it feeds at
-once (its FIFO empties); re-enable the band to restart it. The channels of a band that stops
-stop too (``ChanOverrun``, overrun interrupt) and are restarted with START once the band runs
-again.
+edges of its own clock). The resets may be asserted and released in any order. No reset
+crosses into another domain: every clock-domain crossing is reset on each side by that side's
+reset only, and a reset of one side empties the crossing through a clear handshake that the
+other side sees as data, in its own clock (:doc:`common_cells`, "Reset scheme of the crossing
+cells"), so no partial word crosses and no output of a domain changes between its clock edges.
+The recommended sequence is: assert all, run all clocks, release ``rst_bus_ni`` and
+``rst_core_ni``, then the port resets; wait 16 core cycles before the first register access.
+A port reset while the core runs stops the band it feeds within a few core cycles, with the
+event ``port_reset_stop`` (``BAND_STATUS[3]``, W1C) and the band's ``running`` bit falling; its
+FIFO empties; re-enable the band to restart it. The channels of a band that stops stop too
+(``ChanOverrun``, overrun interrupt) and are restarted with START once the band runs again.
+
+Test mode
+  ``test_mode_i`` is the one test-mode pin of ``acg_top`` (static; 0 in functional mode). In
+  test mode the reset synchronizers of the top, of the DMA and of the register interface pass
+  their reset inputs straight through, every crossing cell bypasses its clear handshake
+  (each side then reset directly by its own reset input), and the clock gates are open. Every
+  flop's reset is then controlled from the reset pins. The pin existed before; test mode now
+  also reaches the crossing cells (front end, register interface, DMA).
 
 A bus reset alone, also under register traffic, never hangs the register interface: the access
 in flight loses its answer on the bus side, and every unit behind the register file answers the
@@ -218,13 +229,24 @@ Constraints (``syn/acg.sdc``)
   each RF port's valid and I/Q bits on its ``clk_rf_<p>``; every other port on ``clk_core``
   (at ``acg_top`` the interrupts and Q-Channel outputs). ``test_mode_i`` is held at 0
   (functional mode, ``set_case_analysis``), so each reset input reaches only the clear pins of
-  its reset synchronizer. The asynchronous inputs (``time_capture_i``, ``qreq_ni`` and, at
+  its reset synchronizer and every crossing runs its clear handshake. The asynchronous inputs (``time_capture_i``, ``qreq_ni`` and, at
   ``acg_top``, the reset inputs) are false paths: each feeds a synchronizer's first flop and
   has no timing relation to any clock. A unit's reset inputs come from a reset synchronizer of
   the owning clock in ``acg_top`` and have the 30 % delay of that clock (``rst_bus_ni`` and each
   port's ``rf_rst_ni[p]`` on their clocks). These are the only timing exceptions.
   ``syn/timing.tcl`` lists every port without a delay (OpenSTA ``check_setup``); the summary
   line says ``io_delays all`` when there is none.
+
+Synchronizers and clock gates (``rtl/tech/asap7/``)
+  ``acg_tech_sync`` maps every synchronizer chain to ``DFFASRHQNx1_ASAP7_75t_R`` instances with
+  no logic between the stages, ``acg_tech_clk_gate`` to the integrated clock-gate cell
+  ``ICGx1_ASAP7_75t_R`` (``SE`` = ``test_en_i``). Both carry ``keep`` and ``dont_touch``
+  attributes, which Yosys honours. OpenROAD does not read Verilog attributes: to keep placement
+  and timing repair from resizing the synchronizer flops or buffering between them, the layout
+  flow needs ``set_dont_touch [get_cells -hierarchical *gen_stage*.i_stage]`` after reading the
+  netlist (not yet in ``syn/``; the per-landing synthesis does not place). The cells' port
+  declarations sit beside the macros' and are black boxes in synthesis
+  (``syn/config.mk``: ``ACG_STD_CELLS``). Not yet synthesized with these mappings.
 
 RAM mapping (``rtl/tech/asap7/``)
   The flow refuses arrays over 4,096 bits. ``acg_tech_ram_1p`` and ``acg_tech_ram_2p`` for
@@ -253,9 +275,12 @@ RAM mapping (``rtl/tech/asap7/``)
     near its write and takes the read word in the next cycle.
 
   The macros are black boxes in synthesis (port declarations in ``rtl/tech/asap7/``, Liberty
-  views from the platform); the platform's Verilog models are not used, and there is no
-  simulation model of the macros in the repository yet, so the ASAP7 file set is used by
-  synthesis only. The mapping was compared with the behavioural models in a Verilator
+  views from the platform); the platform's Verilog models are not used. For simulating a
+  netlist of the mapping, ``rtl/tech/asap7/sim/`` has behavioural models of the eight macros
+  the mapping instantiates, under the platform's names and pins (:doc:`common_cells`, "ASAP7
+  mapping"): one access per edge, the read word defined only in the cycle after the read as
+  the Liberty times it, collisions and unknown controls reported; they compile in Icarus and
+  have not yet been used on a netlist. The mapping was compared with the behavioural models in a Verilator
   simulation outside the repository (random reads and writes with frequent same-address
   collisions, 200,000 cycles per shape, macro models that return unknown on a collision; the
   shapes of the wearable RAMs and a two-lane 64 x 192): no mismatch; with the pending-word
@@ -269,9 +294,10 @@ RAM mapping (``rtl/tech/asap7/``)
      * - instance (under ``acg_top``)
        - words x bits
        - macros
-     * - ``gen_band[0].u_sbuf.gen_bank[0..1].u_ram`` (1p, 4 lanes)
+     * - ``gen_band[0].u_sbuf.gen_bank[0..1].u_ram`` (1p, whole rows, no mask)
        - 256 x 192 each
-       - 4 ``fakeram_256x64`` each
+       - 3 ``fakeram_256x64`` each (by the mapping's kind rule; 4 with the earlier write
+         lanes)
      * - ``gen_lane[0].u_lane.u_codegen.u_mcode.u_bank_even``, ``u_bank_odd``
        - 256 x 32 each
        - 2 ``fakeregfile_128x64`` each

@@ -19,14 +19,15 @@ domain, its asynchronous FIFO, and per band a band writer in the core domain.
 
    clk_core_i, rst_core_ni                      core clock and synchronized reset
    rf_clk_i[NP], rf_rst_ni[NP]                  sample clocks, synchronized resets
-   test_mode_i
+   test_mode_i                                  scan: crossing clear handshakes bypassed
    rf_valid_i[NP], rf_i_i[NP][B], rf_q_i[NP][B] RF pins (B = port_sample_bits)
    time_capture_i                               asynchronous strobe
    fe_cfg_i[NP]       : fe_cfg_t                register FE_CFG (applied at band enable)
    fe_clr_i[NP]       : fe_clr_t                W1C clear pulses and the histogram hold
    fe_stat_o[NP]      : fe_stat_t               status as the registers show it
    band_ctrl_i[NB]    : band_ctrl_t             register BAND_CTRL
-   band_evt_o[NB]     : band_evt_t              running level, refused and overflow events
+   band_evt_o[NB]     : band_evt_t              running level; refused, overflow-stop and
+                                                port-reset-stop events
    band_decim_o[NB]   : logic [5:0]             decimation factor D of each running band
    band_wr_valid_o[NB]                          one word per valid, no back-pressure
    band_wr_sos_o[NB]                            first word after a band start
@@ -135,6 +136,8 @@ back as ``reg_rsp_t``; ``error`` becomes SLVERR.
    clk_core_i, rst_core_ni
    reg_req_valid_o, reg_req_o : reg_req_t       one-cycle pulse, one access outstanding
    reg_rsp_valid_i, reg_rsp_i : reg_rsp_t       one-cycle pulse answering it
+   test_mode_i                                  scan: reset synchronizers and crossing
+                                                clear handshakes bypassed (default 0)
 
 ``acg_regs`` (core clock) is the register file of :doc:`registers`. It forwards the DMA,
 loop-engine and acquisition windows unchanged (the full address, one access outstanding) and
@@ -191,6 +194,8 @@ channels run on the bus clock, behind asynchronous FIFOs. The ring registers (0x
                                                         read burst answered with an error
    idle_o                                               no record queued, no burst in flight
                                                         (core and bus side)
+   test_mode_i                                          scan: reset synchronizers and crossing
+                                                        clear handshakes bypassed (default 0)
 
 ``epoch_ready_o`` is high whenever the epoch-record queue has room for the record offered. When
 it has none, the record waits (``epoch_ready_o`` low) as long as the epoch ring has a free slot

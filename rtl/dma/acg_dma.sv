@@ -33,41 +33,43 @@ module acg_dma #(
   localparam int unsigned NR = acg_dma_pkg::NumRings
 ) (
   // Clocks and resets
-  input  logic                   clk_core_i,       // core clock
-  input  logic                   rst_core_ni,      // core reset (synchronized)
-  input  logic                   clk_bus_i,        // bus clock
-  input  logic                   rst_bus_ni,       // bus reset (synchronized)
+  input  logic                   clk_core_i,         // core clock
+  input  logic                   rst_core_ni,        // core reset (synchronized)
+  input  logic                   clk_bus_i,          // bus clock
+  input  logic                   rst_bus_ni,         // bus reset (synchronized)
   // Epoch stream of the tracking-loop engine (core clock)
-  input  logic                   epoch_valid_i,    // a record is offered
-  output logic                   epoch_ready_o,    // taken (kept or dropped)
-  input  epoch_rec_in_t          epoch_i,          // the record
+  input  logic                   epoch_valid_i,      // a record is offered
+  output logic                   epoch_ready_o,      // taken (kept or dropped)
+  input  epoch_rec_in_t          epoch_i,            // the record
   // Correlation-map ring input (core clock)
-  input  logic                   map_valid_i,      // a record beat
+  input  logic                   map_valid_i,        // a record beat
   output logic                   map_ready_o,
   input  rec_beat_t              map_i,
   // Snapshot ring input (core clock)
-  input  logic                   snap_valid_i,     // a record beat
+  input  logic                   snap_valid_i,       // a record beat
   output logic                   snap_ready_o,
   input  rec_beat_t              snap_i,
   // Read client: descriptor fetch (core clock)
-  input  logic                   rd_req_valid_i,   // a read request
+  input  logic                   rd_req_valid_i,     // a read request
   output logic                   rd_req_ready_o,
   input  dma_rd_req_t            rd_req_i,
-  output logic                   rd_rsp_valid_o,   // a read beat
+  output logic                   rd_rsp_valid_o,     // a read beat
   input  logic                   rd_rsp_ready_i,
   output dma_rd_rsp_t            rd_rsp_o,
   // Ring register window (core clock)
-  input  logic                   reg_req_valid_i,  // access (pulse)
+  input  logic                   reg_req_valid_i,    // access (pulse)
   input  reg_req_t               reg_req_i,
-  output logic                   reg_rsp_valid_o,  // answer (pulse)
+  output logic                   reg_rsp_valid_o,    // answer (pulse)
   output reg_rsp_t               reg_rsp_o,
   // AXI4 manager (bus clock)
   output axi_req_t               axi_req_o,
   input  axi_rsp_t               axi_rsp_i,
   // Events and status (core clock)
-  output logic          [NR-1:0] evt_ring_o,       // coalesced threshold per ring
-  output logic                   evt_error_o,      // a ring stopped on an AXI error
-  output logic                   idle_o            // nothing queued or in flight
+  output logic          [NR-1:0] evt_ring_o,         // coalesced threshold per ring
+  output logic                   evt_error_o,        // a ring stopped on an AXI error
+  output logic                   idle_o,             // nothing queued or in flight
+  // Test
+  input  logic                   test_mode_i = 1'b0  // scan: crossing handshakes bypassed
 );
 
   import acg_pkg::*;
@@ -167,14 +169,14 @@ module acg_dma #(
   acg_rst_sync u_bus_rst_sync (
     .clk_i      (clk_core_i),
     .rst_ni     (rst_bus_ni),
-    .test_mode_i(1'b0),
+    .test_mode_i(test_mode_i),
     .rst_no     (bus_rst_sync_n)
   );
 
   acg_rst_sync u_core_rst_sync (
     .clk_i      (clk_bus_i),
     .rst_ni     (rst_core_ni),
-    .test_mode_i(1'b0),
+    .test_mode_i(test_mode_i),
     .rst_no     (core_rst_sync_n)
   );
 
@@ -370,7 +372,8 @@ module acg_dma #(
     .dst_rst_ni (bus_rst_n),
     .dst_valid_o(aw_dst_valid),
     .dst_ready_i(aw_dst_ready),
-    .dst_data_o (aw_dst)
+    .dst_data_o (aw_dst),
+    .test_mode_i(test_mode_i)
   );
 
   acg_fifo_async_ram #(
@@ -386,7 +389,8 @@ module acg_dma #(
     .dst_rst_ni (bus_rst_n),
     .dst_valid_o(w_dst_valid),
     .dst_ready_i(w_dst_ready),
-    .dst_data_o (w_dst)
+    .dst_data_o (w_dst),
+    .test_mode_i(test_mode_i)
   );
 
   acg_fifo_async #(
@@ -402,7 +406,8 @@ module acg_dma #(
     .dst_rst_ni (core_rst_n),
     .dst_valid_o(b_dst_valid),
     .dst_ready_i(1'b1),
-    .dst_data_o (b_dst)
+    .dst_data_o (b_dst),
+    .test_mode_i(test_mode_i)
   );
 
   acg_dma_axi_wr #(
@@ -444,7 +449,8 @@ module acg_dma #(
     .dst_rst_ni (bus_rst_n),
     .dst_valid_o(ar_dst_valid),
     .dst_ready_i(ar_dst_ready),
-    .dst_data_o (ar_dst)
+    .dst_data_o (ar_dst),
+    .test_mode_i(test_mode_i)
   );
 
   acg_dma_axi_rd #(
@@ -484,7 +490,8 @@ module acg_dma #(
     .dst_rst_ni (core_rst_n),
     .dst_valid_o(rd_rsp_valid_o),
     .dst_ready_i(rd_rsp_ready_i),
-    .dst_data_o (rd_rsp_o)
+    .dst_data_o (rd_rsp_o),
+    .test_mode_i(test_mode_i)
   );
 
   // Read-burst errors: to the core clock, logged in the register window and raised as an event
@@ -502,7 +509,8 @@ module acg_dma #(
     .dst_rst_ni (core_rst_n),
     .dst_valid_o(rd_err_valid),
     .dst_ready_i(1'b1),
-    .dst_data_o (rd_err)
+    .dst_data_o (rd_err),
+    .test_mode_i(test_mode_i)
   );
 
   acg_dma_rd_err u_rd_err (

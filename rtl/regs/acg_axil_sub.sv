@@ -8,7 +8,8 @@
 // offered while the core is held in reset waits for the core. A bus reset makes the core side
 // drop the answer of the access it had in flight, so an answer never reaches a later access.
 // Each side sees the other's reset only as an asynchronous reset of a few of its flops, through
-// acg_rst_sync, with the same release timing as the crossings' own reset synchronizers.
+// acg_rst_sync; the crossings clear through their own handshake, which delivers nothing before
+// those flops are released. test_mode_i (scan) bypasses the synchronizers and handshakes.
 // Latency: an access is answered about 2 * (Stages + 1) cycles of each clock plus the register
 // file's latency after its address handshake. AWREADY, WREADY and ARREADY are low while an access
 // is in flight. Handshakes: AXI4-Lite on the bus side; reg_req_valid_o and reg_rsp_valid_i are
@@ -26,17 +27,19 @@ module acg_axil_sub #(
   parameter int unsigned Stages     = 2       // synchronizer stages of every crossing
 ) (
   // Bus clock domain
-  input  logic      clk_bus_i,        // bus clock
-  input  logic      rst_bus_ni,       // bus reset, asynchronous, active low
-  input  axil_req_t axil_req_i,       // AXI4-Lite request channels
-  output axil_rsp_t axil_rsp_o,       // AXI4-Lite response channels
+  input  logic      clk_bus_i,          // bus clock
+  input  logic      rst_bus_ni,         // bus reset, asynchronous, active low
+  input  axil_req_t axil_req_i,         // AXI4-Lite request channels
+  output axil_rsp_t axil_rsp_o,         // AXI4-Lite response channels
   // Core clock domain
-  input  logic      clk_core_i,       // core clock
-  input  logic      rst_core_ni,      // core reset, asynchronous, active low
-  output logic      reg_req_valid_o,  // pulse: register access
-  output reg_req_t  reg_req_o,        // register access
-  input  logic      reg_rsp_valid_i,  // pulse: answer to the access
-  input  reg_rsp_t  reg_rsp_i         // answer
+  input  logic      clk_core_i,         // core clock
+  input  logic      rst_core_ni,        // core reset, asynchronous, active low
+  output logic      reg_req_valid_o,    // pulse: register access
+  output reg_req_t  reg_req_o,          // register access
+  input  logic      reg_rsp_valid_i,    // pulse: answer to the access
+  input  reg_rsp_t  reg_rsp_i,          // answer
+  // Test
+  input  logic      test_mode_i = 1'b0  // scan: reset synchronizers and crossings bypassed
 );
 
   // Bus-side access states.
@@ -97,7 +100,7 @@ module acg_axil_sub #(
   ) u_bus_core_rst_sync (
     .clk_i      (clk_bus_i),
     .rst_ni     (rst_core_ni),
-    .test_mode_i(1'b0),
+    .test_mode_i(test_mode_i),
     .rst_no     (bus_core_rst_n)
   );
 
@@ -203,7 +206,8 @@ module acg_axil_sub #(
     .dst_clk_i  (clk_core_i),
     .dst_rst_ni (rst_core_ni),
     .dst_valid_o(core_req_valid),
-    .dst_data_o (core_req)
+    .dst_data_o (core_req),
+    .test_mode_i(test_mode_i)
   );
 
   acg_cdc_bundle #(
@@ -218,7 +222,8 @@ module acg_axil_sub #(
     .dst_clk_i  (clk_bus_i),
     .dst_rst_ni (rst_bus_ni),
     .dst_valid_o(bus_rsp_valid),
-    .dst_data_o (bus_rsp)
+    .dst_data_o (bus_rsp),
+    .test_mode_i(test_mode_i)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -229,12 +234,13 @@ module acg_axil_sub #(
   ) u_core_bus_rst_sync (
     .clk_i      (clk_core_i),
     .rst_ni     (rst_bus_ni),
-    .test_mode_i(1'b0),
+    .test_mode_i(test_mode_i),
     .rst_no     (core_bus_rst_n)
   );
 
-  // Released together with the request crossing's own core side, so a request delivered after
-  // a bus reset always finds these flops running.
+  // Released before the request crossing links again after a bus reset (its clear handshake
+  // takes longer than this synchronizer), so a request delivered after it finds these flops
+  // running.
   assign core_side_rst_n = rst_core_ni && core_bus_rst_n;
 
   // The register file answers every access it was given, even one whose bus side has gone

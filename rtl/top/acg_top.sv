@@ -29,7 +29,7 @@ module acg_top #(
   input logic                     rst_bus_ni,   // bus reset
   input logic [Cfg.num_ports-1:0] rf_clk_i,     // sample clock per port
   input logic [Cfg.num_ports-1:0] rf_rst_ni,    // sample reset per port
-  input logic                     test_mode_i,  // DFT: gates open
+  input logic                     test_mode_i,  // DFT: gates open, resets direct
 
   // ---- RF sample ports (rf_clk_i[p]) ------------------------------------------------------
   input logic [Cfg.num_ports-1:0]                           rf_valid_i,  // sample enable
@@ -253,7 +253,8 @@ module acg_top #(
     .reg_req_valid_o(reg_req_valid),
     .reg_req_o      (reg_req),
     .reg_rsp_valid_i(reg_rsp_valid),
-    .reg_rsp_i      (reg_rsp)
+    .reg_rsp_i      (reg_rsp),
+    .test_mode_i    (test_mode_i)
   );
 
   // Register file <-> units
@@ -757,7 +758,8 @@ module acg_top #(
     .axi_rsp_i      (axi_rsp),
     .evt_ring_o     (evt_ring),
     .evt_error_o    (evt_dma_error),
-    .idle_o         (dma_idle)
+    .idle_o         (dma_idle),
+    .test_mode_i    (test_mode_i)
   );
 
   // ---- Group-correlator acquisition ----------------------------------------------------------
