@@ -31,6 +31,30 @@ Features not yet built
 Failing tests
 -------------
 
+- Reset tests of the crossing cells, scoreboard rule out of date: ``cdc_bundle_reset_*``,
+  ``fifo_async_reset_torn_*`` and ``fifo_async_reset_d16_sample_to_core`` drop every word in
+  flight at a reset assertion and let a destination valid fall only while a reset is low (the
+  rule of the common cells page before the clear handshake). The page now lets the other side
+  deliver complete words for ``Stages`` to ``Stages + 1`` of its edges after the assertion and
+  clear at its own edge, possibly after the release; run on the RTL of the clear-handshake
+  change (working state just before its commit), they failed on a spurious word (bundle,
+  scoreboard), a valid dropped with no reset low (FIFO, stream monitor) and words of the earlier
+  run (FIFO at depth 16); the torn-word check did not fire in those runs. The scoreboard and
+  monitor must take the new window; the existing ``fifo_async_reset_*`` tests share them and
+  were not re-run.
+  test: cdc_bundle_reset_core_to_sample
+  test: cdc_bundle_reset_sample_to_core
+  test: cdc_bundle_reset_rand_a
+  test: fifo_async_reset_torn_core_to_sample
+  test: fifo_async_reset_torn_sample_to_core
+  test: fifo_async_reset_torn_rand_b
+  test: fifo_async_reset_torn_d16_sample_to_core
+  test: fifo_async_reset_d16_sample_to_core
+- Tests written and not yet run (the simulation builds did not finish on the loaded machine):
+  ``pulse_sync_reset_*`` (its first version failed on a test error, since fixed),
+  ``sbuf_boundary``, ``sbuf_boundary_w``, ``fe_restart_burst``, ``fe_w_restart_burst``,
+  ``top_port_reset_wearable``; none of them has been shown to fail on the design before the
+  fixes yet.
 - ``acq_busy_short_w``: 80.8 % of the job cycles against the 90 % target, with 24 jobs of 3
   to 10 blocks, on the RTL with three job contexts and the speculative start (commit
   ``6de3deb``) as before it (``af45bf1``): every job's cycles but the first's (137, from the

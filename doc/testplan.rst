@@ -112,6 +112,37 @@ Event monitors count nothing before the first complete reset (random initial sta
 playback of a second block on a port waits until the player has seen its start low at a sample
 clock edge.
 
+Crossing cells under reset, sample-path restarts
+------------------------------------------------
+
+* ``fifo_async_reset_torn_<ratio>`` (core to sample, sample to core, ``rand_b``; and
+  ``_d16_sample_to_core``): the resets of ``fifo_async_reset`` with more source resets and the
+  output mostly stalled, plus a consumer-flop check (``dv/sim/torn_word_checker.py``): between
+  two destination edges, while the destination reset is high, ``dst_valid_o`` never rises and
+  ``dst_data_o`` never changes while valid is high before or after the change.
+* ``fifo_async_{random,reset,reset_torn}_d16_sample_to_core``: the FIFO at the depth the front
+  end uses (16).
+* ``cdc_bundle_reset_<ratio>``: one-sided resets at random phases under traffic (three of four
+  on the source side); scoreboard across resets, one-cycle pulse, the consumer-flop check on
+  ``dst_valid_o`` and ``dst_data_o``.
+* ``pulse_sync_reset_<ratio>``: one-sided resets at random phases between pulses; no pulse
+  without one in flight, none for a pulse voided by a reset, no rise between destination
+  edges, busy bounded with both resets released.
+* ``sbuf_boundary``, ``sbuf_boundary_w``: writer paused at a row boundary (``wr_idx`` must be
+  eight samples per word) and in a row; single groups at limit - 8, limit - 1 (spanning two
+  rows), the limit, limit + 1, bursts across the limit and across the write index; every
+  group's status against the two comparisons of the architecture's read-status rules, exact.
+* ``fe_restart_burst``, ``fe_w_restart_burst``: bursts of 4 to 9 enables on consecutive core
+  cycles while the port streams (old-run words in the FIFO, a run message in flight); one new
+  stream start per burst, placed from its start tag, every word against the model with the last
+  enable's configuration.
+* ``top_port_reset_wearable``: port 0 reset while band 0 runs from it and a channel tracks it;
+  the band stops, WR_IDX stops, the channel enters ChanOverrun with IRQ_RAW bit 1 and
+  ``irq_error_o``.
+
+Status: written; the runs and the checks against the design before the fixes are listed in
+:doc:`known_issues`.
+
 Sample buffer (``acg_sbuf``)
 ----------------------------
 

@@ -109,6 +109,16 @@ TESTS = [
     *[dict(name=f"fifo_async_reset_{ratio}", toplevel="acg_tb_fifo_async", sources=FIFO_ASYNC,
            plusargs=RATIOS[ratio] + ["+depth=8", "+stages=2"], test=T + "test_fifo_async_reset.py")
       for ratio in ("core_to_sample", "sample_to_core", "bus_to_core", "rand_b")],
+    # One-sided resets at random phases, checked as a destination consumer flop sees the outputs.
+    *[dict(name=f"fifo_async_reset_torn_{ratio}", toplevel="acg_tb_fifo_async", sources=FIFO_ASYNC,
+           plusargs=RATIOS[ratio] + ["+depth=8", "+stages=2"],
+           test=T + "test_fifo_async_reset_torn.py")
+      for ratio in ("core_to_sample", "sample_to_core", "rand_b")],
+    # The depth the front end uses for its sample words (sample clock to core clock).
+    *[dict(name=f"fifo_async_{kind}_d16_sample_to_core", toplevel="acg_tb_fifo_async",
+           sources=FIFO_ASYNC, parameters={"Depth": 16},
+           plusargs=RATIOS["sample_to_core"] + ["+depth=16", "+stages=2"],
+           test=T + f"test_fifo_async_{kind}.py") for kind in ("random", "reset", "reset_torn")],
     # ---- acg_cdc_bundle ----------------------------------------------------------------------
     *[dict(name=f"cdc_bundle_random_{ratio}", toplevel="acg_tb_cdc_bundle",
            sources=harness("cdc_bundle"), plusargs=RATIOS[ratio],
@@ -117,6 +127,10 @@ TESTS = [
     dict(name="cdc_bundle_jitter_rand_a", toplevel="acg_tb_cdc_bundle",
          sources=harness("cdc_bundle"), plusargs=RATIOS["rand_a"] + SYNC_JITTER,
          test=T + "test_cdc_bundle_random.py"),
+    *[dict(name=f"cdc_bundle_reset_{ratio}", toplevel="acg_tb_cdc_bundle",
+           sources=harness("cdc_bundle"), plusargs=RATIOS[ratio],
+           test=T + "test_cdc_bundle_reset.py")
+      for ratio in ("core_to_sample", "sample_to_core", "rand_a")],
     # ---- acg_pulse_sync ----------------------------------------------------------------------
     *[dict(name=f"pulse_sync_random_{ratio}", toplevel="acg_tb_pulse_sync",
            sources=harness("pulse_sync"), plusargs=RATIOS[ratio] + ["+stages=2"],
@@ -128,6 +142,10 @@ TESTS = [
     dict(name="pulse_sync_random_s3", toplevel="acg_tb_pulse_sync",
          sources=harness("pulse_sync"), parameters={"Stages": 3},
          plusargs=RATIOS["rand_a"] + ["+stages=3"], test=T + "test_pulse_sync_random.py"),
+    *[dict(name=f"pulse_sync_reset_{ratio}", toplevel="acg_tb_pulse_sync",
+           sources=harness("pulse_sync"), plusargs=RATIOS[ratio] + ["+stages=2"],
+           test=T + "test_pulse_sync_reset.py")
+      for ratio in ("core_to_sample", "sample_to_core", "rand_b")],
     # ---- acg_sync, acg_rst_sync --------------------------------------------------------------
     dict(name="sync_random_w1_s2", toplevel="acg_tb_sync", sources=harness("sync"),
          plusargs=["+stages=2", "+reset_value=0"], test=T + "test_sync_random.py"),
@@ -280,6 +298,7 @@ TESTS += [
     fe_test("fe_time_capture", "test_fe_time_capture.py"),
     fe_test("fe_bad_cfg", "test_fe_bad_cfg.py"),
     fe_test("fe_overflow", "test_fe_overflow.py"),
+    fe_test("fe_restart_burst", "test_fe_restart_burst.py"),
     # Wearable: one 2-bit port, 3-bit storage.
     *[fe_test(f"fe_w_decim{code}", "test_fe_stream.py", cfg="wearable", decim=code,
               samples=2000 + 160 * [1, 2, 4, 5, 10, 20, 40][code], seed=30 + code)
@@ -294,6 +313,7 @@ TESTS += [
     fe_test("fe_w_time_capture", "test_fe_time_capture.py", cfg="wearable"),
     fe_test("fe_w_bad_cfg", "test_fe_bad_cfg.py", cfg="wearable"),
     fe_test("fe_w_overflow", "test_fe_overflow.py", cfg="wearable"),
+    fe_test("fe_w_restart_burst", "test_fe_restart_burst.py", cfg="wearable"),
     # The band-word scoreboard fires on a planted wrong word.
     dict(fe_test("fe_sb_fires", "test_fe_sb_fires.py"),
          expect_log=r"band 0: word 10 is 0x[0-9a-f]+, model 0x[0-9a-f]+"),
@@ -308,7 +328,8 @@ TESTS += [
          sources=SBUF_TB, defines={"ACG_CFG_WEARABLE": "1"} if cfg == "wearable" else {},
          test=SB + f"test_sbuf_{test}.py",
          plusargs=[f"+acg_cfg={cfg}"])
-    for cfg in ("handset", "wearable") for test in ("readers", "lag", "abort", "throughput")
+    for cfg in ("handset", "wearable")
+    for test in ("readers", "lag", "abort", "throughput", "boundary")
 ]
 # The sample-buffer read checker fires on a planted wrong record of the samples written.
 TESTS += [
@@ -347,6 +368,8 @@ TESTS += [
     # The port runs at 3 ns per sample so that the band buffer wraps within about 250 us.
     *[top_test(f"top_regs_irq_dma_{cfg}", "test_top_irq_dma.py", cfg,
                plusargs=["+rf0_period_ps=3000"], timeout=1500) for cfg in CONFIG_FILES],
+    # A port reset while its band runs and a channel tracks the band.
+    top_test("top_port_reset_wearable", "test_top_port_reset.py", "wearable", timeout=1500),
     # Sample path: four ports streaming at 81.84 Msps make these runs long (handset about
     # 4 minutes on a loaded machine), hence the longer wall-clock limit.
     *[top_test(f"top_band_words_{cfg}", "test_top_band_words.py", cfg, timeout=900)
