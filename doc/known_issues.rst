@@ -41,7 +41,8 @@ Failing tests
   scoreboard), a valid dropped with no reset low (FIFO, stream monitor) and words of the earlier
   run (FIFO at depth 16); the torn-word check did not fire in those runs. The scoreboard and
   monitor must take the new window; the existing ``fifo_async_reset_*`` tests share them and
-  were not re-run.
+  were not re-run. None of these was run against the design before the fixes (commit
+  ``23d75e2``): that run was lost before its builds finished.
   test: cdc_bundle_reset_core_to_sample
   test: cdc_bundle_reset_sample_to_core
   test: cdc_bundle_reset_rand_a
