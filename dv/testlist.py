@@ -241,6 +241,9 @@ TESTS += [
             a, sources=checker_harness("axil")) for v, (a, _) in _AXIL_VIOLATIONS.items()],
     dict(name="chk_axi_legal", toplevel="acg_axi_checker_tb", sources=checker_harness("axi"),
          test=CHK + "test_axi_checker_legal.py"),
+    # The memory agent's adversarial subordinate against cocotbext-axi's manager, checked.
+    dict(name="axi_adversary_legal", toplevel="acg_axi_checker_tb",
+         sources=checker_harness("axi"), test=CHK + "test_axi_adversary_legal.py"),
     *[fires(f"chk_axi_fires_{v}", "acg_axi_checker_tb", CHK + "test_axi_checker_fires.py", v, a,
             sources=checker_harness("axi"), parameters={"NumIds": 3})
       for v, (a, _) in _AXI_VIOLATIONS.items()],
@@ -368,6 +371,8 @@ TESTS += [
     # The port runs at 3 ns per sample so that the band buffer wraps within about 250 us.
     *[top_test(f"top_regs_irq_dma_{cfg}", "test_top_irq_dma.py", cfg,
                plusargs=["+rf0_period_ps=3000"], timeout=1500) for cfg in CONFIG_FILES],
+    top_test("top_regs_irq_dma_wearable_adv", "test_top_irq_dma.py", "wearable",
+             plusargs=["+rf0_period_ps=3000", "+axi_mem=adversarial"], timeout=1500),
     # A port reset while its band runs and a channel tracks the band.
     top_test("top_port_reset_wearable", "test_top_port_reset.py", "wearable", timeout=1500),
     # Sample path: four ports streaming at 81.84 Msps make these runs long (handset about
@@ -405,6 +410,9 @@ TESTS += [
              plusargs=[*RF_TWICE_BAND_RATE, "+decim=1", "+code_bits=4"], timeout=900),
     top_test("top_open_loop_wearable", "test_top_open_loop.py", "wearable",
              plusargs=RF_BAND_RATE, timeout=900),
+    # The same record path against the adversarial memory agent (dv/agents/axi_mem/).
+    top_test("top_open_loop_wearable_adv", "test_top_open_loop.py", "wearable",
+             plusargs=[*RF_BAND_RATE, "+axi_mem=adversarial"], timeout=900),
     *[top_test(f"top_closed_loop_{bits}bit", "test_top_closed_loop.py", "handset",
                plusargs=[*RF_BAND_RATE, f"+code_bits={bits}"], timeout=1200) for bits in (2, 4)],
     top_test("top_closed_loop_wearable", "test_top_closed_loop.py", "wearable",
@@ -495,8 +503,9 @@ TESTS += [
 ]
 
 # ==== Results DMA (acg_dma) in its unit harness dv/tb/dma/acg_tb_dma.sv ========================
-# cocotbext-axi AxiRam as memory, the AXI4 checker bound into acg_dma
-# (dv/tb/dma/acg_tb_dma_bind.sv).
+# The memory agent (dv/agents/axi_mem/) answers the AXI4 port: the cooperative cocotbext-axi
+# AxiRam ("plain"), or with +axi_mem=<profile> the adversarial subordinate; the AXI4 checker is
+# bound into acg_dma (dv/tb/dma/acg_tb_dma_bind.sv).
 # The harness compiles the package, the technology models, the common cells and the DMA only (not
 # the whole file list), so that the unit's build does not depend on the other units; the
 # configuration is chosen by the define the file lists use.
@@ -510,14 +519,37 @@ DMA_TESTS = ("epoch_records", "bursts", "ring_wrap", "coalesce_count", "coalesce
              "reset_traffic", "reset_core", "ordering", "utilization")
 
 
-def dma_test(name, test, cfg="handset", **extra):
+# The existing tests also run against the adversarial memory (the "_adv" entries), all but the
+# utilization test, whose target the specification states for a memory that withholds nothing.
+DMA_ADV_TESTS = tuple(t for t in DMA_TESTS if t != "utilization")
+
+
+DMA_MEM_TESTS = (("aw_after_wvalid", {}), ("w_before_aw", {}), ("b_reorder", {}),
+                 ("long_latency", {}), ("read_order", {}), ("axprot", {}), ("read_errors", {}),
+                 ("hold_no_drop", {}), ("drop_exact", {}), ("rd_range", {}),
+                 ("util_latency", {}), ("err_reorder", {}), ("two_ring_errors", {}),
+                 ("random_errors", {"timeout": 1200}))
+
+
+def dma_test(name, test, cfg="handset", mem=None, **extra):
+    plusargs = [f"+acg_cfg={cfg}"] + ([f"+axi_mem={mem}"] if mem else [])
+    extra.setdefault("timeout", 600)
     return dict(name=name, toplevel="acg_tb_dma", sources=DMA_TB, defines=DMA_DEFINES[cfg],
-                test=DMAT + test, plusargs=[f"+acg_cfg={cfg}"], timeout=600, **extra)
+                test=DMAT + test, plusargs=plusargs, **extra)
 
 
 TESTS += [
     *[dma_test(f"dma_{t}{'' if cfg == 'handset' else '_w'}", f"test_dma_{t}.py", cfg)
       for cfg in CONFIG_FILES for t in DMA_TESTS],
+    *[dma_test(f"dma_{t}{'' if cfg == 'handset' else '_w'}_adv", f"test_dma_{t}.py", cfg,
+               mem="adversarial")
+      for cfg in CONFIG_FILES for t in DMA_ADV_TESTS],
+    # Against the adversarial memory's orderings, the faults of the earlier DMA (W waiting for
+    # AW, AxPROT, read errors, utilization at the specified latency, drops under back-pressure,
+    # the RING_RD range), errors during reordering, two rings erroring at once and the random
+    # error test (doc/testplan.rst, "Results DMA"); each test names its memory profile.
+    *[dma_test(f"dma_{t}{'' if cfg == 'handset' else '_w'}", f"test_dma_{t}.py", cfg, **extra)
+      for cfg in CONFIG_FILES for t, extra in DMA_MEM_TESTS],
     # The ordering monitor itself fails on an index that exposes an unacknowledged record.
     dma_test("dma_ordering_fires", "test_dma_ordering_fires.py",
              expect_log=r"exposes record \d+, whose data have not all been acknowledged"),

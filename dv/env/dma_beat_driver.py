@@ -1,7 +1,8 @@
 """Driver of one record-beat input of the results DMA (correlation-map or snapshot ring,
 rec_beat_t with its end-of-record marker): plays queued records beat by beat with random idle
 cycles between beats, holds each beat until it is taken (a full ring back-pressures this
-input), and reports every beat taken to the scoreboard's ring."""
+input), and reports every beat taken to the scoreboard's ring. While `hold` is set no new
+record is started (the record in progress is finished)."""
 
 from __future__ import annotations
 
@@ -32,6 +33,8 @@ class DmaBeatDriver(pyuvm.uvm_component):
         self.records_taken = 0
         self.beats_taken = 0
         self.max_wait = 0
+        self.hold = False                 # start no new record while set
+        self._in_record = False           # beats of a record taken, its last one not yet
         self._valid = False
         self._flush = False
         self._wake = Event()
@@ -48,8 +51,18 @@ class DmaBeatDriver(pyuvm.uvm_component):
     def busy(self) -> bool:
         return bool(self.queue) or self._valid
 
+    def between_records(self) -> bool:
+        """No beat on the port and no record partly taken."""
+        return not self._valid and not self._in_record
+
+    def set_hold(self, on: bool) -> None:
+        """Offer no new record while on; a release wakes the driver."""
+        self.hold = on
+        self._wake.set()
+
     def flush(self) -> None:
         self.queue.clear()
+        self._in_record = False
         self._flush = True
         self._wake.set()
 
@@ -64,7 +77,7 @@ class DmaBeatDriver(pyuvm.uvm_component):
         current = None
         wait = 0
         while True:
-            if not self._valid and not self.queue:
+            if not self._valid and (not self.queue or (self.hold and not self._in_record)):
                 valid_h.value = 0
                 self._wake.clear()
                 await self._wake.wait()
@@ -77,11 +90,14 @@ class DmaBeatDriver(pyuvm.uvm_component):
                     self._valid = False
                     self.beats_taken += 1
                     self.records_taken += int(current[1])
+                    self._in_record = not current[1]
                     self.sb.rings[self.ring].accept_beat(current[0], current[1])
                 else:
                     wait += 1
                     self.max_wait = max(self.max_wait, wait)
-            if not self._valid and self.queue and self.rng.random() >= self.idle_prob:
+            starting = not self._in_record
+            if not self._valid and self.queue and not (self.hold and starting) and \
+                    self.rng.random() >= self.idle_prob:
                 current = self.queue.popleft()
                 data_h.value = dt.pack_rec_beat(*current)
                 self._valid = True

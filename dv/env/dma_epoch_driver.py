@@ -1,9 +1,10 @@
 """Driver of the epoch-record input (one valid/ready stream, epoch_rec_in_t, from the loop
 engine): plays the queued records with random idle cycles between them, and reports every
 handshake to the scoreboard's epoch ring with the record the reference model packs for it.
-The input may only be held back briefly (interfaces page: the DMA never stalls the epoch path
-for long; a full queue takes and drops the record): a record that waits more than stall_limit
-core cycles fails the test."""
+The DMA holds the input while the ring has a free slot for the record and its queue has no
+room (results DMA unit page, "When a record is dropped"), for as long as memory makes it: the
+driver measures the longest wait, and fails a record that waits more than stall_limit core
+cycles only where a test sets a limit. While `hold` is set no new record is offered."""
 
 from __future__ import annotations
 
@@ -21,7 +22,7 @@ from env import regmap as rm
 class DmaEpochDriver(pyuvm.uvm_component):
     """ConfigDB: "dut", "dma_cfg", "scoreboard", "seed"."""
 
-    STALL_LIMIT = 64
+    STALL_LIMIT = None
 
     def build_phase(self):
         cdb = pyuvm.ConfigDB()
@@ -33,6 +34,7 @@ class DmaEpochDriver(pyuvm.uvm_component):
         self.gap = 0                 # most idle cycles after a record
         self.min_gap = 0             # fewest idle cycles after a record
         self.stall_limit = self.STALL_LIMIT
+        self.hold = False            # offer no new record while set
         self.max_wait = 0
         self.offered = 0
         self.accepted = 0
@@ -53,6 +55,15 @@ class DmaEpochDriver(pyuvm.uvm_component):
     def busy(self) -> bool:
         return bool(self.queue) or self._valid
 
+    def offering(self) -> bool:
+        """A record is on the port, waiting for its handshake."""
+        return self._valid
+
+    def set_hold(self, on: bool) -> None:
+        """Offer no new record while on; a release wakes the driver."""
+        self.hold = on
+        self._wake.set()
+
     def flush(self) -> None:
         """Forget everything queued and drop the record offered (a reset of the design)."""
         self.queue.clear()
@@ -68,7 +79,7 @@ class DmaEpochDriver(pyuvm.uvm_component):
         wait = 0
         gap_left = 0
         while True:
-            if not self._valid and not self.queue and not gap_left:
+            if not self._valid and (not self.queue or self.hold) and not gap_left:
                 dut.epoch_valid_i.value = 0
                 self._wake.clear()
                 await self._wake.wait()
@@ -91,13 +102,13 @@ class DmaEpochDriver(pyuvm.uvm_component):
                 else:
                     wait += 1
                     self.max_wait = max(self.max_wait, wait)
-                    if wait > self.stall_limit:
+                    if self.stall_limit is not None and wait > self.stall_limit:
                         self.sb.fail(f"epoch input held back for more than {self.stall_limit} "
                                      f"core cycles")
             if not self._valid:
                 if gap_left:
                     gap_left -= 1
-                elif self.queue:
+                elif self.queue and not self.hold:
                     current = self.queue.popleft()
                     dut.epoch_i.value = rec.epoch_port_value(current, self.cfg)
                     self._valid = True

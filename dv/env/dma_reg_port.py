@@ -1,58 +1,38 @@
-"""Register accesses of the results-DMA tests through the harness's core-clock register port
-(one access at a time, shared with the harness's RING_WR poller), with response checking and
-the ring-register helpers."""
+"""Register accesses of the results-DMA tests: the register-port agent on the harness's
+core-clock register port (one access at a time, shared with the harness's RING_WR poller), with
+response checking, the ring-register helpers and the poller's enables. The agent's monitor
+publishes every access; the scoreboard takes the RING_WR reads from there."""
 
 from __future__ import annotations
 
-import pyuvm
-from cocotb.triggers import Lock, RisingEdge
+from cocotb.triggers import Lock
 
+from agents.reg_port.reg_port_agent import RegPortAgent
 from env import regmap as rm
 from env.dma_reg_access_error import RegAccessError
 
 
-class DmaRegPort(pyuvm.uvm_component):
+class DmaRegPort(RegPortAgent):
     """ConfigDB: "dut". Every access checks its response: OKAY unless the caller expects an
-    error. Register reads of RING_WR go through the scoreboard's ordering check."""
+    error."""
 
     def build_phase(self):
-        self.dut = pyuvm.ConfigDB().get(self, "", "dut")
+        super().build_phase()
+        self.dut = self.cdb_get("dut")
+        # Held around every access; a test may hold it to keep the port quiet (a reset).
         self.lock = Lock()
-        self.go = 0
         self.accesses = 0
-        self.on_wr_read = None  # callable(ring, value): ordering check of a RING_WR read
         self.poll_mask = 0
 
     def start_of_simulation_phase(self):
-        self.dut.reg_go_i.value = 0
-        self.dut.reg_addr_i.value = 0
-        self.dut.reg_write_i.value = 0
-        self.dut.reg_wdata_i.value = 0
-        self.dut.reg_wstrb_i.value = 0
         self.dut.poll_en_i.value = 0
 
     async def access(self, addr: int, write: bool, wdata: int = 0,
                      wstrb: int = 0xF) -> tuple[int, bool]:
         async with self.lock:
-            dut = self.dut
-            done = int(dut.reg_done_count_o.value)
-            dut.reg_addr_i.value = addr
-            dut.reg_write_i.value = int(write)
-            dut.reg_wdata_i.value = wdata & 0xFFFFFFFF
-            dut.reg_wstrb_i.value = wstrb
-            self.go ^= 1
-            dut.reg_go_i.value = self.go
-            while int(dut.reg_done_count_o.value) == done:
-                await RisingEdge(dut.clk_core_o)
+            item = await self.run_access(addr, write, wdata, wstrb)
             self.accesses += 1
-            rdata = int(dut.reg_rdata_o.value)
-            error = bool(int(dut.reg_error_o.value))
-        if not write and self.on_wr_read is not None:
-            offset = addr - rm.RING_WINDOW
-            if 0 <= offset < rm.NUM_RINGS * rm.RING_STRIDE and \
-                    offset % rm.RING_STRIDE == rm.WR and not error:
-                self.on_wr_read(offset // rm.RING_STRIDE, rdata)
-        return rdata, error
+        return item.rdata, item.error
 
     async def read(self, addr: int, expect_error: bool = False) -> int:
         rdata, error = await self.access(addr, False)

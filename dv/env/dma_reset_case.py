@@ -51,8 +51,7 @@ async def reset_under_traffic(test, core: bool, bus: bool, delay_cycles: int) ->
         for ring in test.sb.rings:
             ring.reset()
         if bus:
-            for queue in test.sb.outstanding:
-                queue.clear()
+            test.sb.bus_reset()
         await ClockCycles(dut.clk_core_o, 12)
         await FallingEdge(dut.clk_core_o)
         for handle in handles:

@@ -58,6 +58,8 @@ class RingState:
         self.wr_seen = 0
         self.consumed = 0
         self.rd = 0
+        self.rd_acked = 0                 # RING_RD whose write has been answered
+        self.max_unread = 0               # most RING_WR - rd_acked seen (an upper bound)
         self.events = 0
         self.event_base = 0               # events and acknowledged records at the last
         self.event_base_records = 0       # change of the coalescing count
@@ -274,14 +276,16 @@ class RingState:
 
 def burst_violations(ax, kind: str) -> list[str]:
     """The rules of the integration page ("AXI4 manager attributes") an AW or AR payload
-    breaks: full-width INCR bursts of at most 16 beats that never cross 4 KiB, beat aligned;
-    writes also normal non-cacheable bufferable, unprivileged, not locked, QoS 0 (the page
-    gives these attributes for AW only)."""
+    breaks: full-width INCR bursts of at most 16 beats that never cross 4 KiB, beat aligned,
+    normal non-cacheable bufferable, unprivileged and Non-secure data accesses (AxPROT
+    0b010); writes also not locked and QoS 0 (the page gives these for AW only)."""
     bad = []
     rules = [("SIZE", ax.size, rm.AW_SIZE), ("BURST", ax.burst, rm.AW_BURST_INCR)]
     if kind == "AW":
         rules += [("CACHE", ax.cache, rm.AW_CACHE), ("PROT", ax.prot, rm.AW_PROT),
                   ("LOCK", ax.lock, rm.AW_LOCK), ("QOS", ax.qos, rm.AW_QOS)]
+    else:
+        rules += [("CACHE", ax.cache, rm.AR_CACHE), ("PROT", ax.prot, rm.AR_PROT)]
     for name, value, want in rules:
         if value != want:
             bad.append(f"{kind}{name} {value:#x}")

@@ -4,7 +4,8 @@ Reset from a random initial state, ring set-up through the ring registers, waiti
 and the end-of-test checks: every input drained, every record offered exposed and matched by
 the host, no burst without its response, DROPPED as the host counted it, the design idle, and
 no byte of memory changed outside the bursts. Subclasses set SEED and WATCHDOG_CYCLES and write
-run_body().
+run_body(). The memory is the one +axi_mem=<profile> names (default "plain", the cooperative
+AxiRam; agents/axi_mem/axi_mem_cfg.py), unless the test fixes MEM_PROFILE or MEM_CFG.
 
 Memory map of the tests (1 MiB, addresses aliased modulo its size so that ring bases can carry
 any value in address bits 39..20): epoch ring at 0x10000, correlation-map ring at 0x40000,
@@ -22,6 +23,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 import acg_model.params as mp
 
+from agents.axi_mem import axi_mem_cfg
 from env import dma_records as recs
 from env import regmap as rm
 from env import dma_types as dt
@@ -42,6 +44,14 @@ class DmaTestBase(pyuvm.uvm_test):
     SEED = 1
     WATCHDOG_CYCLES = 400_000   # core cycles
     DRAIN_CYCLES = 60_000
+    MEM_PROFILE = None          # a profile name the test needs, else the plusarg's
+    MEM_CFG = None              # or a whole AxiMemCfg
+
+    def mem_cfg(self):
+        if self.MEM_CFG is not None:
+            return self.MEM_CFG
+        name = self.MEM_PROFILE or cocotb.plusargs.get("axi_mem", "plain")
+        return axi_mem_cfg.profile(name)
 
     def build_phase(self):
         self.dut = cocotb.top
@@ -60,6 +70,8 @@ class DmaTestBase(pyuvm.uvm_test):
         cdb.set(None, "*", "core_period_ps", self.core_ps)
         cdb.set(None, "*", "watchdog_cycles", self.WATCHDOG_CYCLES)
         cdb.set(None, "*", "watchdog_period_ps", self.core_ps)
+        self.mem_config = self.mem_cfg()
+        cdb.set(None, "*", "axi_mem_cfg", self.mem_config)
         self.env = DmaEnv("env", self)
         self.rng = random.Random(self.SEED)
 
@@ -75,12 +87,14 @@ class DmaTestBase(pyuvm.uvm_test):
 
     async def run_phase(self):
         self.raise_objection()
+        self.report(f"memory {self.mem_config.describe()}")
         bits = int(self.dut.epoch_rec_bits_o.value)
         assert bits == dt.epoch_rec_in_bits(self.cfg), \
             f"epoch_rec_in_t has {bits} bits, the test packs {dt.epoch_rec_in_bits(self.cfg)}"
         try:
             await self.reset_design()
             await self.run_body()
+            self.report(f"memory: {self.mem.summary()}")
         finally:
             self.drop_objection()
 
@@ -255,6 +269,7 @@ class DmaTestBase(pyuvm.uvm_test):
         value = ring.consumed if value is None else value
         self.sb.set_rd(r, value)
         await self.regs.ring_write(r, rm.RD, value)
+        ring.rd_acked = value
         self.sb.rd_mode[r] = "follow"
 
     def bursts(self, r: int, since: int = 0) -> list[tuple]:

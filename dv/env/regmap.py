@@ -248,6 +248,12 @@ STATUS_FULL = 1 << 3
 
 ERR_RESP_VALID = 1 << 8
 
+# Read-channel error log (registers page, "Read-channel error log").
+RD_ERR_ADDR_LO = 0x08100
+RD_ERR_ADDR_HI = 0x08104
+RD_ERR_RESP = 0x08108
+RD_ERR_COUNT = 0x0810C
+
 BASE_ALIGN = 4096
 ADDR_BITS = 40
 BEAT_BYTES = 16
@@ -258,9 +264,11 @@ PAGE_BYTES = 4096
 AW_SIZE = 4
 AW_BURST_INCR = 1
 AW_CACHE = 0b0011
-AW_PROT = 0
+AW_PROT = 0b010  # unprivileged, Non-secure, data (AWPROT = ARPROT)
 AW_LOCK = 0
 AW_QOS = 0
+AR_CACHE = 0b0011  # results DMA unit page, "Read path"
+AR_PROT = 0b010
 
 RESP_OKAY = 0
 RESP_SLVERR = 2

@@ -12,9 +12,9 @@
 // reg_rdata_o / reg_error_o when reg_done_count_o increments. In between, a poller reads
 // RING_WR of every ring enabled in poll_en_i, one access at a time, and counts each change
 // of the value read (poll_chg_count_o), so that every update of a write index is seen within a
-// few cycles. Transfer monitors: every AW, W and B handshake, every AR, every ring and error
-// event outside reset increments a counter next to a copy of its payload and its cycle number,
-// so that a test monitor wakes once per transfer, not once per cycle.
+// few cycles. Transfer monitors: every AW, W, B, AR and R handshake, every ring and error event
+// outside reset increments a counter next to a copy of its payload and its cycle number, so
+// that a test monitor wakes once per transfer, not once per cycle.
 `include "acg/assertions.svh"
 
 module acg_tb_dma
@@ -23,7 +23,7 @@ module acg_tb_dma
   parameter int unsigned OutputDelayPs = 100,  // design outputs -> test
   parameter int unsigned RegTimeoutCycles = 256,  // longest register access, core cycles
   localparam int unsigned NumRings = 3,
-  localparam int unsigned NumXfer = 4,
+  localparam int unsigned NumXfer = 5,
   localparam int unsigned AxiAw = acg_pkg::AxiAddrWidth,
   localparam int unsigned AxiDw = acg_pkg::AxiDataWidth,
   localparam int unsigned AxiIw = acg_pkg::AxiIdWidth,
@@ -115,7 +115,7 @@ module acg_tb_dma
   input  logic                               m_axi_rlast_i,
   input  logic                               m_axi_rvalid_i,
   output logic                               m_axi_rready_o,
-  // ---- Transfer monitors (index: 0 AW, 1 W, 2 B, 3 AR) --------------------------------------
+  // ---- Transfer monitors (index: 0 AW, 1 W, 2 B, 3 AR, 4 R) --------------------------------
   output logic          [ NumXfer-1:0][31:0] xfer_count_o,       // handshakes per channel
   output logic          [ NumXfer-1:0][31:0] xfer_cycle_o,       // bus cycle of the last one
   output axi_aw_t                            aw_mon_o,           // payload of the last AW
@@ -123,7 +123,10 @@ module acg_tb_dma
   output logic          [   AxiSw-1:0]       w_strb_mon_o,
   output logic          [        31:0]       w_stall_count_o,    // cycles W valid, not ready
   output axi_b_t                             b_mon_o,            // of the last B
-  output axi_ar_t                            ar_mon_o            // of the last AR
+  output axi_ar_t                            ar_mon_o,           // of the last AR
+  output logic          [   AxiIw-1:0]       r_id_mon_o,         // of the last R beat
+  output logic          [         1:0]       r_resp_mon_o,
+  output logic                               r_last_mon_o
 );
 
   localparam logic [RegAw-1:0] RingWindow = RegAw'(32'h0_8000);
@@ -449,6 +452,7 @@ module acg_tb_dma
   localparam int unsigned XferW = 1;
   localparam int unsigned XferB = 2;
   localparam int unsigned XferAr = 3;
+  localparam int unsigned XferR = 4;
 
   logic [NumXfer-1:0] xfer_hs;
 
@@ -456,6 +460,7 @@ module acg_tb_dma
   assign xfer_hs[XferW]  = axi_req.w_valid && axi_rsp.w_ready;
   assign xfer_hs[XferB]  = axi_rsp.b_valid && axi_req.b_ready;
   assign xfer_hs[XferAr] = axi_req.ar_valid && axi_rsp.ar_ready;
+  assign xfer_hs[XferR]  = axi_rsp.r_valid && axi_req.r_ready;
 
   for (genvar x = 0; x < NumXfer; x++) begin : gen_xfer
     always @(posedge clk_bus) begin : count_xfer
@@ -483,6 +488,11 @@ module acg_tb_dma
     end
     if (rst_bus_n && xfer_hs[XferAr]) begin
       ar_mon_o <= axi_req.ar;
+    end
+    if (rst_bus_n && xfer_hs[XferR]) begin
+      r_id_mon_o   <= axi_rsp.r.id;
+      r_resp_mon_o <= axi_rsp.r.resp;
+      r_last_mon_o <= axi_rsp.r.last;
     end
   end
 

@@ -2,7 +2,7 @@
 client), first at random per cycle, then in long bursty holds, while every ring and the read
 client run. Every record is matched bit for bit, every rule of the scoreboard holds, and any
 epoch record the queue had to drop under the longest holds is counted exactly in
-RING_DROPPED; the epoch input is never held back for long."""
+RING_DROPPED; the longest wait of the epoch input is reported."""
 
 import random
 
