@@ -132,6 +132,54 @@ Failing tests
   against that one second (from the first epoch: 1.02 s) and ``lock_bitsync`` against coherent
   BPSK's error probability with 20 ms bits.
 
+- Loop engine RTL (commit ``5444362``), coefficient terms: the design takes a shift S below 16 as
+  16 in T16 and T32 (:doc:`units/loop`, "Carrier filter": exact for every shift), so K1, K2,
+  F2 and G (T16) and K3, F3 (T32) of value 1 or more lose the factor 2^(16 - S): measured
+  K2 = (32768, 15) gives half its term, (16384, 14) a quarter, (1, 0) none; K3 = (32768, 14) a
+  quarter. G = 1 of every one-epoch set is 32768 x 2^-15, so every closed-loop test differs at
+  its first measuring epoch (``loop_zero_vector`` channel 16 epoch 1: carr_rate 0x01000120,
+  model 0x01000230, FC 288 against 560; ``loop_coef_shift`` channel 34 epoch 1: 0x01000000,
+  model 0x01006efb). Rerun outside the suite with G encoded as (65535, 16) and the random
+  shifts raised to 16 or more, ``loop_random``, ``loop_saturation``, ``loop_backpressure``,
+  ``loop_reset_traffic``, ``loop_regs``, ``loop_pullin``, ``loop_aiding``, ``loop_bnt_edge``,
+  ``loop_commit``, ``loop_dll_slope``, ``loop_inverted``, ``loop_switch``, ``loop_data_flip``,
+  ``loop_false_lock`` and ``loop_zero_vector`` passed (handset, bit-exact and physical checks).
+  test: loop_random, test: loop_random_w, test: loop_saturation, test: loop_saturation_w,
+  test: loop_backpressure, test: loop_backpressure_w, test: loop_disc_edges,
+  test: loop_disc_edges_w, test: loop_zero_vector, test: loop_zero_vector_w,
+  test: loop_coef_shift, test: loop_coef_shift_w, test: loop_reset_traffic, test: loop_regs,
+  test: loop_pullin, test: loop_pullin_w, test: loop_aiding, test: loop_aiding_w,
+  test: loop_bnt_edge, test: loop_commit, test: loop_dll_slope, test: loop_inverted,
+  test: loop_switch, test: loop_data_flip, test: loop_false_lock
+- ``loop_readback``, ``loop_readback_w``: besides the shift rule above, (a) READ_PENDING loads
+  STG_AT_EPOCH with the channel's pending epoch E from its RAM, also with nothing pending,
+  where the page loads only the pending groups' staging registers (``loop_readback_w``: 0x030
+  reads 0x4, the page's unchanged 0x016c84ec); (b) an epoch with ``fll_corr = 1`` while
+  ``enable = 0``: the page's re-base puts ``carr_corr`` into BC whatever ``enable``, the design
+  leaves it out, and the page's own record rule reports the correction applied only with
+  ``enable`` and without ``override``, so the page is not consistent (``loop_readback``
+  channel 102, the next measuring epoch: carr_rate 0xbaf5f42f, model 0xbba2502f, the
+  difference being the epoch before's carr_corr 0x00ac5c00). test: loop_readback,
+  test: loop_readback_w
+- ``loop_cmd_traffic``, ``loop_cmd_traffic_w``: besides the shift rule above, the design takes an
+  epoch four cycles after a LOOP_CMD write reached the engine (rerun with shifts of 16 or more:
+  write in cycle 1496, epoch taken in 1500, busy to 1559), where the page lets no new epoch in
+  while a command drains and acts (the test allows two cycles). test: loop_cmd_traffic,
+  test: loop_cmd_traffic_w
+- ``loop_latency_slow_drain``: with one record taken every 16 cycles the worst epoch close to
+  write-back is 1,992 core cycles (``FIGURE loop_latency_slow_drain 1992 cycles target
+  <=1500``): the page keeps the intake behind a free record-buffer entry (``RecDepth`` = 8), so
+  under a record drain slower than one per 8 cycles the updates of the epochs not yet taken
+  wait for the records; only the epochs already taken are decoupled (the earlier engine
+  behaved alike). At record assembly's own rate ``loop_latency`` meets the target (1,072
+  cycles). test: loop_latency_slow_drain
+- Loop model, ``test_code_rebase_leaves_no_static_error`` (pytest, expected failure): the page's
+  re-base ``BK = code_rate - HK - KA`` keeps the last update's DLL correction FK in the code
+  base; a first-order DLL then holds a static code error of ``FK / (4 Bc)`` until the next
+  re-base (after ten RESETs at 45 dB-Hz with Bc = 1 Hz: static errors up to 0.124 chip).
+- Loop unit page, conversion example: ``Ns = 4092`` gives ``2^16 / 4092``, encoded
+  ``(32800, 11)``; the page's ``M_W = 32768, S_W = 11`` is ``2^16 / 4096``.
+
 Other tests: see :doc:`testplan`, "What was run".
 
 Limits of the implementation
@@ -310,11 +358,15 @@ Verification gaps
   start write racing a quiesce request, QACTIVE rising after a write refused while quiesced,
   the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle, the
   lock-change interrupt (unit not built).
-- The loop engine's unit tests and harness (``dv/tests/loop``, ``dv/tb/loop``) and the
-  top-level tests that program the loop engine predate the time-shared engine's ports, register
-  window and reference model (for instance ``top_open_loop_wearable`` and
+- The loop engine's unit tests, harness and reference model follow the time-shared engine's page
+  (:doc:`testplan`); the top-level tests that program the loop engine still use the earlier
+  register window and model calls (for instance ``top_open_loop_wearable`` and
   ``top_regs_windows_wearable`` stop on the model's removed ``carrier_coefs`` and
-  ``REG_STG_PULLIN``); they are updated from :doc:`units/loop` and fail until then.
+  ``REG_STG_PULLIN``) and fail until they are updated.
+- The new loop unit tests were run against the earlier engine (commit ``c48d8ca``, behind an
+  adapter of the new ports, outside the suite) and all failed there, but at their first write
+  of the new coefficient registers (for instance 0x11C, 0x19C, 0x200 answered SLVERR), before
+  any fault's own check: that run shows the new register window, not each fault.
 - The design-review items of the register decode (raw offsets and bit slices in
   ``acg_regs_chan``) are not yet reworked.
 
@@ -332,10 +384,10 @@ Targets not yet measured
   accumulation at most 59 cycles with two job contexts, 61 with three); the worst case of the
   scheduler's choice (lanes filled with long slots of channels catching up, every channel of
   the lane eligible at once) is not measured.
-- Epoch close to NCO write-back: for the time-shared loop engine measured only in a harness
-  outside the suite (handset, all 128 channels offered together, record assembly one record per
-  8 cycles: 1,068 cycles from the first offer to the last update, against the target of
-  1,500; the lock unit in front not included); not at the top level. The moonshot of 400
+- Epoch close to NCO write-back: for the time-shared loop engine measured in its unit harness
+  (``loop_latency``, handset, all 128 channels offered together, record assembly one record
+  per 8 cycles: ``FIGURE loop_latency 1072 cycles target <=1500``; the lock unit in front not
+  included); not at the top level. The moonshot of 400
   cycles is out of reach at one epoch per 8-cycle slot (at least 1,024 for 128 channels).
 - DMA write-data utilization: measured in the DMA's unit harness only
   (``make test TESTS='dma_utilization*'``: handset 96.3 %, wearable 86.7 %, with a memory that

@@ -48,12 +48,13 @@ Scope
        accumulation per lane cycle, epoch boundaries, the partial first epoch, host shadow
        commits, loop updates and late updates at boundaries, an overrun stop
    * - ``loop``
-     - the tracking-loop engine of :doc:`units/loop`: block normalization, the CORDIC
-       arctangent, the PLL, FLL and DLL discriminators, the loop filters with their
-       saturation, the NCO write-back with aiding, override and the code clamp, initialization
-       epochs, the FLL reference, the pull-in profile, the per-channel state, the records' loop
-       fields (``LoopEngine``); the register window at transaction level (``LoopRegs``); the
-       host's coefficient formulas
+     - the tracking-loop engine of :doc:`units/loop`: parameter switches, lock-driven
+       profiles, initialization epochs with the re-base, the long coherent integration over
+       symbols, block normalization, the CORDIC angle, the PLL, FLL and DLL discriminators, the
+       predictive carrier filter and the code filter, the NCO words with aiding, override, hold
+       updates and the code clamp, the per-channel state, the records' loop and lock fields
+       (``LoopEngine``); the register window at transaction level (``LoopRegs``); the host's
+       coefficient design
    * - ``lock``
      - the lock, C/N0 and bit-sync unit of :doc:`units/lock`: prompt, phase lock detectors and
        their counters, restarts, the C/N0 blocks, smoothing and table logarithm, code lock, the
@@ -153,10 +154,16 @@ API
    ``CarrierNco``, ``run_channel(...)`` (module level, with ``cfg=``).
 
 ``loop``
-   ``LoopEngine(cfg=None)``: ``set_coef(s, k, mant, shift)``, ``write_params(chan, values,
-   groups=None)`` (a WRITE command), ``reset_state(chan)`` (RESET), ``process(epoch_out) ->
-   {update, record, trace}`` (``update`` the ``loop_upd_t`` fields or None, ``record`` the loop
-   fields of ``epoch_rec_in_t``); ``params``, ``state``, ``coefs``, ``epochs``, ``updates``.
+   ``LoopEngine(cfg=None)``: ``set_coef(s, k, mant, shift)`` (k = 0 .. 9: K1, K2, K3, F2, F3, G,
+   W, Q, D6, D7), ``set_mode(s, mode)`` (``MODE_FLL_WIDE``, ``MODE_COH_SYM``),
+   ``write_params(chan, values, groups=None, timing=TIMING_NOW, at_epoch=0)`` (a WRITE command,
+   into the active set or the pending one), ``reset_state(chan)`` (RESET), ``process(epoch_out,
+   lock) -> {update, record, trace}`` (``lock`` the ``lock_info_t`` fields with ``status`` as
+   the lock byte; ``update`` the ``loop_upd_t`` fields or None, ``record`` the fields of
+   ``epoch_rec_in_t``); ``params``, ``pending``, ``state``, ``coefs``, ``modes``, ``epochs``,
+   ``updates``, ``switches``. The host's coefficient design of the unit page: ``design_pll``,
+   ``design_fll``, ``design_dll``, ``coef_w``, ``profile_values``, ``coef_set``. State fields
+   not written since reset read as None (unknown), as a hold update's words before any update.
    Results that would depend on parameter groups never written raise ``LoopUnknown``.
    ``LoopRegs(engine).access(offset, write, wdata, wstrb) -> (rdata, error)``; a command
    completes at once (the design's busy time is not modelled). ``atan2_cordic``, ``norm16``,
@@ -344,18 +351,25 @@ model against values that do not come from it:
      - a record assembled with ``struct`` from the formats table, 8 and 4 fingers
    * - ``test_loop_cordic``, ``test_loop_discriminators``
      - floating-point atan2, atan, hypot and the exact ratio within bounds derived from the
-       algorithms; a NumPy restatement of the CORDIC; a radix-4 restoring division
+       algorithms; a NumPy restatement of the CORDIC; the zero vector's angle 0; a radix-4
+       restoring division; the DLL slope on a triangular peak at Dc = 0.1 and 1
    * - ``test_loop_filters``
-     - exact rational coefficient terms; a floating-point statement of the bilinear
-       integrators with the rounding bound carried along; saturation; the unit page's
-       coefficient example
+     - exact rational coefficient terms; the estimator error matrix's poles against the
+       thesis prototype's mapped poles; the realized noise bandwidth of a floating-point
+       restatement of the whole delayed loop within 2 % over Bp Tm <= 0.3 (and the earlier
+       zero-delay filter diverging there); the FLL poles; the predictor against the page's
+       equations written out again in integers
    * - ``test_loop_engine``
-     - updates, records and state worked by hand from unit coefficients: initialization
-       epochs, the FLL reference rules, the pull-in sets, clamps, aiding, override, counters and
-       the register window
-   * - ``test_loop_pullin``
-     - a closed loop on a simulated channel (``dv/env/loop_sky.py``): Costas lock, no slip on a
-       data-bit change during the PLL pull-in, and a four-quadrant PLL that does slip
+     - updates, records and state worked by hand: re-bases without counting the aiding twice,
+       the false-lock correction, a signed ratio, the zero prompt, parameter switches at a
+       commit and at an epoch, lock-driven profiles, the long integration and hold updates,
+       the consecutive-quarter rule, update and record rules, the register window
+   * - ``test_loop_float_closed``, ``test_loop_model_closed``
+     - the independent floating-point loop (``acg_indep.loop_float``) against loop theory and
+       truth, then the model beside it on the same accumulator-level signals
+       (``dv/env/loop_channel.py``): pull-in, the Bp Tm edge, the long integration, aiding
+       across re-bases, a data-bit change during the PLL pull-in, an inverted front end, the
+       false-lock correction
    * - ``test_lock_model``
      - the unit page's typed logarithm tables; values worked by hand: the phase-lock counting
        convention, filter values, restarts, prompt shift, C/N0 blocks, cut blocks, smoothing and

@@ -510,60 +510,121 @@ samples a test reads, the writer moves at the lane's rate instead of standing st
 Tracking-loop engine (``acg_loop``)
 -----------------------------------
 
-``loop_*`` (handset) and ``loop_*_w`` (wearable) in ``acg_tb_loop`` (``dv/tb/loop/``): one
-epoch queue per lane that the test fills and releases (so that every lane can offer its
-epochs in the same cycle), update sinks and a record sink with random back-pressure and a
-minimum record spacing, the register window driven by the test; every handshake is logged with
-its cycle. The scoreboard (``dv/env/loop_scoreboard.py``) runs ``acg_model.loop.LoopEngine`` on
-the epochs in the order the design took them and compares per channel: one record per epoch in
-the order taken, the epoch unchanged, PLL, FLL and DLL fields, band, and every loop update (on
-lane ``c mod num_lanes``, target epoch, code and carrier words). Register accesses are checked
-against ``LoopRegs``. The harness asserts that outputs hold until taken and that
-``upd_stored_o`` is the update handshake.
+``loop_*`` (handset) and ``loop_*_w`` (wearable) in ``acg_tb_loop`` (``dv/tb/loop/``): the
+engine's input stream (the lock unit's side) from a queue of ``lock_epoch_t`` the test fills and
+releases, with random gaps before an offer; update sinks per lane and a record sink with random
+back-pressure and a minimum record spacing; the register window driven by the test; every
+handshake logged with its cycle. The lock results are driven directly by the tests (lock
+states, bit sync, symbol ends, false-lock corrections). The scoreboard
+(``dv/env/loop_scoreboard.py``) runs ``acg_model.loop.LoopEngine`` on the epochs in the order
+the design took them and compares: one record per epoch in the order taken, the epoch unchanged,
+band, PLL, FLL and DLL fields and every ``lock_info_t`` field, and per channel every loop update
+(lane ``c mod num_lanes``, generation, target epoch, code and carrier words); a mismatch names
+the channel, the epoch index, the field, the model's and the design's values and the model's
+intermediate values. Register accesses are checked against ``LoopRegs``. The output protocol
+checker ``acg_tb_loop_checker`` (bound in the harness on the engine's ports) asserts valid held
+and payload stable until ready on every update and the record stream, each update on its
+channel's lane, one answer per register request in the next cycle, and known valids.
 
-* ``loop_random``: 24 channels, random coefficient sets and parameters (Costas and pilot,
-  finger maps, pull-in profiles, aiding, override, enable), 24 rounds of epochs with
-  accumulators from zero to full scale, random flags, epoch-index gaps, parameter changes,
-  RESET commands and coefficient changes between rounds.
-* ``loop_disc_edges``: directed corner cases: prompts on the axes and diagonals, at full scale,
-  at the normalization thresholds, tiny and zero; quarter- and half-cycle turns and sign changes
-  between epochs (FLL and Costas fold); early and late fingers equal, zero and at full scale.
-* ``loop_saturation``: coefficients over the whole mantissa and shift range: A, V, C, the
-  carrier word and the code clamp saturate.
-* ``loop_backpressure``: the same traffic with 40 % stalls on every output, one record per
-  three cycles at most and gaps in the lanes' offers.
-* ``loop_readback``: the same traffic with READ commands; LOOP_RB0..9 against the model's state.
-* ``loop_regs``: reset values, field masks, SLVERR cases without effect, refused commands,
-  WRITE per group, READ of parameters and state, RESET, the counters, a command behind epochs
-  in flight (busy, a staging write refused, no epoch taken meanwhile, done within about 80
-  cycles).
-* ``loop_pullin``: closed loop with the channel sky of ``dv/env/loop_sky.py`` (40 Hz, 0.3 cycle
-  and 0.2 chip off; FLL, then FLL-assisted PLL, then narrow PLL) and a data-bit change 5 epochs
-  into the PLL pull-in: bit-exact against the model, no Costas slip (the phase error stays
-  near one lock point from the PLL start on), lock at the end.
-* ``loop_latency``: all 128 channels close an epoch in the same cycle (both lanes offering at
-  once), record assembly taking one record per ``4 + num_fingers/2`` cycles; the latency from
-  the close to the update taken by the lane is printed per round (first, median, worst) and the
-  worst case asserted against the requirement's 1,500 core cycles per channel.
-* ``loop_reset_traffic``: reset asserted while epochs are queued, in the pipeline and in the
-  record buffer: the records and updates before it match the model, the registers read their
-  reset values after it, every state is invalid, and after reprogramming the engine matches
-  the model from initialization epochs on.
-* ``loop_cmd_traffic``: WRITE (every group) and RESET commands on channels whose epochs keep
-  flowing: no epoch is accepted while a command is busy, and the model applies each command
-  between the epochs accepted before it reached the engine and those after.
-* ``loop_sb_fires``: the model's copy of one coefficient planted one unit off; the scoreboard
-  must report the first differing update.
+Closed-loop tests form each epoch's accumulators at the accumulator level
+(``dv/env/loop_channel.py``: a GPS L1 C/A signal of given C/N0, Doppler and rate, data bits and
+code Doppler, correlated in closed form with the replica the design's NCO words give, the words
+applied two boundaries after their epoch, a loop update of another run generation dropped and,
+as the channel state RAM does, none applied at the boundary after a host commit) and drive the
+lock fields with the thesis's phase lock detectors on the prompts, with the lock unit page's
+counting convention (``LockSource``). Coefficient sets come from the unit page's design formulas
+(``dv/env/loop_profiles.py``: the recommended pull-in, tracking and long profiles).
 
-Model self-checks of the loop part (``dv/model/tests``, pytest): ``test_loop_cordic`` (ATAN2C
-against atan2 within a derived bound, Costas half-plane, a vectorised restatement),
-``test_loop_discriminators`` (N16, e_p, e_f against floating point, data-bit insensitivity,
-envelope bounds, e_d against a radix-4 restoring division), ``test_loop_filters`` (T_k exact,
-the filters against a floating-point recursion within a carried error bound, saturation, the
-unit page's coefficient example), ``test_loop_engine`` (initialization epochs, FLL reference
-rules, pull-in sets, clamps and aiding, override, counters, the register window, worked by
-hand), ``test_loop_pullin`` (closed loop: Costas lock, no slip on a data-bit change during
-pull-in, and a four-quadrant PLL that does slip, which proves the slip measure).
+* ``loop_random``: 24 channels, random coefficient sets and modes and parameters (Costas and
+  pilot, finger maps, the three profile sets and the lock selection, signed ratios, aiding,
+  override, enable), 24 rounds with accumulators from zero to full scale, random sample counts
+  (the 2^22 - 1 limit), flags, index gaps, random lock results (every profile, symbol ends and
+  hold epochs, false-lock corrections); between rounds parameter writes (now, at the next
+  commit, at an epoch), RESET and coefficient changes.
+* ``loop_saturation``: the same with shifts 0 .. 63 and mantissas to 65,535 (every 48- and
+  52-bit saturation, the 24-bit limits, the carrier word's wrap, the code clamp).
+* ``loop_backpressure``: the same traffic with 40 % stalls on every output, one record per three
+  cycles at most and gaps in the offers.
+* ``loop_readback``: the same traffic with READ and READ_PENDING; LOOP_RB0..15 and the staging
+  registers against the model (a state field not written since reset is compared only where
+  the specification defines it: valid and the pending mark).
+* ``loop_regs``: reset values, field masks, SLVERR cases without effect (0x018 and the gaps
+  between the sets among them), every LOOP_CMD refusal, WRITE per group, deferred WRITEs,
+  READ, READ_PENDING, RESET, the three counters, a command behind an epoch in flight (busy, a
+  staging write refused, no epoch taken meanwhile, done within 128 cycles).
+* ``loop_disc_edges``: prompts on the axes and diagonals, at full scale, at the normalization
+  thresholds, tiny and zero; quarter- and half-cycle turns (the wide FLL's rule); early and late
+  fingers equal, zero and at full scale.
+* ``loop_coef_shift``: every coefficient term over shifts 0 .. 63, one coefficient at a time.
+* ``loop_zero_vector``: a zero prompt gives pll_disc = 0, fll_disc = 0 after a zero prompt, and
+  no move of the carrier word beyond 10 Hz (the earlier CORDIC's +0.277 cycle).
+* ``loop_reset_traffic``: reset with epochs queued, in flight and in the record buffer and a
+  deferred WRITE pending: records and updates before it match, the registers read their reset
+  values, every state is invalid and nothing is pending, and after reprogramming the engine
+  matches the model from initialization epochs on.
+* ``loop_cmd_traffic``: WRITE (every group, every timing), READ_PENDING and RESET on channels
+  whose epochs keep flowing: no epoch taken while a command is busy (two cycles after the write
+  reached the engine allowed), the model applies each command between the epochs before and
+  after it.
+* Closed loop, each one of the earlier design's faults or a corner case of the requirements:
+  ``loop_pullin`` (two channels from +400 and -400 Hz and half a chip at 40 dB-Hz with data bits,
+  through tracking to the long integration after bit sync: locked on one Costas point, code
+  within 0.05 chip, carrier within 1 Hz, in the long profile); ``loop_aiding`` (+50 Hz of the
+  Doppler as host aiding across RESET, override on and off, enable off and on, a host commit and
+  a START: the carrier stays on the truth, no slip; the earlier design jumped to +100 Hz);
+  ``loop_bnt_edge`` (20 ms epochs, third order 15 Hz and second order 12 Hz at 35 dB-Hz with
+  a 2 Hz error and a 20 Hz/s ramp: no slip, jitter within 1.6 times the linear theory);
+  ``loop_commit`` (a host commit 8 Hz away: the commit epoch's update carries the committed
+  words, the words of the commit epoch and the two after it are the committed ones; a re-START:
+  only the new generation's updates); ``loop_dll_slope`` (Dc = 0.1 and 1 chip: the code
+  error's time constant 1 / (4 Bc) within 25 %); ``loop_inverted`` (an inverted front end with
+  R = -1/1540 and a 400 Hz acquisition error: code within 0.05 chip); ``loop_switch`` (the
+  profile group at the next host commit together with 20 ms epochs, lock held; an aiding group
+  at epoch E, with E ahead and E passed; READ_PENDING and LOOP_RB0 while pending;
+  LOOP_SWITCHES); ``loop_data_flip`` (a data-bit change during the pull-in of a third-order PLL:
+  no Costas slip; a four-quadrant PLL does slip); ``loop_false_lock`` (50 Hz off, the lock
+  unit's correction: locked after it, not before).
+* ``loop_latency``: all 128 channels close an epoch in the same cycle, record assembly taking
+  one record per ``4 + num_fingers/2`` cycles: ``FIGURE loop_latency`` (target 1,500 core
+  cycles). ``loop_latency_slow_drain``: the same with one record per 16 cycles:
+  ``FIGURE loop_latency_slow_drain`` (target 1,500: the updates must not follow the records).
+* ``loop_sb_fires``: the model's W planted one unit off; the scoreboard must report the first
+  differing update. ``loop_checker_fires``: a record valid planted at the checker's input for
+  one cycle while ready is low; ``loop_rec_valid_held`` must fire.
+
+Model self-checks of the loop part (``dv/model/tests``, pytest): ``test_loop_cordic`` (the
+CORDIC angle against atan2 within a derived bound, h of it against atan, a sign change turning it
+by exactly half a cycle, the zero vector at 0, a vectorised restatement);
+``test_loop_discriminators`` (N16, e_p, e_f as the angle difference against atan2 of cross and
+dot, the two- and four-quadrant ranges, data-bit insensitivity, envelope bounds, e_d against a
+radix-4 restoring division, the DLL slope g = (2 - Dc)/2 on a triangular peak at Dc = 0.1 and
+1); ``test_loop_filters`` (exact coefficient terms; the estimator error matrix with the designed
+gains has the thesis prototype's mapped poles, L = 1 and 20, second and third order, Bp Tm to
+0.3; a floating-point restatement of the whole loop across the two-boundary delay realizes Bp
+within 2 % over that range, while the earlier zero-delay filter diverges on it; the FLL poles;
+the predictor against the page's steps written out again in integers);
+``test_loop_engine`` (worked by hand: re-bases with the aiding taken out, the false-lock
+correction, the signed ratio, the zero prompt, switches at the next commit and at an epoch, the
+lock-driven profiles, the long integration with hold updates, the consecutive-quarter rule,
+update and record rules, the register window); ``test_loop_float_closed`` (the independent
+floating-point loop ``acg_indep.loop_float``, estimator-predictor form written from the thesis
+and loop theory, against truth: thermal jitter within 0.7 to 1.4 times the textbook value at
+35, 40 and 45 dB-Hz, pull-in from +-400 Hz and half a chip, the long integration at Bp Tm =
+0.3, a data-bit change during the PLL pull-in, an inverted front end); ``test_loop_model_closed``
+(the model beside the float loop on the same signals: ``FIGURE loop_pullin_range`` at 35 dB-Hz,
+target 400 Hz; pull-in at 40 and 45 dB-Hz; the Bp Tm edge at 20 ms; the long integration after
+bit sync; aiding across RESET, override and enable; the data-bit change with a third-order
+loop; the inverted front end with the ratio's sign right and wrong; the false-lock correction;
+``test_code_rebase_leaves_no_static_error`` is an expected failure, :doc:`known_issues`).
+
+What was run (loop engine), on the RTL of commit ``5444362``: the loop model self-checks above
+(pytest: every one passes but the expected failure; ``FIGURE loop_pullin_range 450 Hz target
+>=400``), and every ``loop_*`` test of both configurations. Passed: ``loop_reset_traffic_w``,
+``loop_latency`` (``FIGURE loop_latency 1072 cycles target <=1500``), ``loop_sb_fires`` and
+``loop_checker_fires``. The others fail on the first update or read that differs from the model
+(:doc:`known_issues`); ``loop_latency_slow_drain`` printed ``FIGURE loop_latency_slow_drain
+1992 cycles target <=1500``. Each of the new tests was also run against the earlier engine
+(commit ``c48d8ca``) behind an adapter of the new ports and failed there.
 
 Lock, C/N0 and bit-sync unit (``acg_lock``)
 -------------------------------------------

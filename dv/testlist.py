@@ -574,22 +574,37 @@ TESTS += [
 ]
 
 # ==== Tracking-loop engine (acg_loop) in its unit harness dv/tb/loop/acg_tb_loop.sv =============
-# Expected values from the reference model's loop part (dv/model/acg_model/loop.py).
+# Expected values from the reference model's loop part (dv/model/acg_model/loop.py); the input
+# stream is lock_epoch_t with the lock results driven by the test; closed-loop tests form the
+# epochs at the accumulator level (dv/env/loop_channel.py) from the design's NCO words.
 LOOP_TB = rtl_group("rtl/loop/") + [CLK_GEN, "dv/tb/lane/acg_tb_lane_pkg.sv",
+                                    "dv/tb/loop/acg_tb_loop_checker.sv",
                                     "dv/tb/loop/acg_tb_loop.sv"]
 LP = "dv/tests/loop/"
 TESTS += [
     *[unit_test(f"loop_{t}", "acg_tb_loop", LOOP_TB, LP + f"test_loop_{t}.py", cfg, timeout=900)
       for cfg in CONFIG_FILES
-      for t in ("random", "saturation", "backpressure", "readback", "regs", "pullin",
-                "reset_traffic", "cmd_traffic", "disc_edges")],
+      for t in ("random", "saturation", "backpressure", "readback", "regs", "reset_traffic",
+                "cmd_traffic", "disc_edges", "zero_vector", "coef_shift")],
+    # Closed loop through the design (one fault of the earlier design each, or a requirement
+    # corner case; doc/testplan.rst).
+    *[unit_test(f"loop_{t}", "acg_tb_loop", LOOP_TB, LP + f"test_loop_{t}.py", cfg, timeout=1800)
+      for cfg in CONFIG_FILES for t in ("pullin", "aiding")],
+    *[unit_test(f"loop_{t}", "acg_tb_loop", LOOP_TB, LP + f"test_loop_{t}.py", "handset",
+                timeout=1800)
+      for t in ("bnt_edge", "commit", "dll_slope", "inverted", "switch", "data_flip",
+                "false_lock")],
     # The scoreboard itself fails on a planted difference between model and design.
     unit_test("loop_sb_fires", "acg_tb_loop", LOOP_TB, LP + "test_loop_sb_fires.py", "handset",
-              expect_log=r"channel \d+: update \(chan \d+, target \d+, code 0x[0-9a-f]+, carr "
-                         r"0x[0-9a-f]+\), model"),
-    # The epoch-close-to-write-back target is the main configuration's (128 channels).
-    unit_test("loop_latency", "acg_tb_loop", LOOP_TB, LP + "test_loop_latency.py", "handset",
-              timeout=900),
+              expect_log=r"channel \d+ epoch \d+: update (code|carr)_rate = 0x[0-9a-f]+, model "
+                         r"0x[0-9a-f]+"),
+    # The harness's output protocol checker fails on a record valid withdrawn without transfer.
+    unit_test("loop_checker_fires", "acg_tb_loop", LOOP_TB, LP + "test_loop_checker_fires.py",
+              "handset", expect_log=r"Assertion failed in \S*u_checker\S*loop_rec_valid_held"),
+    # The epoch-close-to-write-back target is the main configuration's (128 channels), at record
+    # assembly's rate and with the record drain slowed to half of it.
+    *[unit_test(f"loop_{t}", "acg_tb_loop", LOOP_TB, LP + f"test_loop_{t}.py", "handset",
+                timeout=900) for t in ("latency", "latency_slow_drain")],
 ]
 
 # ==== Group-correlator acquisition (acg_acq) in its unit harness dv/tb/acq/acg_tb_acq.sv ====

@@ -78,6 +78,7 @@ class Channel:
         self.words = {0: (hz_word(chip_hz, fs), hz_word(carr_hz, fs))}
         self.host = {}             # epoch -> words of a host commit applied at its start
         self.periods_at = {}       # epoch -> epoch_periods from that epoch on
+        self.run_start = 0         # channel epoch at which the current run began
         self.theta = 0.0           # replica carrier phase (cycles)
         self.code = 0.0            # replica code phase (chips)
         self.n0 = 0
@@ -100,19 +101,31 @@ class Channel:
             return
         if "gen" in upd and int(upd["gen"]) != self.gen:
             return
-        target = int(upd["target_epoch"])
+        target = int(upd["target_epoch"]) + self.run_start
         if target in self.host:
             return                 # the host commit for the same boundary wins
-        if target - 1 in self.host and target - 1 > 0:
+        if target - 1 in self.host and target - 1 > self.run_start:
             return                 # computed before the commit at the previous boundary: stale
         if target < self.epoch:
             raise AssertionError(f"update for epoch {target} arrived after it started")
         self.words[target] = (int(upd["code_rate"]) & MASK32, int(upd["carr_rate"]) & MASK32)
 
+    def restart(self, code_word: int, carr_word: int) -> None:
+        """A START from the next epoch on: a new run generation, epoch index 0, the given
+        words (the replica's phases carry on: the signal is the same)."""
+        self.gen = (self.gen + 1) % 16
+        self.run_start = self.epoch
+        for k in [k for k in self.words if k > self.epoch]:
+            del self.words[k]     # updates of the stopped run never match the new run's epochs
+        self.words[self.epoch] = (int(code_word) & MASK32, int(carr_word) & MASK32)
+
     def host_commit(self, e: int, code_word: int, carr_word: int, epoch_periods=None) -> None:
         """A host shadow commit applied at the start of epoch e (flag shadow_host)."""
         self.host[e] = (int(code_word) & MASK32, int(carr_word) & MASK32)
         self.words[e] = self.host[e]
+        # A loop update already stored for the boundary after the commit is stale: the lane
+        # applies none there (one arriving later is dropped in apply_update).
+        self.words.pop(e + 1, None)
         if epoch_periods is not None:
             self.periods_at[e] = int(epoch_periods)
 
@@ -140,9 +153,10 @@ class Channel:
         acc_q = [int(max(-ACC_MAX, min(ACC_MAX, round(v.imag)))) for v in acc]
         theta_end = self.theta + r * n
         code_end = self.code + q * n
-        flags = FLAG_SHADOW_HOST if e in self.host and e > 0 else 0
+        flags = FLAG_SHADOW_HOST if e in self.host and e > self.run_start else 0
         out = {
-            "chan": self.chan, "gen": self.gen, "band": self.band, "epoch_idx": e & MASK32,
+            "chan": self.chan, "gen": self.gen, "band": self.band,
+            "epoch_idx": (e - self.run_start) & MASK32,
             "start_idx": self.n0, "end_idx": self.n0 + n, "flags": flags,
             "code_chip": int(code_end) % self.code_len,
             "code_frac": int((code_end % 1.0) * 2 ** 32) & MASK32,

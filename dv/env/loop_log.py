@@ -6,8 +6,8 @@ from pathlib import Path
 
 
 class LoopLog:
-    """Epochs taken (E), updates taken (U), stored-update pulses (S) and records taken (R), each
-    a list of dicts with the cycle, read incrementally from the log file."""
+    """Epochs taken (E: the lock_epoch_t, as epoch and lock dicts), updates taken (U) and records
+    taken (R), each a list of dicts with the cycle, read incrementally from the log file."""
 
     def __init__(self, types, path="loop_log.txt"):
         self.types = types
@@ -15,7 +15,6 @@ class LoopLog:
         self.offset = 0
         self.epochs = []
         self.updates = []
-        self.stored = []
         self.records = []
 
     def update(self) -> None:
@@ -30,13 +29,11 @@ class LoopLog:
             kind, *rest = line.split()
             cycle = int(rest[0])
             if kind == "E":
-                ep = self.types.epoch_dict(int(rest[2], 16))
-                self.epochs.append({"cycle": cycle, "lane": int(rest[1]), "epoch": ep})
+                ep, lk = self.types.lock_epoch_dict(int(rest[1], 16))
+                self.epochs.append({"cycle": cycle, "epoch": ep, "lock": lk})
             elif kind == "U":
                 self.updates.append({"cycle": cycle, "lane": int(rest[1]),
                                      "upd": self.types.upd_dict(int(rest[2], 16))})
-            elif kind == "S":
-                self.stored.append({"cycle": cycle, "lane": int(rest[1]), "chan": int(rest[2])})
             elif kind == "R":
                 self.records.append({"cycle": cycle, "rec": self.types.rec_dict(int(rest[1], 16))})
             else:

@@ -47,14 +47,21 @@ class LoopRegPort:
         return rsp["rdata"], bool(rsp["error"])
 
     async def checked(self, off, write, wdata=0, wstrb=None):
-        """An access whose answer must equal the register model's (the model acts too)."""
+        """An access whose answer must equal the register model's (the model acts too). A read
+        the model knows only in part (a state word not yet written since reset: None, or a
+        (value, mask) pair of its known bits) is compared where known."""
         if wstrb is None:
             wstrb = 0xF if write else 0
         got = await self.access(off, write, wdata, wstrb)
         want = self.model.access(off, write, wdata, wstrb)
         what = f"{'write' if write else 'read'} {off:#05x}"
-        if write:
+        if write or want[0] is None:
             assert got[1] == want[1], f"{what}: error {got[1]}, specification {want[1]}"
+        elif isinstance(want[0], tuple):
+            value, mask = want[0]
+            assert (got[0] & mask, got[1]) == (value, want[1]), \
+                f"{what}: ({got[0]:#x}, {got[1]}), specification {value:#x} in mask " \
+                f"{mask:#x}, {want[1]}"
         else:
             assert got == (want[0], want[1]), \
                 f"{what}: ({got[0]:#x}, {got[1]}), specification ({want[0]:#x}, {want[1]})"
@@ -80,21 +87,25 @@ class LoopRegPort:
         assert status == want, f"LOOP_CMD {word:#x}: status {status:#x}, specification {want:#x}"
         return status
 
-    async def write_channel(self, chan, prm, groups=(0, 1, 2, 3)):
-        """Staging registers from prm, then WRITE of the groups."""
+    async def write_channel(self, chan, prm, groups=(0, 1, 2, 3), timing=0, at_epoch=None):
+        """Staging registers from prm (and STG_AT_EPOCH when given), then WRITE of the groups
+        with the timing."""
         words = loop.staging_words(prm)
-        for off in loop.STAGING:
+        for off in loop.PARAM_STAGING:
             await self.checked(off, True, words[off])
-        await self.command(loop.cmd_word(loop.CMD_WRITE, chan, groups))
+        if at_epoch is not None:
+            await self.checked(loop.REG_STG_AT_EPOCH, True, at_epoch)
+        await self.command(loop.cmd_word(loop.CMD_WRITE, chan, groups, timing))
 
     async def write_coefs(self, sets: dict):
-        """sets: {set: seven (M, S) pairs}."""
-        for s, pairs in sets.items():
-            for k, (mant, shift) in enumerate(pairs, 1):
+        """sets: {set: (ten (M, S) pairs, mode bits)}."""
+        for s, (pairs, mode) in sets.items():
+            for k, (mant, shift) in enumerate(pairs):
                 await self.checked(loop.coef_reg(s, k), True, loop.pack_coef(mant, shift))
+            await self.checked(loop.mode_reg(s), True, mode)
 
     async def read_state(self, chan):
-        """READ command; returns LOOP_RB0..9 (each checked against the model)."""
+        """READ command; returns LOOP_RB0..15 (each checked against the model)."""
         await self.command(loop.cmd_word(loop.CMD_READ, chan))
         return [(await self.checked(loop.REG_LOOP_RB + 4 * k, False))[0]
                 for k in range(loop.LOOP_RB_WORDS)]

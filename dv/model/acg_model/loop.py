@@ -403,11 +403,16 @@ def _resolve_cfg(cfg) -> dict:
     return dict(cfg)
 
 
+STATE_FIELDS = ("bc", "bk", "p", "w", "a", "yp", "c", "thr", "rv", "q", "uc", "uk", "up", "s",
+                "full", "prev_sym_end")
+
+
 def new_state() -> dict:
-    """The per-channel state, invalid."""
-    return {"valid": 0, "known": False, "bc": 0, "bk": 0, "p": 0, "w": 0, "a": 0, "yp": 0,
-            "c": 0, "thr": 0, "rv": 0, "q": 0, "uc": 0, "uk": 0, "up": 0, "s": 0, "full": 0,
-            "prev_sym_end": 0, "sums": [0] * 6}
+    """The per-channel state after reset: invalid (a flop), the fields of the state RAM unknown
+    (None) until an epoch writes them."""
+    st = {f: None for f in STATE_FIELDS}
+    st.update(valid=0, known=False, sums=[None] * 6)
+    return st
 
 
 class LoopEngine:
@@ -666,16 +671,19 @@ class LoopEngine:
                 w = sat(w + scaled(nu, *coefs[K2], 16) + scaled(nf, *coefs[F2], 16), W_WIDTH)
                 a = sat(a + scaled(nu, *coefs[K3], 32) + scaled(nf, *coefs[F3], 32), A_WIDTH)
                 u1 = st["uc"] if st["up"] else int(ep["carr_rate"])
-                v1 = sat(wrap(u1 - bc - hc, 32), 24) * n
-                p2 = (p + w - v1) & MASK32
-                w2 = sat(w + (a >> 16), W_WIDTH)
-                pr = wrap((p2 + (1 << 15)) >> 16, 16)
-                pc = pr if pilot else half_cycle(pr)
-                v = sat(w2 + scaled(pc, *coefs[G], 16), W_WIDTH)
-                mw, sw = coefs[W]
-                fc = sat((sat(v >> 16, 24) * mw) >> sw, RATE_WIDTH)
-                trace.update(mh=mh, nu=nu, nf=nf, u1=u1, v1=v1, p2=p2, w2=w2, pr=pr, pc=pc,
-                             v=v)
+                trace.update(mh=mh, nu=nu, nf=nf, u1=u1)
+                if u1 is None:
+                    fc = None           # a hold update's words unknown (none since reset)
+                else:
+                    v1 = sat(wrap(u1 - bc - hc, 32), 24) * n
+                    p2 = (p + w - v1) & MASK32
+                    w2 = sat(w + (a >> 16), W_WIDTH)
+                    pr = wrap((p2 + (1 << 15)) >> 16, 16)
+                    pc = pr if pilot else half_cycle(pr)
+                    v = sat(w2 + scaled(pc, *coefs[G], 16), W_WIDTH)
+                    mw, sw = coefs[W]
+                    fc = sat((sat(v >> 16, 24) * mw) >> sw, RATE_WIDTH)
+                    trace.update(v1=v1, p2=p2, w2=w2, pr=pr, pc=pc, v=v)
             new.update(p=p, w=w, a=a, yp=yp, s=s, q=q_state)
 
         # Code filter.
@@ -688,7 +696,7 @@ class LoopEngine:
 
         # NCO words.
         carr_new = code_new = None
-        if init or meas:
+        if (init or meas) and fc is not None:
             bc = new["bc"]
             carr_new = wrap(bc + hc + fc, 32) & MASK32
             ka = ((hc + fc) * ratio) >> RATIO_FRAC_BITS
@@ -706,7 +714,7 @@ class LoopEngine:
                     raise LoopUnknown(f"channel {chan}: override words never written")
                 words = (int(prm["code_ovr"]) & MASK32, int(prm["carr_ovr"]) & MASK32)
             elif hold:
-                words = (st["uk"], st["uc"])
+                words = (st["uk"], st["uc"])        # None: no update written since reset
             else:
                 if not state_known:
                     raise LoopUnknown(f"channel {chan}: aiding or profile never written")
@@ -845,18 +853,27 @@ def readback_words(st: dict, pending=None) -> list[int]:
     channel's pending set (None when empty)."""
     pend_bit = 0 if pending is None else 1
     pend_timing = 0 if pending is None else pending["timing"]
-    rb0 = ((st["valid"] & 1) | (st["rv"] & 1) << 1 | (st["q"] & 3) << 2 | (st["up"] & 1) << 4
-           | (st["full"] & 1) << 5 | (st["prev_sym_end"] & 1) << 6 | pend_bit << 8
-           | (pend_timing & 3) << 9 | (st["thr"] & 0xFFFF) << 16)
+    if st["rv"] is None:
+        # Only the valid flag and the pending mark are known before an epoch wrote the state:
+        # RB0 is then given as (value, mask) of its known bits.
+        rb0 = ((st["valid"] & 1) | pend_bit << 8 | (pend_timing & 3) << 9, 0x701)
+    else:
+        rb0 = ((st["valid"] & 1) | (st["rv"] & 1) << 1 | (st["q"] & 3) << 2
+               | (st["up"] & 1) << 4 | (st["full"] & 1) << 5 | (st["prev_sym_end"] & 1) << 6
+               | pend_bit << 8 | (pend_timing & 3) << 9 | (st["thr"] & 0xFFFF) << 16)
 
     def split(value, width):
+        if value is None:
+            return [None, None]
         value = int(value)
         return [value & MASK32, _sext(value >> 32, width - 32)]
 
-    return [rb0, st["bc"] & MASK32, st["bk"] & MASK32, st["p"] & MASK32,
-            *split(st["w"], W_WIDTH), *split(st["a"], A_WIDTH), *split(st["yp"], YP_WIDTH),
-            *split(st["c"], C_WIDTH), st["uc"] & MASK32, st["uk"] & MASK32,
-            *split(st["s"], S_WIDTH)]
+    def word(value):
+        return None if value is None else int(value) & MASK32
+
+    return [rb0, word(st["bc"]), word(st["bk"]), word(st["p"]), *split(st["w"], W_WIDTH),
+            *split(st["a"], A_WIDTH), *split(st["yp"], YP_WIDTH), *split(st["c"], C_WIDTH),
+            word(st["uc"]), word(st["uk"]), *split(st["s"], S_WIDTH)]
 
 
 def state_from_readback(words) -> dict:

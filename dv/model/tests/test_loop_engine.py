@@ -162,7 +162,7 @@ def test_zero_prompt_has_no_angle():
         assert out["record"]["pll_disc"] == 0 and out["record"]["fll_disc"] == 0
 
 
-# ---- parameter switches ---------------------------------------------------------------------------
+# ---- parameter switches -------------------------------------------------------------------
 
 def test_switch_at_next_host_commit():
     eng = engine({loop.W: (32800, 11)})
@@ -224,7 +224,9 @@ def test_deferred_writes_accumulate_and_read_pending():
     assert regs.access(loop.REG_STG_SETS, False)[0] == 0
     regs.access(loop.REG_LOOP_CMD, True, loop.cmd_word(loop.CMD_READ, 3))
     rb0 = regs.access(loop.REG_LOOP_RB, False)[0]
-    assert (rb0 >> 8) & 1 == 1 and (rb0 >> 9) & 3 == loop.TIMING_COMMIT
+    assert isinstance(rb0, tuple), "no epoch has written the state: only some bits are known"
+    assert rb0[1] == 0x701 and (rb0[0] >> 8) & 1 == 1 and (rb0[0] >> 9) & 3 == 1
+    assert regs.access(loop.REG_LOOP_RB + 4, False)[0] is None
 
 
 # ---- profiles, long integration, FLL rule --------------------------------------------------------
@@ -384,7 +386,7 @@ def test_code_filter():
     assert out["update"]["code_rate"] == params.CODE_RATE_MAX
 
 
-# ---- register window ------------------------------------------------------------------------------
+# ---- register window ----------------------------------------------------------------------
 
 @pytest.mark.parametrize("cfg", ["handset", "wearable"])
 def test_register_window(cfg):

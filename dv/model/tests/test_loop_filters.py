@@ -228,7 +228,8 @@ def test_predictor_bit_exact_against_restatement():
                   bk=1 << 28, p=rng.getrandbits(32), w=rng.randrange(-2 ** 40, 2 ** 40),
                   a=rng.randrange(-2 ** 40, 2 ** 40), yp=rng.randrange(-2 ** 40, 2 ** 40),
                   thr=rng.randrange(-2 ** 15, 2 ** 15), rv=1, q=rng.choice([-1, 0, 1]),
-                  uc=rng.getrandbits(32), up=rng.randrange(2))
+                  uc=rng.getrandbits(32), up=rng.randrange(2), uk=0, c=0, s=0, full=0,
+                  prev_sym_end=0)
         eng.state[2] = dict(st)
         n = rng.choice([4092, 4093, 81840, 2 ** 22 + 5])
         carr = (st["bc"] + hc + rng.randrange(-2 ** 24, 2 ** 24)) & 0xFFFF_FFFF

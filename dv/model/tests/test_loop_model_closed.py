@@ -222,7 +222,10 @@ def test_aiding_across_reset_override_enable():
     run_float(ch_f, fl, epochs, events=events_f)
     for name, ch in (("model", ch_m), ("float", ch_f)):
         assert locked(ch, 1100, 1200), f"{name}: not locked before the events"
-        assert len(ch.branches(1100)) == 1, f"{name}: slip across the events"
+        # No slip while the loop runs; the phase is not tracked with the override on or the
+        # loop disabled, so each of those windows may end on another lock point.
+        for first, last in ((1100, 1500), (1650, 1900), (2050, epochs)):
+            assert len(ch.branches(first, last)) == 1, f"{name}: slip in {first} .. {last}"
         # The words include the phase corrections of the controller: judge 10-epoch means.
         f = ch.freq_errors(1190)
         worst = float(np.abs(np.convolve(f, np.ones(10) / 10.0, "valid")).max())

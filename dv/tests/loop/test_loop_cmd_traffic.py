@@ -3,7 +3,8 @@
 Twelve channels keep the engine busy (their lanes always have epochs to offer, the record
 sink is slow, so epochs are queued, in the pipeline and in the record buffer at every moment).
 Meanwhile the host issues WRITE commands that change channels' control, profile, aiding and
-override parameters, and RESET commands, on channels in the traffic. The specification: every
+override parameters (now, at the next host commit and at an epoch), READ_PENDING and RESET
+commands, on channels in the traffic. The specification: every
 command first lets the epochs in flight finish while new epochs wait, then acts in one cycle,
 so an epoch sees a channel's parameters and state entirely before or after the command. The
 test takes the epochs accepted up to two cycles after the command reached the engine as
@@ -12,7 +13,6 @@ the model applies the command between the two groups, and every record and updat
 """
 
 import pyuvm
-from cocotb.triggers import FallingEdge
 
 from acg_model import loop
 from loop_random import random_params, random_sets
@@ -57,12 +57,16 @@ class LoopCmdTrafficTest(LoopTestBase):
         rng = self.rng
         nb = self.cfg["num_bands"]
         chans = sorted(rng.sample(range(self.NC), min(12, self.NC)))
-        prm = {c: dict(random_params(rng, self.NF, nb), enable=1, override=0) for c in chans}
-        await self.program(random_sets(rng), prm)
+        sets_n = self.engine.loop_sets
+        prm = {c: dict(random_params(rng, self.NF, nb, sets_n), enable=1, override=0)
+               for c in chans}
+        await self.program(random_sets(rng, sets_n), prm)
         idx = {c: 0 for c in chans}
         for _ in range(4):
             for c in chans:
-                await self.push(self.random_epoch(c, idx[c], bits=rng.choice([16, 24, 31])))
+                await self.push(self.random_epoch(c, idx[c], self.random_flags(),
+                                                  bits=rng.choice([16, 24, 31])),
+                                self.random_lock())
                 idx[c] += 1
         await self.release()
         windows = []
@@ -70,7 +74,9 @@ class LoopCmdTrafficTest(LoopTestBase):
             # Keep the queues full.
             while int(self.dut.queued_o.value) - int(self.dut.epochs_taken_o.value) < 24:
                 c = rng.choice(chans)
-                await self.push(self.random_epoch(c, idx[c], bits=rng.choice([16, 24, 31])))
+                await self.push(self.random_epoch(c, idx[c], self.random_flags(),
+                                                  bits=rng.choice([16, 24, 31])),
+                                self.random_lock())
                 idx[c] += 1
             c = rng.choice(chans)
             if n % 4 == 3:
@@ -79,13 +85,19 @@ class LoopCmdTrafficTest(LoopTestBase):
                     lambda c=c: self.engine.reset_state(c)))
                 continue
             # The band stays: the queued epochs carry the channel's band.
-            new = dict(random_params(rng, self.NF, nb), band=self.engine.params[c]["band"])
+            new = dict(random_params(rng, self.NF, nb, sets_n),
+                       band=self.engine.params[c]["band"])
             groups = rng.choice([(0,), (1,), (2,), (3,), (0, 2), (0, 1, 2, 3)])
+            timing = rng.choice([loop.TIMING_NOW, loop.TIMING_COMMIT, loop.TIMING_EPOCH])
+            at = (idx[c] + rng.randrange(-3, 6)) & 0xFFFF_FFFF
             values = {f: new[f] for g in groups for f in loop.GROUP_FIELDS[g]}
+            staging = loop.staging_words(new)
+            staging[loop.REG_STG_AT_EPOCH] = at
             windows.append(await self.command_in_traffic(
-                loop.cmd_word(loop.CMD_WRITE, c, groups),
-                lambda c=c, v=values, g=set(groups): self.engine.write_params(c, v, g),
-                loop.staging_words(new)))
+                loop.cmd_word(loop.CMD_WRITE, c, groups, timing),
+                lambda c=c, v=values, g=set(groups), t=timing, a=at:
+                    self.engine.write_params(c, v, g, t, a),
+                staging))
         await self.drain(300_000)
         for t_req, t_busy in windows:
             during = [e for e in self.log.epochs if t_req + 2 < e["cycle"] < t_busy]

@@ -1,52 +1,65 @@
-"""acg_loop: closed-loop pull-in of one channel with a data-bit change during the PLL pull-in.
+"""acg_loop: closed-loop pull-in from +-400 Hz and half a chip, through tracking to the long
+coherent integration, with the profiles driven by the lock results.
 
-The channel sky of dv/env/loop_sky.py (GPS L1 C/A, 40 Hz, 0.3 cycle and 0.2 chip off at the
-start) is correlated epoch by epoch with the NCO words the design writes back, applied at the
-boundary the timing contract names (the update from epoch e at e+2). The pull-in profile runs
-the FLL alone, an FLL-assisted PLL from epoch n1 and a narrow PLL from n2, Costas (pilot = 0),
-with a data-bit change 5 epochs into the PLL pull-in. Checks: every record and update
-bit-exact against the model; no Costas slip (from n1 on the phase error stays near one lock
-point, multiples of half a cycle), lock at the end (phase within 0.02 cycle of the lock point,
-code error within 0.05 chip), and the update of each epoch written before the epoch two
-boundaries later would need it.
+Two channels on GPS L1 C/A signals at 40 dB-Hz with random data bits and code Doppler, started
++400 Hz and -400 Hz off a 2,500 Hz Doppler and half a chip off (the requirement's pull-in range
+of at least +-400 Hz at 1 ms epochs as the unit page states it, beyond the data-safe FLL's
++-250 Hz), run in closed loop through the design: each epoch's accumulators are formed at the
+accumulator level (dv/env/loop_channel.py) with the NCO words the design wrote, applied two
+boundaries after their epoch. The lock results are driven directly: the phase lock detectors
+of the thesis on the prompts (pull-in until the pessimistic lock, then tracking), bit
+synchronization from epoch 1300 with the symbol ends at the true bit edges (then the long
+integration over 20 ms bits with its hold updates). The unit page's recommended profiles, on
+random distinct sets. Checks: every record and update bit-exact against the model; both
+channels locked on one Costas point at the end (phase error below 0.05 cycle rms over the last
+300 epochs, code error below 0.05 chip), in the long profile, the carrier within 1 Hz of the
+truth.
 """
 
+import numpy as np
 import pyuvm
 
 from acg_model import loop
-from env import loop_sky
+from env import loop_profiles as lp
+from env.loop_channel import LockSource
 from loop_test_base import LoopTestBase
 
-EPOCHS = 420
-FLIP = loop_sky.PULLIN_N1 + 5
+EPOCHS = 1800
+SYNC = 1300
+DOPPLER = 2500.0
 
 
 @pyuvm.test()
 class LoopPullinTest(LoopTestBase):
-    MAX_CYCLES = 600_000
+    MAX_CYCLES = 3_000_000
 
     async def run_phase(self):
         self.raise_objection()
         await self.reset()
-        chan = self.rng.randrange(self.NC)
-        fingers = tuple(self.rng.sample(range(self.NF), 3))
-        sets = tuple(self.rng.sample(range(loop.LOOP_SETS), 3))
-        prm = loop_sky.pullin_params(loop, pilot=0, fingers=fingers, sets=sets)
-        await self.program(loop_sky.pullin_coef_sets(loop, sets), {chan: prm})
-        sky = loop_sky.pullin_sky(seed=9, flip_epoch=FLIP, num_fingers=self.NF, fingers=fingers)
+        sets = self.distinct_sets()
+        chans = self.rng.sample(range(self.NC), 2)
+        await self.port.write_coefs(lp.recommended_sets(loop, sets))
+        runs = []
+        for chan, offset in zip(chans, (400.0, -400.0)):
+            await self.port.write_channel(chan, lp.channel_params(loop, sets=sets))
+            ch = self.sky_channel(chan, cn0=40, doppler=DOPPLER + offset, carr_hz=DOPPLER,
+                                  chip_doppler=DOPPLER, seed=7 + chan)
+            runs.append((ch, LockSource(bit_sync_from=SYNC)))
         await self.release()
-        for e in range(EPOCHS):
-            await self.push(sky.next_epoch(chan))
-            await self.wait_count(self.dut.rec_count_o, e + 1, 2000)
-            await self.wait_count(self.dut.upd_count_o, e + 1, 2000)
-            self.check()
-            ups = [u["upd"] for u in self.log.updates if u["upd"]["chan"] == chan]
-            assert len(ups) == e + 1, f"epoch {e}: {len(ups)} updates"
-            sky.apply_update(ups[-1])
+        await self.closed_loop(runs, EPOCHS)
         self.final()
-        branches, tail, final, tau = loop_sky.slip_report(sky, loop_sky.PULLIN_N1)
-        self.logger.info(f"lock points from epoch {loop_sky.PULLIN_N1} on: {branches}; phase "
-                         f"error at the end {tail:.4f} cycle, code error {tau:.4f} chip")
-        assert branches == [final], f"Costas slip after the data-bit change: {branches}"
-        assert tail < 0.02 and abs(tau) < 0.05, (tail, tau)
+        for (ch, _src), offset in zip(runs, (400.0, -400.0)):
+            be = ch.branch_errors(EPOCHS - 300)
+            rms = float(np.sqrt(np.mean(be ** 2)))
+            tau = float(np.abs(ch.code_errors(EPOCHS - 300)).max())
+            fe = float(np.mean(ch.freq_errors(EPOCHS - 300)))
+            prof = [r[2]["trace"]["profile"] for r in self.sb.results if r[0]["chan"] == ch.chan]
+            self.logger.info(f"channel {ch.chan} from {offset:+.0f} Hz: lock points "
+                             f"{sorted(ch.branches(EPOCHS - 300))}, phase {rms:.4f} cycle rms, "
+                             f"code {tau:.4f} chip, carrier {fe:+.2f} Hz, first tracking epoch "
+                             f"{prof.index('track') if 'track' in prof else None}")
+            assert len(ch.branches(EPOCHS - 300)) == 1 and rms < 0.05, \
+                f"channel {ch.chan} ({offset:+.0f} Hz) not locked at the end"
+            assert tau < 0.05 and abs(fe) < 1.0
+            assert prof[-1] == "long", f"channel {ch.chan} ends in profile {prof[-1]}"
         self.drop_objection()

@@ -1,13 +1,16 @@
-"""acg_loop: random epochs of many channels on every lane, bit-exact against the model.
+"""acg_loop: random epochs of many channels, bit-exact against the model.
 
-Random coefficient sets and channel parameters (Costas and pilot, finger maps, pull-in
-profiles, aiding, override, enable), 24 rounds of one epoch per channel with random
-accumulators from zero to full scale (the prompt normalization, the CORDIC over the whole
-circle, the FLL and the DLL ratio), random flags (partial, shadow_host, overrun) and epoch-index
-gaps (no FLL reference). Between rounds some channels get new parameters or a RESET, and one
-coefficient set changes (with READBACK, two channels are also read back with READ, the state
-in LOOP_RB against the model's). Every record (epoch unchanged, discriminators, band) and every
-update must equal the model's.
+Random coefficient sets and modes (wide FLL, coherent symbols) and channel parameters (Costas
+and pilot, finger maps, the three profile sets and the lock selection, signed aiding ratios,
+aiding, override, enable), 24 rounds of one epoch per channel with random accumulators from
+zero to full scale (the prompt normalization, the CORDIC over the whole circle, the FLL and the
+DLL ratio), random sample counts (the 2^22 - 1 limit among them), random flags (partial,
+shadow_host, late_update, overrun) and epoch-index gaps, and random lock results (lock states
+that select every profile, symbol ends that make long and hold epochs, false-lock corrections).
+Between rounds some channels get new parameters (now, at the next host commit or at an epoch),
+one gets a RESET, and one coefficient set changes (with READBACK, two channels are also read
+back with READ, the state in LOOP_RB against the model's). Every record (epoch unchanged,
+discriminators, band, lock results) and every update must equal the model's.
 """
 
 import pyuvm
@@ -30,10 +33,11 @@ class LoopRandomTest(LoopTestBase):
         await self.reset()
         rng = self.rng
         nb = self.cfg["num_bands"]
+        sets_n = self.engine.loop_sets
         n = min(self.CHANNELS, self.NC)
         chans = sorted(rng.sample(range(self.NC), n))
-        prm = {c: random_params(rng, self.NF, nb) for c in chans}
-        await self.program(random_sets(rng, self.SATURATING), prm)
+        prm = {c: random_params(rng, self.NF, nb, sets_n) for c in chans}
+        await self.program(random_sets(rng, sets_n, self.SATURATING), prm)
         idx = {c: rng.choice([0, 0, rng.getrandbits(32)]) for c in chans}
         await self.release()
         for rnd in range(ROUNDS):
@@ -43,22 +47,29 @@ class LoopRandomTest(LoopTestBase):
                 if rng.random() < 0.06:
                     idx[c] += 2                      # a missed epoch: no FLL reference
                 ep = self.random_epoch(c, idx[c], self.random_flags(idx[c] == 0))
-                await self.push(ep)
+                await self.push(ep, self.random_lock())
                 idx[c] += 1
             await self.drain()
             if rnd % 4 == 3:
                 for c in rng.sample(chans, 3):
-                    prm[c] = random_params(rng, self.NF, nb)
+                    prm[c] = random_params(rng, self.NF, nb, sets_n)
                     groups = rng.choice([(0,), (1, 2), (0, 1, 2, 3)])
-                    await self.port.write_channel(c, prm[c], groups)
+                    timing = rng.choice([loop.TIMING_NOW, loop.TIMING_NOW, loop.TIMING_COMMIT,
+                                         loop.TIMING_EPOCH])
+                    at = (idx[c] + rng.randrange(-2, 4)) & 0xFFFF_FFFF
+                    await self.port.write_channel(c, prm[c], groups, timing,
+                                                  at if timing == loop.TIMING_EPOCH else None)
                 c = rng.choice(chans)
                 await self.port.command(loop.cmd_word(loop.CMD_RESET, c))
                 for c in rng.sample(chans, 2):
                     if self.READBACK:
                         await self.port.read_state(c)
-                s = rng.randrange(loop.LOOP_SETS)
-                await self.port.write_coefs({s: random_sets(rng, self.SATURATING)[s]})
+                        await self.port.command(loop.cmd_word(loop.CMD_READ_PENDING, c))
+                        for off in loop.STAGING:
+                            await self.port.checked(off, False)
+                s = rng.randrange(sets_n)
+                await self.port.write_coefs({s: random_sets(rng, sets_n, self.SATURATING)[s]})
         self.final()
-        for reg in (loop.REG_LOOP_EPOCHS, loop.REG_LOOP_UPDATES):
+        for reg in (loop.REG_LOOP_EPOCHS, loop.REG_LOOP_UPDATES, loop.REG_LOOP_SWITCHES):
             await self.port.checked(reg, False)
         self.drop_objection()

@@ -1,6 +1,9 @@
-"""acg_loop: the random traffic of test_loop_random with READ commands between rounds; the
-state in LOOP_RB0..9 (valid, FLL reference, epoch count, base words, A, V, C) must equal the
-model's after random epochs, parameter changes and RESET commands."""
+"""acg_loop: the random traffic of test_loop_random with READ and READ_PENDING commands between
+rounds; the state in LOOP_RB0..15 (valid, FLL reference and quarter, update and symbol flags,
+the pending mark and timing, base words, the predictor p, w, a, yp, the code integrator C, the
+last update's words, the symbol sum s) and the staging registers after READ_PENDING must equal
+the model's after random epochs, parameter changes (deferred ones among them) and RESET
+commands."""
 
 import pyuvm
 

@@ -1,10 +1,11 @@
 """Proves that the loop scoreboard fires: the random traffic of test_loop_random, with the
-model's copy of one coefficient (k = 5 of every set, the proportional phase term) one unit
-larger than the design's. The first update that uses it must be reported as a mismatch (the
-runner checks the message)."""
+model's copy of one coefficient (W of every set, the conversion of the commanded advance into
+NCO words) one unit larger than the design's. The first update that uses it must be reported
+as a mismatch (the runner checks the message)."""
 
 import pyuvm
 
+from acg_model import loop
 from test_loop_random import LoopRandomTest
 
 
@@ -14,6 +15,6 @@ class LoopSbFiresTest(LoopRandomTest):
 
     async def program(self, sets, channels):
         await super().program(sets, channels)
-        for s in range(8):
-            mant, shift = self.engine.coefs[s][4]
-            self.engine.coefs[s][4] = (mant + 1 if mant < 0xFFFF else mant - 1, shift)
+        for s in range(self.engine.loop_sets):
+            mant, shift = self.engine.coefs[s][loop.W]
+            self.engine.coefs[s][loop.W] = (mant + 1 if mant < 0xFFFF else mant - 1, shift)
