@@ -18,6 +18,7 @@ class ResetTracker:
     def __init__(self, resets):
         self.resets = list(resets)
         self.last_assert_ps = -1
+        self.last_assert_of = {id(rst): -1 for rst in self.resets}
         self.assert_count = 0
         self._listeners = []
         self._tasks = []
@@ -29,9 +30,11 @@ class ResetTracker:
         self._tasks = [cocotb.start_soon(self._watch(rst)) for rst in self.resets]
         return self
 
-    def voids(self, observed_ps: int, edge_ps: int) -> bool:
-        """True when a reset asserted after observed_ps and strictly before edge_ps."""
-        return observed_ps < self.last_assert_ps < edge_ps
+    def voids(self, observed_ps: int, edge_ps: int, rst=None) -> bool:
+        """True when a reset (rst alone if given) asserted after observed_ps and strictly
+        before edge_ps."""
+        last = self.last_assert_ps if rst is None else self.last_assert_of.get(id(rst), -1)
+        return observed_ps < last < edge_ps
 
     def any_low(self) -> bool:
         """True while any of the tracked resets is asserted."""
@@ -42,6 +45,7 @@ class ResetTracker:
             await FallingEdge(rst)
             await ReadOnly()
             self.last_assert_ps = get_sim_time("ps")
+            self.last_assert_of[id(rst)] = self.last_assert_ps
             self.assert_count += 1
             for fn in self._listeners:
                 fn()

@@ -12,7 +12,8 @@ class StreamEnv(uvm_env):
     """Source agent on the input, sink driver on the output, a monitor on each, a scoreboard.
 
     ConfigDB entries: "src_if" and "dst_if" (StreamIf), optional "tracker" (ResetTracker, whose
-    assertions flush the scoreboard). The input monitor feeds the scoreboard's expected words,
+    assertions flush the scoreboard) and optional "reset_window" (CrossingResetWindow, which
+    flushes it instead, at the end of the other side's window). The input monitor feeds the scoreboard's expected words,
     the output monitor its actual words and checks the output's valid/ready rule.
     """
 
@@ -35,5 +36,11 @@ class StreamEnv(uvm_env):
             tracker = self.cdb_get("tracker")
         except UVMConfigItemNotFound:  # no reset under traffic in this test
             tracker = None
-        if tracker is not None:
+        try:
+            window = self.cdb_get("reset_window")
+        except UVMConfigItemNotFound:  # no one-sided reset of a crossing in this test
+            window = None
+        if window is not None:
+            window.flush = self.scoreboard.flush
+        elif tracker is not None:
             tracker.add_listener(self.scoreboard.flush)

@@ -18,7 +18,10 @@ class StreamMonitor(uvm_component):
     current cycle from that check (a flush that the test applied at the last edge).
 
     Configuration: if_key (attribute, set by the parent) names the ConfigDB entry of the
-    StreamIf; the ConfigDB entry "tracker" is an optional ResetTracker.
+    StreamIf; the ConfigDB entry "tracker" is an optional ResetTracker. With the optional entry
+    "reset_window" (a CrossingResetWindow, the two sides of a crossing) a transfer is voided
+    only by an assertion of the port's own reset, and valid may fall without a handshake only
+    at the destination edges the window allows after a reset of the other side.
     """
 
     def __init__(self, name, parent):
@@ -27,6 +30,7 @@ class StreamMonitor(uvm_component):
         self.if_key = "src_if"
         self.iface = None
         self.tracker = None
+        self.window = None
         self.check_hold = False
         self.cycle = 0
         self.count = 0
@@ -42,6 +46,10 @@ class StreamMonitor(uvm_component):
             self.tracker = self.cdb_get("tracker")
         except UVMConfigItemNotFound:  # no reset under traffic in this test
             self.tracker = None
+        try:
+            self.window = self.cdb_get("reset_window")
+        except UVMConfigItemNotFound:  # no one-sided reset of a crossing in this test
+            self.window = None
 
     def _error(self, msg):
         self.errors.append(msg)
@@ -56,7 +64,8 @@ class StreamMonitor(uvm_component):
             await RisingEdge(port.clk)
             self.cycle += 1
             edge_ps = get_sim_time("ps")
-            voided = self.tracker is not None and self.tracker.voids(observed_ps, edge_ps)
+            own = port.rst_n if self.window is not None else None
+            voided = self.tracker is not None and self.tracker.voids(observed_ps, edge_ps, own)
             if pending is not None and not voided:
                 item = StreamItem("observed", pending)
                 item.cycle = self.cycle
@@ -71,7 +80,10 @@ class StreamMonitor(uvm_component):
             if not int(port.rst_n.value):
                 stalled = None
                 continue
-            if self.tracker is not None and self.tracker.any_low():
+            if self.window is not None:
+                if self.window.drop_allowed():
+                    stalled = None
+            elif self.tracker is not None and self.tracker.any_low():
                 stalled = None
             if self._drop_allowed:
                 self._drop_allowed = False

@@ -7,6 +7,7 @@ import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from pyuvm import ConfigDB
 
+from sim.crossing_reset_window import CrossingResetWindow
 from sim.reset_tracker import ResetTracker
 from sim.torn_word_checker import TornWordChecker
 from test_cdc_bundle_random import CdcBundleRandomTest
@@ -37,12 +38,18 @@ class CdcBundleResetTest(CdcBundleRandomTest):
     def configure(self):
         self.tracker = ResetTracker([self.src_if.rst_n, self.dst_if.rst_n])
         ConfigDB().set(None, "*", "tracker", self.tracker)
+        # Stages of the clear handshake: the plusarg where the harness takes one, else the
+        # cells' default of 2.
+        stages = int(cocotb.plusargs.get("stages", 2))
+        self.window = CrossingResetWindow(self.src_if, self.dst_if, stages, None)
+        ConfigDB().set(None, "*", "reset_window", self.window)
         self.resets = {"input": 0, "output": 0}
         self.src_ps = int(cocotb.plusargs["src_clk_period_ps"])
         self.dst_ps = int(cocotb.plusargs["dst_clk_period_ps"])
 
     async def reset(self):
         self.tracker.start()
+        self.window.start()
         await super().reset()
 
     def start_checks(self):

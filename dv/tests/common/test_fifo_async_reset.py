@@ -2,11 +2,13 @@
 
 import random
 
+import cocotb
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from pyuvm import ConfigDB
 
 from fifo_async_test_base import FifoAsyncTestBase
+from sim.crossing_reset_window import CrossingResetWindow
 from sim.reset_tracker import ResetTracker
 
 
@@ -32,10 +34,16 @@ class FifoAsyncResetTest(FifoAsyncTestBase):
     def configure(self):
         self.tracker = ResetTracker([self.src_if.rst_n, self.dst_if.rst_n])
         ConfigDB().set(None, "*", "tracker", self.tracker)
+        # Stages of the clear handshake: the plusarg where the harness takes one, else the
+        # cells' default of 2.
+        stages = int(cocotb.plusargs.get("stages", 2))
+        self.window = CrossingResetWindow(self.src_if, self.dst_if, stages, None)
+        ConfigDB().set(None, "*", "reset_window", self.window)
         self.resets = {"input": 0, "output": 0}
 
     async def reset(self):
         self.tracker.start()
+        self.window.start()
         await super().reset()
 
     async def traffic_hook(self, phase_index):
