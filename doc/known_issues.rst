@@ -31,31 +31,27 @@ Features not yet built
 Failing tests
 -------------
 
-- Reset tests of the crossing cells, scoreboard rule out of date: ``cdc_bundle_reset_*``,
-  ``fifo_async_reset_torn_*`` and ``fifo_async_reset_d16_sample_to_core`` drop every word in
-  flight at a reset assertion and let a destination valid fall only while a reset is low (the
-  rule of the common cells page before the clear handshake). The page now lets the other side
-  deliver complete words for ``Stages`` to ``Stages + 1`` of its edges after the assertion and
-  clear at its own edge, possibly after the release; run on the RTL of the clear-handshake
-  change (working state just before its commit), they failed on a spurious word (bundle,
-  scoreboard), a valid dropped with no reset low (FIFO, stream monitor) and words of the earlier
-  run (FIFO at depth 16); the torn-word check did not fire in those runs. The scoreboard and
-  monitor must take the new window; the existing ``fifo_async_reset_*`` tests share them and
-  were not re-run. None of these was run against the design before the fixes (commit
-  ``23d75e2``): that run was lost before its builds finished.
-  test: cdc_bundle_reset_core_to_sample
-  test: cdc_bundle_reset_sample_to_core
-  test: cdc_bundle_reset_rand_a
-  test: fifo_async_reset_torn_core_to_sample
-  test: fifo_async_reset_torn_sample_to_core
-  test: fifo_async_reset_torn_rand_b
-  test: fifo_async_reset_torn_d16_sample_to_core
-  test: fifo_async_reset_d16_sample_to_core
-- Tests written and not yet run (the simulation builds did not finish on the loaded machine):
-  ``pulse_sync_reset_*`` (its first version failed on a test error, since fixed),
-  ``sbuf_boundary``, ``sbuf_boundary_w``, ``fe_restart_burst``, ``fe_w_restart_burst``,
-  ``top_port_reset_wearable``; none of them has been shown to fail on the design before the
-  fixes yet.
+- Sample-path tests not shown to pass on the current tree (no failure of the design seen in
+  them): the simulation builds of ``top_port_reset_wearable`` (``acg_tb_top``, wearable) and
+  ``fe_w_restart_burst`` (``acg_tb_frontend``, wearable) were stopped by signal 15 from outside
+  the run on the loaded machine (memory full) before they finished, so neither test ran.
+  test: top_port_reset_wearable
+  test: fe_w_restart_burst
+- ``pulse_sync_reset_core_to_sample``: the test still voids a pulse sent before a reset at the
+  assertion (the rule before the clear handshake); the design gives ``dst_pulse_o`` at
+  201,614 ps for a pulse sent at 172,302 ps, after the reset at 190,913 ps, which the reset-
+  crossing rule of :doc:`common_cells` allows for ``Stages + 1`` destination edges. Test out of
+  date with the page (its check was not updated). test: pulse_sync_reset_core_to_sample
+- ``pulse_sync_reset_sample_to_core``: the design's assertion ``src_pulse_not_busy``
+  (``acg_pulse_sync``) fails at 2,108,000 ps: a source pulse while ``src_busy_o`` is high.
+  Whether the test's source ignored busy around a reset or busy fell early was not analysed.
+  test: pulse_sync_reset_sample_to_core
+- Sample-path tests that do not show their fault on the design before the fixes (commit
+  ``23d75e2``, the tests of the current tree): ``sbuf_boundary_w`` (sample-buffer boundary)
+  and ``fe_w_restart_burst`` (run-generation aliasing) pass there, so they do not reproduce the
+  faults they were written for; ``top_port_reset_wearable`` (port reset) was not run there.
+  The crossing-cell tests do show theirs there (see :doc:`testplan`, "Crossing cells under
+  reset, sample-path restarts").
 - ``acq_busy_short_w``: 80.8 % of the job cycles against the 90 % target, with 24 jobs of 3
   to 10 blocks, on the RTL with three job contexts and the speculative start (commit
   ``6de3deb``) as before it (``af45bf1``): every job's cycles but the first's (137, from the

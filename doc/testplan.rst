@@ -140,8 +140,41 @@ Crossing cells under reset, sample-path restarts
   the band stops, WR_IDX stops, the channel enters ChanOverrun with IRQ_RAW bit 1 and
   ``irq_error_o``.
 
-Status: written; the runs and the checks against the design before the fixes are listed in
-:doc:`known_issues`.
+Scoreboard and monitor of the FIFO and bundle reset tests (``fifo_async_reset*``,
+``cdc_bundle_reset_*``), after the reset-crossing rule of :doc:`common_cells`: a transfer is
+voided only by its own side's reset; after a reset of one side the other side may still
+deliver (or accept) for ``Stages + 1`` of its own edges after the assertion, and the expected
+words are dropped at that edge (``dv/sim/crossing_reset_window.py``); a destination valid may
+fall without a handshake only at the ``Stages``-th or ``(Stages + 1)``-th destination edge
+after a source reset assertion, or with its own reset low.
+
+Run on the current tree (commit of the scoreboard change, wearable where the test has a
+configuration):
+
+* passed: ``fifo_async_reset_core_to_sample``, ``fifo_async_reset_sample_to_core``,
+  ``fifo_async_reset_bus_to_core``, ``fifo_async_reset_rand_b``,
+  ``fifo_async_reset_torn_core_to_sample``, ``fifo_async_reset_torn_sample_to_core``,
+  ``fifo_async_reset_torn_rand_b``, ``fifo_async_reset_d16_sample_to_core``,
+  ``fifo_async_reset_torn_d16_sample_to_core``, ``cdc_bundle_reset_core_to_sample``,
+  ``cdc_bundle_reset_sample_to_core``, ``cdc_bundle_reset_rand_a`` (12 of 12).
+* run on the current tree before the scoreboard change: passed ``pulse_sync_reset_rand_b``,
+  ``sbuf_boundary``, ``sbuf_boundary_w``, ``fe_restart_burst``,
+  ``fifo_async_random_d16_sample_to_core``; failed ``pulse_sync_reset_core_to_sample`` and
+  ``pulse_sync_reset_sample_to_core`` (listed in :doc:`known_issues`); the FIFO and bundle
+  reset tests failed there on the earlier rule (then re-run as above).
+* not run (builds stopped from outside the run, memory full): ``top_port_reset_wearable``,
+  ``fe_w_restart_burst``; not run for lack of time: ``top_band_words_*``,
+  ``fifo_async_random_d16_sample_to_core``, the other crossing-cell, ``sbuf_*`` and ``fe_*``
+  tests.
+
+Run on the design before the fixes (commit ``23d75e2``) with the tests of the current tree
+before the scoreboard change: ``fifo_async_reset_torn_sample_to_core`` fails on the
+consumer-flop check (at 1,758,571 ps, between destination edges, valid 1 to 0 with the word
+0x2fcc changing to 0xe5b8: one-sided reset torn word), ``cdc_bundle_reset_sample_to_core``
+likewise (at 905,384 ps, valid 1 to 0, word 0xb846 to 0x0); ``sbuf_boundary_w`` and
+``fe_w_restart_burst`` pass there (they do not show the sample-buffer boundary and
+run-generation aliasing faults); ``top_port_reset_wearable`` (port reset) and the pulse
+synchronizer tests were not run there.
 
 Sample buffer (``acg_sbuf``)
 ----------------------------
