@@ -182,33 +182,26 @@ def ring_regs(cfg: dict) -> list[Reg]:
     return regs
 
 
-LOOP_STAGING_MASKS = {
-    lm.REG_STG_CTRL: 0x0000_777F,
-    lm.REG_STG_SETS: 0x0000_0777,
-    lm.REG_STG_PULLIN: MASK32,
-    lm.REG_STG_RATIO: 0x000F_FFFF,
-    lm.REG_STG_CARR_AID: MASK32,
-    lm.REG_STG_CODE_AID: MASK32,
-    lm.REG_STG_CARR_OVR: MASK32,
-    lm.REG_STG_CODE_OVR: MASK32,
-}
-
-
 def loop_regs(cfg: dict) -> list[Reg]:
+    """The loop window (the tracking-loop unit page, "Register window"), from the model's
+    constants."""
     base = lm.LOOP_WINDOW
     regs = [Reg("LOOP_CMD", base + lm.REG_LOOP_CMD, CMD),
             Reg("LOOP_CMD_STATUS", base + lm.REG_LOOP_CMD_STATUS, RO, 0)]
-    for off, mask in LOOP_STAGING_MASKS.items():
+    for off in lm.STAGING:
         reset = lm.STG_CTRL_RESET if off == lm.REG_STG_CTRL else 0
-        regs.append(Reg(f"LOOP_STG_{off:#05x}", base + off, RW, reset, MASK32, mask))
+        regs.append(Reg(f"LOOP_STG_{off:#05x}", base + off, RW, reset, MASK32,
+                        lm.STAGING_MASKS.get(off, MASK32)))
     for k in range(lm.LOOP_RB_WORDS):
         regs.append(Reg(f"LOOP_RB{k}", base + lm.REG_LOOP_RB + 4 * k, RO, 0))
     regs.append(Reg("LOOP_EPOCHS", base + lm.REG_LOOP_EPOCHS, RO, 0))
     regs.append(Reg("LOOP_UPDATES", base + lm.REG_LOOP_UPDATES, RO, 0))
-    for s in range(lm.LOOP_SETS):
-        for k in range(1, lm.NUM_COEFS + 1):
+    regs.append(Reg("LOOP_SWITCHES", base + lm.REG_LOOP_SWITCHES, RO, 0))
+    for s in range(lm.SETS_PER_BAND * cfg["num_bands"]):
+        for k in range(lm.NUM_COEFS):
             regs.append(Reg(f"COEF[{s}][{k}]", base + lm.coef_reg(s, k), RW, 0, MASK32,
                             0x003F_FFFF))
+        regs.append(Reg(f"SET_MODE[{s}]", base + lm.mode_reg(s), RW, 0, MASK32, 0x3))
     return regs
 
 
@@ -238,8 +231,9 @@ def unmapped(cfg: dict) -> dict[str, list[int]]:
         "perf": [0x06008, 0x0600C, 0x06030, 0x06FFC],
         "ring": [dr.reg(0, 0x2C), dr.reg(0, 0x3C), dr.reg(2, 0x2C), dr.reg(3, 0),
                  dr.reg(3, dr.CTRL), 0x08FFC],
-        "loop": [lm.LOOP_WINDOW + off for off in (0x008, 0x00C, 0x030, 0x03C, 0x068, 0x07C,
-                                                  0x088, 0x0FC, 0x11C, 0x200, 0xFFC)],
+        "loop": [lm.LOOP_WINDOW + off for off in (
+            0x008, 0x00C, 0x018, 0x034, 0x03C, 0x08C, 0x0FC, lm.mode_reg(0) + 4,
+            lm.coef_reg(0, 0) + 0x3C, lm.coef_reg(lm.SETS_PER_BAND * bands, 0), 0xFFC)],
         "unlisted": [0x07000, 0x07FFC, 0x09000, 0x09FFC, 0x0B000, 0x0D000, 0x10000, 0x80000,
                      0xFF000, 0xFFFFC],
     }

@@ -129,7 +129,7 @@ class TopQChannelQuiescedTest(RegsTestBase):
                    0x31),
                   ("RING_CTRL disable", dr.reg(0, dr.CTRL), dr.ctrl_value(3, 2, False),
                    0xFFFF_1F00),
-                  ("LOOP STG_PULLIN", lm.LOOP_WINDOW + lm.REG_STG_PULLIN, 0x0014_000A,
+                  ("LOOP STG_AT_EPOCH", lm.LOOP_WINDOW + lm.REG_STG_AT_EPOCH, 0x0014_000A,
                    0xFFFF_FFFF)]
         for name, addr, value, mask in writes:
             await self.expect_write(addr, value, OKAY, f"Q_STOPPED: {name}")

@@ -32,7 +32,7 @@ RW_PROBES = {
     "mcode": rm.MCODE_ADDR,
     "perf": rm.PERF_CTRL,
     "ring": 0x08000 + 0x00,
-    "loop": lm.LOOP_WINDOW + lm.REG_STG_PULLIN,
+    "loop": lm.LOOP_WINDOW + lm.REG_STG_AT_EPOCH,
 }
 RO_PROBES = {"ident": rm.ID, "ring": 0x08010, "loop": lm.LOOP_WINDOW + lm.REG_LOOP_EPOCHS}
 

@@ -164,8 +164,10 @@ class TopRegsWindowsTest(RegsTestBase):
         return {"enable": rng.getrandbits(1), "override": rng.getrandbits(1),
                 "pilot": rng.getrandbits(1), "band": rng.getrandbits(1),
                 "fe": rng.randrange(nf), "fp": rng.randrange(nf), "fl": rng.randrange(nf),
-                "set0": rng.getrandbits(3), "set1": rng.getrandbits(3), "set2": rng.getrandbits(3),
-                "n1": rng.getrandbits(16), "n2": rng.getrandbits(16), "ratio": rng.getrandbits(20),
+                "lock_sel": rng.getrandbits(1),
+                "set_pull": rng.randrange(4 * self.cfg["num_bands"]),
+                "set_track": rng.randrange(4 * self.cfg["num_bands"]),
+                "set_long": rng.randrange(4 * self.cfg["num_bands"]), "ratio": rng.getrandbits(20),
                 "carr_aid": rng.getrandbits(32), "code_aid": rng.getrandbits(32),
                 "carr_ovr": rng.getrandbits(32), "code_ovr": rng.getrandbits(32)}
 
@@ -190,7 +192,7 @@ class TopRegsWindowsTest(RegsTestBase):
         await self.loop_command(lm.cmd_word(lm.CMD_READ, chan))
         for off, word in words.items():
             got = await self.expect_read(base + off, OKAY, f"staging {off:#x}")
-            want = word & rs.LOOP_STAGING_MASKS[off]
+            want = word & lm.STAGING_MASKS.get(off, 0xFFFF_FFFF)
             assert got == want, f"loop staging {off:#05x} after READ of channel {chan}: " \
                 f"{got:#x}, WRITE stored {want:#x}"
         self.report(f"loop window: WRITE then READ of channel {chan} returned every group")
