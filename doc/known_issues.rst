@@ -355,10 +355,11 @@ Verification gaps
   the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle, the
   lock-change interrupt (unit not built).
 - The loop engine's unit tests, harness and reference model follow the time-shared engine's page
-  (:doc:`testplan`); the top-level tests that program the loop engine still use the earlier
-  register window and model calls (for instance ``top_open_loop_wearable`` and
-  ``top_regs_windows_wearable`` stop on the model's removed ``carrier_coefs`` and
-  ``REG_STG_PULLIN``) and fail until they are updated.
+  (:doc:`testplan`); the register-map tests (``top_regs_*``) take the new loop window from the
+  model but were not run since (two wearable ``acg_top`` builds were stopped by a signal from
+  outside the run); the top-level tracking tests that program the loop engine through
+  ``dv/env/top_track_base.py`` still use the earlier model calls (``carrier_coefs``) and fail
+  until that chain follows the new engine.
 - The new loop unit tests were run against the earlier engine (commit ``c48d8ca``, behind an
   adapter of the new ports, outside the suite) and all failed there, but at their first write
   of the new coefficient registers (for instance 0x11C, 0x19C, 0x200 answered SLVERR), before
