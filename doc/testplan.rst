@@ -653,10 +653,15 @@ loop; the inverted front end with the ratio's sign right and wrong; the false-lo
 What was run (loop engine), on the RTL of commit ``5444362``: the loop model self-checks above
 (pytest: every one passes but the expected failure; ``FIGURE loop_pullin_range 450 Hz target
 >=400``), and every ``loop_*`` test of both configurations. Passed: ``loop_reset_traffic_w``,
-``loop_latency`` (``FIGURE loop_latency 1072 cycles target <=1500``), ``loop_sb_fires`` and
-``loop_checker_fires``. The others fail on the first update or read that differs from the model
-(:doc:`known_issues`); ``loop_latency_slow_drain`` printed ``FIGURE loop_latency_slow_drain
-1992 cycles target <=1500``. Each of the new tests was also run against the earlier engine
+``loop_regs_w``, ``loop_latency`` (``FIGURE loop_latency 1072 cycles target <=1500``),
+``loop_sb_fires`` and ``loop_checker_fires``. The others fail on the first update or read that
+differs from the model (:doc:`known_issues`; most on the design's handling of coefficient shifts
+below 16); ``loop_latency_slow_drain`` printed ``FIGURE loop_latency_slow_drain 1992 cycles
+target <=1500``. Outside the suite, the handset tests were run again with every T16 and T32
+coefficient at a shift of 16 or more (G = 1 as (65535, 16)): ``loop_random``,
+``loop_saturation``, ``loop_backpressure``, ``loop_reset_traffic``, ``loop_regs`` and every
+closed-loop test passed there; ``loop_readback`` and ``loop_cmd_traffic`` still failed
+(:doc:`known_issues`). Each of the new tests was also run against the earlier engine
 (commit ``c48d8ca``) behind an adapter of the new ports and failed there.
 
 Lock, C/N0 and bit-sync unit (``acg_lock``)
