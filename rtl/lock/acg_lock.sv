@@ -2,15 +2,15 @@
 // updates the channel's lock detectors, C/N0 estimate, bit or symbol synchronization, symbols
 // and false-lock detector, and hands the epoch with its lock_info_t to the loop engine.
 //
-// Function: a four-phase frame; in phase 0 a round-robin choice among the lanes whose epoch is
-// eligible (its channel has no epoch in the unit, the epoch buffer has room, no command waits,
-// the output does not hold the buffer's read word) reads the channel's parameters; in phase 1
-// (offset t = 0) the epoch is taken (epoch_ready_o), written into the epoch buffer and its
-// prompt enters the fixed-latency pipeline of acg_lock_front, acg_lock_srch and acg_lock_cn0.
-// At t = 21 the results are written into the channel's output word and LOCK_STAT. The oldest
-// completed epoch is read from the buffer in phase 2, its output word in phase 3, and offered
-// on out_o from phase 0 until taken.
-// Latency: LockLatency (27) cycles from the intake to out_valid_o with the output free; one epoch
+// Function: a four-phase frame; in phase 3 (t = -1) a round-robin choice among the lanes whose
+// epoch is eligible (its channel has no epoch in the unit, the epoch buffer has room, no command
+// waits, the output does not hold the buffer's read word) reads the channel's PC word; in phase 0
+// (t = 0) the epoch is taken (epoch_ready_o), written into the epoch buffer, its prompt passed to
+// the fixed-latency pipeline of acg_lock_front, acg_lock_cn0 and acg_lock_srch, and at t = 1 its
+// flags are decided. At t = 17 the results are written into the channel's CN word and LOCK_STAT.
+// The oldest completed epoch is read from the buffer in phase 1, its CN word and symbol word in
+// phase 2, and it is offered on out_o from phase 3 until taken.
+// Latency: LockLatency (19) cycles from the intake to out_valid_o with the output free; one epoch
 // per four cycles.
 // Handshakes: epoch_valid_i/epoch_ready_o per lane (ready registered, one pulse per taken
 // epoch); out_valid_o/out_ready_i (valid and payload held until taken); register window pulses.
@@ -55,40 +55,85 @@ module acg_lock #(
   localparam int unsigned LaneWidth = (NL > 1) ? $clog2(NL) : 1;
   localparam int unsigned BufAddrWidth = $clog2(EpochDepth);
   localparam int unsigned CountWidthBuf = BufAddrWidth + 1;
-  localparam int unsigned HistWords = NC * LenMax;
-  localparam int unsigned HistAddrWidth = $clog2(HistWords);
   localparam int unsigned EpochBits = $bits(epoch_out_t);
-  localparam int unsigned NumCopies = 6;  // channel copies at t = 0, 4, .., 20
+  localparam int unsigned PcWords = state_words(NC, $bits(lock_pc_t));
+  localparam int unsigned PcAddrWidth = $clog2(PcWords);
+  localparam int unsigned CnWords = state_words(NC, $bits(acg_pkg::lock_info_t));
+  localparam int unsigned CnAddrWidth = $clog2(CnWords);
+  localparam int unsigned LpWords = state_words(NC, $bits(lock_lp_t));
+  localparam int unsigned LpAddrWidth = $clog2(LpWords);
+  localparam logic [EpochCntWidth-1:0] EpochCntMax = '1;
+  localparam logic [Cn0Width-1:0] Cn0Max = '1;
   localparam int unsigned T0 = 0;
+  localparam int unsigned T1 = 1;
+  localparam int unsigned T2 = 2;
+  localparam int unsigned T5 = 5;
+  localparam int unsigned T8 = 8;
+  localparam int unsigned T9 = 9;
   localparam int unsigned T13 = 13;
   localparam int unsigned T15 = 15;
-  localparam int unsigned T21 = TDone;
 
   typedef logic [ChanWidth-1:0] chan_t;
   typedef logic [LaneWidth-1:0] lane_t;
   typedef logic [BufAddrWidth-1:0] buf_addr_t;
   typedef logic [CountWidthBuf-1:0] buf_cnt_t;
-  typedef logic [HistAddrWidth-1:0] haddr_t;
+  typedef logic [PcAddrWidth-1:0] pc_addr_t;
+  typedef logic [CnAddrWidth-1:0] cn_addr_t;
+  typedef logic [LpAddrWidth-1:0] lp_addr_t;
+  typedef logic [LenWidth-1:0] len_t;
+  typedef logic [EpochCntWidth-1:0] ecnt_t;
   typedef logic [1:0] phase_t;
+  typedef logic signed [DbWidth-1:0] db_t;
+
+  // bitlen(L - 1): the right shift of the symbol soft value.
+  function automatic logic [2:0] soft_shift(len_t len_m1);
+    logic [2:0] result;
+    result = '0;
+    for (int unsigned b = 0; b < LenWidth; b++) begin
+      if (len_m1[b]) begin
+        result = 3'(b + 1);
+      end
+    end
+    return result;
+  endfunction
+
+  // The control counters before an epoch: the stored ones, or the restart values (a code-timed
+  // channel starts at its symbol offset).
+  function automatic lock_ct_t ct_before(lock_pc_t pc, logic rst);
+    lock_ct_t ct;
+    ct = pc.ct;
+    if (rst) begin
+      ct    = '0;
+      ct.sp = (pc.par.mode == LockModeCode) ? pc.par.sym_ofs : '0;
+    end
+    return ct;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Frame phase and the schedule (vld[t]: an epoch is at offset t)
+  // Frame phase and the schedule: frame f holds the epoch at offsets 4 f .. 4 f + 3
   // ---------------------------------------------------------------------------------------------
   phase_t                  phase_q;
-  logic   [NumOffsets-1:0] vld_d;
-  logic   [NumOffsets-1:0] vld_q;
+  logic   [ NumFrames-1:0] frame_q;
+  logic   [ NumFrames-1:0] frame_d;
   logic   [NumOffsets-1:0] vld;
   logic                    ph_choose;
-  logic                    ph_intake;
-  logic                    ph_buf_read;
-  logic                    ph_out_read;
+  logic                    choose;
 
   `ACG_FF(phase_q, phase_q + phase_t'(1), '0, clk_i, rst_ni)
 
-  assign ph_choose   = (phase_q == phase_t'(PhaseIntake - 1));
-  assign ph_intake   = (phase_q == phase_t'(PhaseIntake));
-  assign ph_buf_read = (phase_q == phase_t'(PhaseOutRead));
-  assign ph_out_read = (phase_q == phase_t'(PhaseOutRead + 1));
+  assign ph_choose = (phase_q == phase_t'(PhaseChoose));
+
+  always_comb begin : schedule
+    frame_d = frame_q;
+    if (ph_choose) begin
+      frame_d = {frame_q[NumFrames-2:0], choose};
+    end
+    for (int unsigned t = 0; t < NumOffsets; t++) begin
+      vld[t] = frame_q[t/FrameCycles] && (phase_q == phase_t'(t % FrameCycles));
+    end
+  end
+
+  `ACG_FF(frame_q, frame_d, '0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
   // Registers, commands, per-channel flags
@@ -96,21 +141,21 @@ module acg_lock #(
   lock_glob_t                     glob;
   logic                           block;
   logic                           cmd_busy;
-  logic                           pipe_empty;
+  logic                           cmd_act_ok;
   logic                           cmd_wr;
   logic                           cmd_mark;
   logic                           cmd_rd;
   chan_t                          cmd_chan;
   lock_par_t                      cmd_par;
-  lock_ct_t                       cmd_ct;
-  lock_pl_t                       cmd_pl;
-  lock_sr_t                       cmd_sr;
-  lock_cs_t                       cmd_cs;
-  lock_par_t                      par_rd_data;
+  lock_pc_t                       pc_rdata;
+  lock_fr_t                       fr_rdata;
+  lock_sr_t                       sr_rdata;
+  acg_pkg::lock_info_t            cn_rdata;
   logic                           rd_marked_q;
   logic                           stat_valid;
   chan_t                          stat_chan;
   acg_pkg::lock_status_t          stat;
+  logic                  [NC-1:0] stat_code_lock;
   logic                           taken;
 
   logic                  [NC-1:0] written_d;
@@ -125,38 +170,38 @@ module acg_lock #(
     .reg_req_t(reg_req_t),
     .reg_rsp_t(reg_rsp_t)
   ) u_regs (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .reg_req_valid_i(reg_req_valid_i),
-    .reg_req_i      (reg_req_i),
-    .reg_rsp_valid_o(reg_rsp_valid_o),
-    .reg_rsp_o      (reg_rsp_o),
-    .glob_o         (glob),
-    .block_o        (block),
-    .busy_o         (cmd_busy),
-    .pipe_empty_i   (pipe_empty),
-    .cmd_wr_o       (cmd_wr),
-    .cmd_mark_o     (cmd_mark),
-    .cmd_rd_o       (cmd_rd),
-    .cmd_chan_o     (cmd_chan),
-    .cmd_par_o      (cmd_par),
-    .rd_par_i       (par_rd_data),
-    .rd_ct_i        (cmd_ct),
-    .rd_pl_i        (cmd_pl),
-    .rd_sr_i        (cmd_sr),
-    .rd_cs_i        (cmd_cs),
-    .rd_marked_i    (rd_marked_q),
-    .epoch_taken_i  (taken),
-    .stat_valid_i   (stat_valid),
-    .stat_chan_i    (stat_chan),
-    .stat_i         (stat),
-    .evt_lock_o     (evt_lock_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .reg_req_valid_i (reg_req_valid_i),
+    .reg_req_i       (reg_req_i),
+    .reg_rsp_valid_o (reg_rsp_valid_o),
+    .reg_rsp_o       (reg_rsp_o),
+    .glob_o          (glob),
+    .block_o         (block),
+    .busy_o          (cmd_busy),
+    .act_ok_i        (cmd_act_ok),
+    .cmd_wr_o        (cmd_wr),
+    .cmd_mark_o      (cmd_mark),
+    .cmd_rd_o        (cmd_rd),
+    .cmd_chan_o      (cmd_chan),
+    .cmd_par_o       (cmd_par),
+    .rd_pc_i         (pc_rdata),
+    .rd_fr_i         (fr_rdata),
+    .rd_sr_i         (sr_rdata),
+    .rd_cn0_i        (cn_rdata.cn0),
+    .rd_marked_i     (rd_marked_q),
+    .epoch_taken_i   (taken),
+    .stat_valid_i    (stat_valid),
+    .stat_chan_i     (stat_chan),
+    .stat_i          (stat),
+    .stat_code_lock_o(stat_code_lock),
+    .evt_lock_o      (evt_lock_o)
   );
 
   `ACG_FF(rd_marked_q, mark_q[cmd_chan], 1'b1, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
-  // Intake: choice in phase 0, parameters read, epoch taken in phase 1
+  // Intake: choice in phase 3 (PC and SR words read), epoch taken in phase 0 (t = 0)
   // ---------------------------------------------------------------------------------------------
   buf_cnt_t            count_q;
   buf_cnt_t            count_d;
@@ -167,12 +212,13 @@ module acg_lock #(
   logic                out_hold;
   logic                out_taken;
   logic       [NL-1:0] eligible;
-  logic                choose;
   lane_t               pick;
   lane_t               last_q;
-  logic                sel_q;
   lane_t               sel_lane_q;
+  logic                sel_q;
   epoch_out_t          sel_epoch;
+  chan_t               pick_chan;
+  chan_t               sel_chan;
 
   always_comb begin : intake_choice
     for (int unsigned l = 0; l < NL; l++) begin
@@ -187,12 +233,15 @@ module acg_lock #(
         pick = lane_t'((32'(last_q) + n) % NL);
       end
     end
+    pick_chan = epoch_i[pick].chan;
   end
 
   `ACG_FFL(sel_lane_q, pick, choose, '0, clk_i, rst_ni)
   `ACG_FFL(last_q, pick, choose, '0, clk_i, rst_ni)
 
+  assign sel_q     = vld[T0];
   assign sel_epoch = epoch_i[sel_lane_q];
+  assign sel_chan  = sel_epoch.chan;
   assign taken     = sel_q;
 
   always_comb begin : intake_ready
@@ -202,432 +251,410 @@ module acg_lock #(
     end
   end
 
-  // Parameter RAM: read in phase 0 (intake), at t = 13 (C/N0 offset, correction word) and by a
-  // READ command; written by WRITE.
-  logic  par_rd;
-  chan_t par_rd_addr;
-  chan_t chan_copy_q [NumCopies];
+  // ---------------------------------------------------------------------------------------------
+  // PC RAM (parameters and control counters): read at the choice (defined t = 0..2), written at
+  // t = 2; WRITE and READ commands. LP RAM (copies of cn0_ofs and corr, written by WRITE): read at
+  // t = 15 (defined t = 16..19)
+  // ---------------------------------------------------------------------------------------------
+  lock_tag_t          tag_d;
+  lock_tag_t          tag1_q;
+  lock_tag_t          tag5_d;
+  lock_tag_t          tag5_q;
+  lock_tag_t          tag9_d;
+  lock_tag_t          tag9_q;
+  lock_tag_t          tag13_d;
+  lock_tag_t          tag13_q;
+  chan_t              chan0_q;
+  chan_t              chan1_q;
+  chan_t              chan5_q;
+  chan_t              chan9_q;
+  chan_t              chan13_q;
+  acg_pkg::chan_gen_t gen0_q;
+  logic               eidx0_q;
+  logic               rst0_q;
+  logic               pc_req;
+  logic               pc_we;
+  pc_addr_t           pc_addr;
+  lock_pc_t           pc_wdata;
+  lock_ct_t           ct_b2;
+  lock_ct_t           ct_next;
+  logic               lp_req;
+  lock_lp_t           lp_wdata;
+  lock_lp_t           lp_rdata;
 
-  always_comb begin : par_read_port
-    par_rd      = choose || vld[T13] || cmd_rd;
-    par_rd_addr = epoch_i[pick].chan;
-    if (vld[T13]) begin
-      par_rd_addr = chan_copy_q[3];
-    end else if (cmd_rd) begin
-      par_rd_addr = cmd_chan;
+  always_comb begin : ct_update
+    ct_b2       = ct_before(pc_rdata, tag1_q.rst);
+    ct_next     = ct_b2;
+    ct_next.gen = gen0_q;
+    ct_next.hp  = (ct_b2.hp == pc_rdata.par.win - len_t'(1)) ? '0 : ct_b2.hp + len_t'(1);
+    ct_next.k   = (ct_b2.k == EpochCntMax) ? ct_b2.k : ct_b2.k + ecnt_t'(1);
+    ct_next.bc  = (tag1_q.blk_end || tag1_q.sym_end) ? '0 : ct_b2.bc + len_t'(1);
+    ct_next.sp  = '0;
+    ct_next.sc  = '0;
+    if (tag1_q.sync_b && !tag1_q.sym_end) begin
+      ct_next.sp = ct_b2.sp + len_t'(1);
+      ct_next.sc = (ct_b2.sc == EpochCntMax) ? ct_b2.sc : ct_b2.sc + ecnt_t'(1);
     end
   end
 
-  acg_ram_2p #(
-    .Words    (NC),
-    .DataWidth($bits(lock_par_t))
-  ) u_par_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .rd_req_i (par_rd),
-    .rd_addr_i(par_rd_addr),
-    .rd_data_o(par_rd_data),
-    .wr_req_i (cmd_wr),
-    .wr_addr_i(cmd_chan),
-    .wr_data_i(cmd_par),
-    .wr_mask_i(1'b1)
+  always_comb begin : pc_port
+    pc_we        = (vld[T2] && tag1_q.en) || cmd_wr;
+    pc_req       = choose || pc_we || cmd_rd;
+    pc_addr      = pc_addr_t'(pick_chan);
+    pc_wdata.par = pc_rdata.par;
+    pc_wdata.ct  = ct_next;
+    if (cmd_wr) begin
+      pc_addr      = pc_addr_t'(cmd_chan);
+      pc_wdata.par = cmd_par;
+      pc_wdata.ct  = '0;
+    end else if (vld[T2]) begin
+      pc_addr = pc_addr_t'(chan1_q);
+    end else if (cmd_rd) begin
+      pc_addr = pc_addr_t'(cmd_chan);
+    end
+  end
+
+  acg_ram_1p #(
+    .Words    (PcWords),
+    .DataWidth($bits(lock_pc_t)),
+    .ReadHold (1'b0)
+  ) u_pc_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (pc_req),
+    .we_i   (pc_we),
+    .addr_i (pc_addr),
+    .wdata_i(pc_wdata),
+    .wmask_i(1'b1),
+    .rdata_o(pc_rdata)
   );
 
-  // Offset 0: the epoch's fields and parameters.
-  chan_t                     chan0_q;
-  acg_pkg::chan_gen_t        gen0_q;
-  logic                      eidx0_q;
-  logic signed        [31:0] acc_i0_q;
-  logic signed        [31:0] acc_q0_q;
-  lock_par_t                 par0_q;
-  logic                      en0_d;
-  logic                      en0_q;
-  logic                      mark0_q;
+  always_comb begin : lp_port
+    lp_req           = vld[T15] || cmd_wr;
+    lp_wdata.cn0_ofs = cmd_par.cn0_ofs;
+    lp_wdata.corr    = cmd_par.corr;
+  end
 
-  logic signed        [31:0] prompt_i;
-  logic signed        [31:0] prompt_q;
+  acg_ram_1p #(
+    .Words    (LpWords),
+    .DataWidth($bits(lock_lp_t)),
+    .ReadHold (1'b0)
+  ) u_lp_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (lp_req),
+    .we_i   (cmd_wr),
+    .addr_i (cmd_wr ? lp_addr_t'(cmd_chan) : lp_addr_t'(chan13_q)),
+    .wdata_i(lp_wdata),
+    .wmask_i(1'b1),
+    .rdata_o(lp_rdata)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // t = 0: restart decision, enable, the history index and the prompt finger; t = 1: symbol
+  // timing (the SR word read at t = 0) and the flags of the epoch
+  // ---------------------------------------------------------------------------------------------
+  logic               sr_sync;
+  len_t               sr_edge;
+  lock_ct_t           ct_b0;
+  lock_ct_t           ct_b1;
+  logic               en0;
+  logic               rst0;
+  logic               eidx0;
+  logic               mode_search;
+  logic               mode_code;
+  len_t               lm1;
+  logic signed [31:0] fp_acc_re;
+  logic signed [31:0] fp_acc_im;
+
+  always_comb begin : intake_decision
+    eidx0 = (sel_epoch.epoch_idx == '0);
+    rst0  = mark_q[sel_chan] || eidx0 || (sel_epoch.gen != pc_rdata.ct.gen);
+    en0   = written_q[sel_chan] && pc_rdata.par.enable;
+    ct_b0 = ct_before(pc_rdata, rst0);
+  end
 
   // The prompt finger (a WRITE refuses fp >= NF; an unwritten channel is not enabled).
   always_comb begin : prompt_select
-    prompt_i = '0;
-    prompt_q = '0;
+    fp_acc_re = '0;
+    fp_acc_im = '0;
     for (int unsigned f = 0; f < NF; f++) begin
-      if (32'(par_rd_data.fp) == f) begin
-        prompt_i = sel_epoch.acc_i[f];
-        prompt_q = sel_epoch.acc_q[f];
+      if (32'(pc_rdata.par.fp) == f) begin
+        fp_acc_re = sel_epoch.acc_i[f];
+        fp_acc_im = sel_epoch.acc_q[f];
       end
     end
   end
 
-  assign en0_d = written_q[sel_epoch.chan] && par_rd_data.enable;
-
-  `ACG_FFLNR(chan0_q, sel_epoch.chan, vld[T0], clk_i)
+  `ACG_FFLNR(chan0_q, sel_chan, vld[T0], clk_i)
   `ACG_FFLNR(gen0_q, sel_epoch.gen, vld[T0], clk_i)
-  `ACG_FFLNR(eidx0_q, sel_epoch.epoch_idx == '0, vld[T0], clk_i)
-  `ACG_FFLNR(acc_i0_q, prompt_i, vld[T0], clk_i)
-  `ACG_FFLNR(acc_q0_q, prompt_q, vld[T0], clk_i)
-  `ACG_FFLNR(par0_q, par_rd_data, vld[T0], clk_i)
-  `ACG_FFLNR(en0_q, en0_d, vld[T0], clk_i)
-  `ACG_FFLNR(mark0_q, mark_q[sel_epoch.chan], vld[T0], clk_i)
+  `ACG_FFLNR(eidx0_q, eidx0, vld[T0], clk_i)
+  `ACG_FFLNR(rst0_q, rst0, vld[T0], clk_i)
 
-  // Channel copies: copy i is loaded at t = 4 i and read at t = 4 i + 1 .. 4 i + 4.
-  for (genvar i = 0; i < NumCopies; i++) begin : gen_chan_copy
-    if (i == 0) begin : gen_first
-      assign chan_copy_q[0] = chan0_q;
-    end else begin : gen_next
-      `ACG_FFLNR(chan_copy_q[i], chan_copy_q[i-1], vld[4*i], clk_i)
+  always_comb begin : epoch_flags
+    mode_search  = (pc_rdata.par.mode == LockModeSearch);
+    mode_code    = (pc_rdata.par.mode == LockModeCode);
+    ct_b1        = ct_before(pc_rdata, rst0_q);
+    lm1          = pc_rdata.par.sym_len - len_t'(1);
+    tag_d        = '0;
+    tag_d.en     = written_q[chan0_q] && pc_rdata.par.enable;
+    tag_d.rst    = rst0_q;
+    tag_d.sync_b = rst0_q ? (mode_code && eidx0_q) : (sr_sync && (mode_search || mode_code));
+    if (mode_search) begin
+      tag_d.sym_end = tag_d.sync_b && (ct_b1.hp == (rst0_q ? '0 : sr_edge));
+    end else if (mode_code) begin
+      tag_d.sym_end = tag_d.sync_b && (ct_b1.sp == lm1);
     end
+    tag_d.sym_valid   = tag_d.sym_end && (ct_b1.sc == ecnt_t'(lm1));
+    tag_d.blk_end     = (ct_b1.bc == pc_rdata.par.win - len_t'(1));
+    tag_d.bc_zero     = (ct_b1.bc == '0);
+    tag_d.win_full    = (ct_b1.k >= ecnt_t'(pc_rdata.par.win));
+    tag_d.first_sym   = (ct_b1.sc == '0);
+    tag_d.active      = pc_rdata.par.fl_en && tag_d.sync_b;
+    tag_d.fl_auto     = pc_rdata.par.fl_auto;
+    tag_d.cl_b        = !rst0_q && stat_code_lock[chan0_q];
+    tag_d.srch_on     = mode_search && (ct_b1.k >= ecnt_t'(pc_rdata.par.sym_len));
+    tag_d.first_round = (ct_b1.k < ecnt_t'({pc_rdata.par.sym_len, 1'b0}));
+    tag_d.round_start = (ct_b1.hp == '0);
+    tag_d.round_end   = (ct_b1.hp == lm1);
+    tag_d.h           = ct_b1.hp;
+    tag_d.win         = pc_rdata.par.win;
+    tag_d.sshift      = soft_shift(lm1);
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Schedule and per-channel flags
+  // Flags and channel along the pipeline (loaded at t = 1, 5, 9, 13; each read in the four cycles
+  // after its load), with the results the stages add
   // ---------------------------------------------------------------------------------------------
-  always_comb begin : schedule_next
-    vld_d    = {vld_q[NumOffsets-2:0], 1'b0};
-    vld_d[0] = choose;
+  logic p_opt;
+  logic p_pess;
+  logic p_false_lock;
+  logic p_fll_corr;
+  logic p_corr_pos;
+  logic p_cnv;
+  logic cnv_q;
+  logic p_sync;
+
+  always_comb begin : tag_next
+    tag5_d            = tag1_q;
+    tag5_d.opt        = p_opt;
+    tag5_d.pess       = p_pess;
+    tag5_d.false_lock = p_false_lock;
+    tag5_d.fll_corr   = p_fll_corr;
+    tag5_d.corr_pos   = p_corr_pos;
+    tag9_d            = tag5_q;
+    tag9_d.cnv        = cnv_q;
+    tag13_d           = tag9_q;
+    tag13_d.sync      = p_sync;
   end
 
-  `ACG_FF(vld_q, vld_d, '0, clk_i, rst_ni)
-
-  // vld[0] is the intake cycle (the choice of the cycle before, registered).
-  assign vld        = vld_q;
-  assign sel_q      = vld_q[T0];
-  assign pipe_empty = (vld_q == '0) && !choose;
-
-  always_comb begin : channel_flags_next
-    written_d  = written_q;
-    mark_d     = mark_q;
-    inflight_d = inflight_q;
-    if (sel_q) begin
-      inflight_d[sel_epoch.chan] = 1'b1;
-      mark_d[sel_epoch.chan]     = !en0_d;
-    end
-    if (out_taken) begin
-      inflight_d[out_o.epoch.chan] = 1'b0;
-    end
-    if (cmd_mark) begin
-      mark_d[cmd_chan] = 1'b1;
-    end
-    if (cmd_wr) begin
-      written_d[cmd_chan] = 1'b1;
-    end
-  end
-
-  `ACG_FF(written_q, written_d, '0, clk_i, rst_ni)
-  `ACG_FF(mark_q, mark_d, '1, clk_i, rst_ni)
-  `ACG_FF(inflight_q, inflight_d, '0, clk_i, rst_ni)
+  `ACG_FFLNR(tag1_q, tag_d, vld[T1], clk_i)
+  `ACG_FFLNR(chan1_q, chan0_q, vld[T1], clk_i)
+  `ACG_FFLNR(tag5_q, tag5_d, vld[T5], clk_i)
+  `ACG_FFLNR(chan5_q, chan1_q, vld[T5], clk_i)
+  `ACG_FFLNR(cnv_q, p_cnv, vld[T8], clk_i)
+  `ACG_FFLNR(tag9_q, tag9_d, vld[T9], clk_i)
+  `ACG_FFLNR(chan9_q, chan5_q, vld[T9], clk_i)
+  `ACG_FFLNR(tag13_q, tag13_d, vld[T13], clk_i)
+  `ACG_FFLNR(chan13_q, chan9_q, vld[T13], clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // Pipeline
   // ---------------------------------------------------------------------------------------------
-  logic                                    sr_sync;
-  logic        [             LenWidth-1:0] sr_edge;
-  logic                                    f_hist_rd;
-  haddr_t                                  f_hist_rd_addr;
-  logic                                    f_hist_wr;
-  haddr_t                                  f_hist_wr_addr;
-  lock_hist_t                              f_hist_wr_data;
-  logic                                    s_hist_rd;
-  haddr_t                                  s_hist_rd_addr;
-  logic                                    s_hist_wr;
-  haddr_t                                  s_hist_wr_addr;
-  lock_hist_t                              s_hist_wr_data;
-  lock_hist_t                              hist_rd_data;
-  logic                                    p_rst;
-  logic                                    p_en;
-  haddr_t                                  p_haddr;
-  logic                                    p_srch_on;
-  logic                                    p_first_round;
-  logic                                    p_round_start;
-  logic                                    p_round_end;
-  logic        [             LenWidth-1:0] p_bin_idx;
-  logic                                    p_sync_b;
-  logic        [             LenWidth-1:0] p_edge_b;
-  logic                                    p_blk_end;
-  logic                                    p_sym_end;
-  logic                                    p_sym_valid;
-  logic                                    p_res_en;
-  logic signed [             SumWidth-1:0] p_si;
-  logic signed [             SumWidth-1:0] p_sq;
-  logic        [            WideWidth-1:0] p_w;
-  logic                                    p_sym_bit;
-  logic signed [acg_pkg::SymSoftWidth-1:0] p_sym_soft;
-  logic                                    p_opt;
-  logic                                    p_pess;
-  logic                                    p_false_lock;
-  logic                                    p_fll_corr;
-  logic                                    p_corr_pos;
-  logic        [             NbpWidth-1:0] p_nbp;
-  logic                                    p_sync;
-  logic        [             Cn0Width-1:0] p_cn0;
-  logic                                    p_cn0_valid;
-  logic                                    p_code_lock;
-  logic        [             Cn0Width-1:0] cn0_ofs15_q;
+  logic signed [ SumWidth-1:0] p_si;
+  logic signed [ SumWidth-1:0] p_sq;
+  logic        [WideWidth-1:0] p_w;
+  logic        [ BinWidth-1:0] p_e;
+  logic signed [  DbWidth-2:0] p_ldiff;
+  logic                        p_dpos;
+  logic                        p_ez;
+  logic                        out_cn_rd;
+  epoch_out_t                  buf_rdata;
+  lock_sym_t                   out_sym;
 
   acg_lock_front #(
     .Cfg(Cfg)
   ) u_front (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .vld_i         (vld),
-    .intake_chan_i (sel_epoch.chan),
-    .chan_i        (chan0_q),
-    .gen_i         (gen0_q),
-    .eidx0_i       (eidx0_q),
-    .acc_i_i       (acc_i0_q),
-    .acc_q_i       (acc_q0_q),
-    .par_i         (par0_q),
-    .en_i          (en0_q),
-    .mark_i        (mark0_q),
-    .glob_i        (glob),
-    .sr_sync_i     (sr_sync),
-    .sr_edge_i     (sr_edge),
-    .hist_rd_o     (f_hist_rd),
-    .hist_rd_addr_o(f_hist_rd_addr),
-    .hist_rd_data_i(hist_rd_data),
-    .hist_wr_o     (f_hist_wr),
-    .hist_wr_addr_o(f_hist_wr_addr),
-    .hist_wr_data_o(f_hist_wr_data),
-    .rst_o         (p_rst),
-    .en_o          (p_en),
-    .haddr_o       (p_haddr),
-    .srch_on_o     (p_srch_on),
-    .first_round_o (p_first_round),
-    .round_start_o (p_round_start),
-    .round_end_o   (p_round_end),
-    .bin_idx_o     (p_bin_idx),
-    .sync_b_o      (p_sync_b),
-    .edge_b_o      (p_edge_b),
-    .blk_end_o     (p_blk_end),
-    .sym_end_o     (p_sym_end),
-    .sym_valid_o   (p_sym_valid),
-    .res_en_o      (p_res_en),
-    .si_o          (p_si),
-    .sq_o          (p_sq),
-    .w_o           (p_w),
-    .sym_bit_o     (p_sym_bit),
-    .sym_soft_o    (p_sym_soft),
-    .opt_o         (p_opt),
-    .pess_o        (p_pess),
-    .false_lock_o  (p_false_lock),
-    .fll_corr_o    (p_fll_corr),
-    .corr_pos_o    (p_corr_pos),
-    .cmd_rd_i      (cmd_rd),
-    .cmd_chan_i    (cmd_chan),
-    .cmd_ct_o      (cmd_ct),
-    .cmd_pl_o      (cmd_pl)
-  );
-
-  acg_lock_srch #(
-    .Cfg(Cfg)
-  ) u_srch (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .vld_i         (vld),
-    .intake_chan_i (sel_epoch.chan),
-    .chan_t10_i    (chan_copy_q[2]),
-    .chan_t16_i    (chan_copy_q[3]),
-    .glob_i        (glob),
-    .rst_i         (p_rst),
-    .en_i          (p_en),
-    .haddr_i       (p_haddr),
-    .srch_on_i     (p_srch_on),
-    .first_round_i (p_first_round),
-    .round_start_i (p_round_start),
-    .round_end_i   (p_round_end),
-    .bin_idx_i     (p_bin_idx),
-    .sync_b_i      (p_sync_b),
-    .edge_b_i      (p_edge_b),
-    .nbp_i         (p_nbp),
-    .sr_sync_o     (sr_sync),
-    .sr_edge_o     (sr_edge),
-    .hist_rd_o     (s_hist_rd),
-    .hist_rd_addr_o(s_hist_rd_addr),
-    .hist_rd_data_i(hist_rd_data),
-    .hist_wr_o     (s_hist_wr),
-    .hist_wr_addr_o(s_hist_wr_addr),
-    .hist_wr_data_o(s_hist_wr_data),
-    .sync_o        (p_sync),
-    .cmd_rd_i      (cmd_rd),
-    .cmd_chan_i    (cmd_chan),
-    .cmd_sr_o      (cmd_sr)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .vld_i        (vld),
+    .glob_i       (glob),
+    .acc_i_i      (fp_acc_re),
+    .acc_q_i      (fp_acc_im),
+    .ps_i         (pc_rdata.par.ps),
+    .intake_chan_i(sel_chan),
+    .intake_h_i   (ct_b0.hp),
+    .tag_i        (tag_d),
+    .chan0_i      (chan0_q),
+    .tag1_i       (tag1_q),
+    .chan1_i      (chan1_q),
+    .chan5_i      (chan5_q),
+    .si_o         (p_si),
+    .sq_o         (p_sq),
+    .w_o          (p_w),
+    .opt_o        (p_opt),
+    .pess_o       (p_pess),
+    .false_lock_o (p_false_lock),
+    .fll_corr_o   (p_fll_corr),
+    .corr_pos_o   (p_corr_pos),
+    .out_rd_i     (out_cn_rd),
+    .out_chan_i   (buf_rdata.chan),
+    .out_sym_o    (out_sym),
+    .cmd_rd_i     (cmd_rd),
+    .cmd_chan_i   (cmd_chan),
+    .cmd_fr_o     (fr_rdata)
   );
 
   acg_lock_cn0 #(
     .Cfg(Cfg)
   ) u_cn0 (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .vld_i      (vld),
-    .chan_t10_i (chan_copy_q[2]),
-    .chan_t20_i (chan_copy_q[4]),
-    .glob_i     (glob),
-    .win_i      (par0_q.win),
-    .cn0_ofs_i  (cn0_ofs15_q),
-    .rst_i      (p_rst),
-    .en_i       (p_en),
-    .blk_end_i  (p_blk_end),
-    .si_i       (p_si),
-    .sq_i       (p_sq),
-    .w_i        (p_w),
-    .nbp_o      (p_nbp),
-    .cn0_o      (p_cn0),
-    .cn0_valid_o(p_cn0_valid),
-    .code_lock_o(p_code_lock),
-    .cmd_rd_i   (cmd_rd),
-    .cmd_chan_i (cmd_chan),
-    .cmd_cs_o   (cmd_cs)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .vld_i  (vld),
+    .glob_i (glob),
+    .tag1_i (tag1_q),
+    .tag5_i (tag5_q),
+    .chan5_i(chan5_q),
+    .si_i   (p_si),
+    .sq_i   (p_sq),
+    .w_i    (p_w),
+    .e_o    (p_e),
+    .cnv_o  (p_cnv),
+    .ldiff_o(p_ldiff),
+    .dpos_o (p_dpos),
+    .ez_o   (p_ez)
   );
 
-  // History and bin RAM: lane 0 written by acg_lock_front at t = 4, lane 1 by acg_lock_srch at
-  // t = 11; read at t = 3 and t = 8.
-  logic                       hist_rd;
-  haddr_t                     hist_rd_addr;
-  logic                       hist_wr;
-  haddr_t                     hist_wr_addr;
-  lock_hist_t                 hist_wr_data;
-  logic       [HistLanes-1:0] hist_wr_mask;
-
-  always_comb begin : hist_ports
-    hist_rd      = f_hist_rd || s_hist_rd;
-    hist_rd_addr = f_hist_rd ? f_hist_rd_addr : s_hist_rd_addr;
-    hist_wr      = f_hist_wr || s_hist_wr;
-    hist_wr_addr = f_hist_wr ? f_hist_wr_addr : s_hist_wr_addr;
-    hist_wr_data = f_hist_wr ? f_hist_wr_data : s_hist_wr_data;
-    hist_wr_mask = f_hist_wr ? 2'b01 : 2'b10;
-  end
-
-  acg_ram_2p #(
-    .Words    (HistWords),
-    .DataWidth($bits(lock_hist_t)),
-    .MaskWidth(HistLanes)
-  ) u_hist_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .rd_req_i (hist_rd),
-    .rd_addr_i(hist_rd_addr),
-    .rd_data_o(hist_rd_data),
-    .wr_req_i (hist_wr),
-    .wr_addr_i(hist_wr_addr),
-    .wr_data_i(hist_wr_data),
-    .wr_mask_i(hist_wr_mask)
+  acg_lock_srch #(
+    .Cfg(Cfg)
+  ) u_srch (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .vld_i        (vld),
+    .glob_i       (glob),
+    .intake_i     (vld[T0]),
+    .intake_chan_i(sel_chan),
+    .sr_sync_o    (sr_sync),
+    .sr_edge_o    (sr_edge),
+    .tag5_i       (tag5_q),
+    .chan5_i      (chan5_q),
+    .tag9_i       (tag9_q),
+    .chan9_i      (chan9_q),
+    .e_i          (p_e),
+    .sync_o       (p_sync),
+    .cmd_rd_i     (cmd_rd),
+    .cmd_chan_i   (cmd_chan),
+    .cmd_sr_o     (sr_rdata)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Result assembly: copies up to t = 21, the carrier correction from the second parameter read
+  // CN RAM (the channel's results of its last epoch, without the symbol fields): read at t = 15
+  // (cn0 before the epoch, defined t = 16..17), written at t = 17, read in phase 2 for the output
+  // and by a READ command
   // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    logic                                    en;
-    logic                                    sym_end;
-    logic                                    sym_valid;
-    logic                                    sym_bit;
-    logic signed [acg_pkg::SymSoftWidth-1:0] sym_soft;
-  } sym_copy_t;
+  logic                cn_req;
+  logic                cn_we;
+  cn_addr_t            cn_addr;
+  acg_pkg::lock_info_t info17;
 
-  typedef struct packed {
-    logic opt;
-    logic pess;
-    logic false_lock;
-    logic fll_corr;
-    logic corr_pos;
-  } lock_copy_t;
-
-  sym_copy_t          sym10_q;
-  sym_copy_t          sym14_q;
-  sym_copy_t          sym18_q;
-  lock_copy_t         lck13_q;
-  lock_copy_t         lck17_q;
-  logic               sync19_q;
-  logic signed [31:0] carr15_d;
-  logic signed [31:0] carr15_q;
-  logic signed [31:0] carr19_q;
-
-  `ACG_FFLNR(sym10_q, (sym_copy_t'{en: p_res_en, sym_end: p_sym_end, sym_valid: p_sym_valid,
-                                  sym_bit: p_sym_bit, sym_soft: p_sym_soft}), vld[10], clk_i)
-  `ACG_FFLNR(sym14_q, sym10_q, vld[14], clk_i)
-  `ACG_FFLNR(sym18_q, sym14_q, vld[18], clk_i)
-  `ACG_FFLNR(lck13_q, (lock_copy_t'{opt: p_opt, pess: p_pess, false_lock: p_false_lock,
-                                   fll_corr: p_fll_corr, corr_pos: p_corr_pos}), vld[T13], clk_i)
-  `ACG_FFLNR(lck17_q, lck13_q, vld[17], clk_i)
-  `ACG_FFLNR(sync19_q, p_sync, vld[19], clk_i)
-
-  // The parameter word of the t = 13 read is valid at t = 14..15.
-  always_comb begin : correction
-    carr15_d = '0;
-    if (lck13_q.fll_corr) begin
-      carr15_d = lck13_q.corr_pos ? par_rd_data.corr : -par_rd_data.corr;
+  always_comb begin : cn_port
+    cn_we   = vld[TResult];
+    cn_req  = vld[T15] || cn_we || out_cn_rd || cmd_rd;
+    cn_addr = cn_addr_t'(chan13_q);
+    if (out_cn_rd) begin
+      cn_addr = cn_addr_t'(buf_rdata.chan);
+    end else if (cmd_rd) begin
+      cn_addr = cn_addr_t'(cmd_chan);
     end
   end
 
-  `ACG_FFLNR(carr15_q, carr15_d, vld[T15], clk_i)
-  `ACG_FFLNR(cn0_ofs15_q, par_rd_data.cn0_ofs, vld[T15], clk_i)
-  `ACG_FFLNR(carr19_q, carr15_q, vld[19], clk_i)
+  acg_ram_1p #(
+    .Words    (CnWords),
+    .DataWidth($bits(acg_pkg::lock_info_t)),
+    .ReadHold (1'b0)
+  ) u_cn_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (cn_req),
+    .we_i   (cn_we),
+    .addr_i (cn_addr),
+    .wdata_i(info17),
+    .wmask_i(1'b1),
+    .rdata_o(cn_rdata)
+  );
 
-  // corr_pos is used at t = 15 from the first copy only.
-  logic unused_copy;
+  // t = 16: the C/N0 estimate (at a block end) or the one before the epoch.
+  logic [Cn0Width-1:0] cn0_d;
+  logic [Cn0Width-1:0] cn0_q;
+  db_t                 est;
 
-  assign unused_copy = lck17_q.corr_pos;
+  always_comb begin : estimate
+    est   = db_t'({2'b0, lp_rdata.cn0_ofs}) + db_t'(p_ldiff);
+    cn0_d = tag13_q.rst ? '0 : cn_rdata.cn0;
+    if (tag13_q.blk_end) begin
+      if (!p_dpos) begin
+        cn0_d = '0;
+      end else if (p_ez) begin
+        cn0_d = Cn0Max;
+      end else if (est < 0) begin
+        cn0_d = '0;
+      end else if (est > db_t'({2'b0, Cn0Max})) begin
+        cn0_d = Cn0Max;
+      end else begin
+        cn0_d = Cn0Width'(est);
+      end
+    end
+  end
 
-  // t = 21: output word, status and change bits.
-  acg_pkg::lock_info_t info21;
-  logic                out_wr;
+  `ACG_FFLNR(cn0_q, cn0_d, vld[TDone], clk_i)
 
+  // t = 17: the results and the correction word (LP word read at t = 15).
   always_comb begin : result_assembly
-    info21                   = '0;
-    info21.status.opt_lock   = lck17_q.opt;
-    info21.status.pess_lock  = lck17_q.pess;
-    info21.status.code_lock  = p_code_lock;
-    info21.status.cn0_valid  = p_cn0_valid;
-    info21.status.bit_sync   = sync19_q;
-    info21.status.false_lock = lck17_q.false_lock;
-    info21.cn0               = p_cn0;
-    info21.sym_end           = sym18_q.sym_end;
-    info21.sym_valid         = sym18_q.sym_valid;
-    info21.sym_bit           = sym18_q.sym_bit;
-    info21.sym_soft          = sym18_q.sym_soft;
-    info21.fll_corr          = lck17_q.fll_corr;
-    info21.carr_corr         = carr19_q;
-    if (!sym18_q.en) begin
-      info21 = '0;
+    info17                   = '0;
+    info17.status.opt_lock   = tag13_q.opt;
+    info17.status.pess_lock  = tag13_q.pess;
+    info17.status.code_lock  = tag13_q.cnv && (cn0_q >= glob.cl_thr);
+    info17.status.cn0_valid  = tag13_q.cnv;
+    info17.status.bit_sync   = tag13_q.sync;
+    info17.status.false_lock = tag13_q.false_lock;
+    info17.cn0               = cn0_q;
+    info17.fll_corr          = tag13_q.fll_corr;
+    if (tag13_q.fll_corr) begin
+      info17.carr_corr = tag13_q.corr_pos ? lp_rdata.corr : -lp_rdata.corr;
     end
-    out_wr     = vld[T21];
-    stat_valid = vld[T21];
-    stat_chan  = chan_copy_q[5];
-    stat       = info21.status;
+    if (!tag13_q.en) begin
+      info17 = '0;
+    end
+    stat_valid = vld[TResult];
+    stat_chan  = chan13_q;
+    stat       = info17.status;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Output words (per channel) and the epoch buffer
+  // Epoch buffer and output: the buffer read in phase 1, the CN and symbol words in phase 2,
+  // out_o from phase 3 (lock from the two read words, then from their copy) until taken
   // ---------------------------------------------------------------------------------------------
   logic                out_seq_q;
   logic                out_valid_q;
+  logic                out_fresh_q;
   logic                buf_read;
   logic                buf_req;
-  epoch_out_t          buf_rdata;
   acg_pkg::lock_info_t out_info;
+  acg_pkg::lock_info_t out_info_q;
 
-  acg_ram_2p #(
-    .Words    (NC),
-    .DataWidth($bits(acg_pkg::lock_info_t))
-  ) u_out_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .rd_req_i (out_seq_q),
-    .rd_addr_i(buf_rdata.chan),
-    .rd_data_o(out_info),
-    .wr_req_i (out_wr),
-    .wr_addr_i(stat_chan),
-    .wr_data_i(info21),
-    .wr_mask_i(1'b1)
-  );
-
-  // The buffer's read word must stay stable while offered: no write from its read until the
-  // output is taken (the intake condition above).
+  // The buffer's read word must stay stable while offered: no write until the output is taken
+  // (the intake condition above).
   always_comb begin : output_sequence
-    out_hold  = out_seq_q || out_valid_q;
-    out_taken = out_valid_q && out_ready_i;
-    buf_read  = ph_buf_read && (done_q != '0) && !out_hold;
-    buf_req   = buf_read || sel_q;
+    out_hold           = out_seq_q || out_valid_q;
+    out_taken          = out_valid_q && out_ready_i;
+    buf_read           = (phase_q == phase_t'(PhaseBufRead)) && (done_q != '0) && !out_hold;
+    buf_req            = buf_read || sel_q;
+    out_cn_rd          = out_seq_q;
+    out_info           = cn_rdata;
+    out_info.sym_end   = out_sym.sym_end;
+    out_info.sym_valid = out_sym.sym_valid;
+    out_info.sym_bit   = out_sym.sym_bit;
+    out_info.sym_soft  = out_sym.sym_soft;
   end
 
   acg_ram_1p #(
@@ -650,7 +677,7 @@ module acg_lock #(
     done_d  = done_q;
     if (sel_q) count_d = count_d + buf_cnt_t'(1);
     if (out_taken) count_d = count_d - buf_cnt_t'(1);
-    if (vld[T21]) done_d = done_d + buf_cnt_t'(1);
+    if (vld[TDone]) done_d = done_d + buf_cnt_t'(1);
     if (buf_read) done_d = done_d - buf_cnt_t'(1);
   end
 
@@ -659,12 +686,52 @@ module acg_lock #(
   `ACG_FFL(wr_ptr_q, wr_ptr_q + buf_addr_t'(1), sel_q, '0, clk_i, rst_ni)
   `ACG_FFL(rd_ptr_q, rd_ptr_q + buf_addr_t'(1), out_taken, '0, clk_i, rst_ni)
   `ACG_FF(out_seq_q, buf_read, 1'b0, clk_i, rst_ni)
+  `ACG_FF(out_fresh_q, out_seq_q, 1'b0, clk_i, rst_ni)
   `ACG_FF(out_valid_q, out_seq_q || (out_valid_q && !out_ready_i), 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(out_info_q, out_info, out_fresh_q, clk_i)
 
   assign out_valid_o = out_valid_q;
   assign out_o.epoch = buf_rdata;
-  assign out_o.lock  = out_info;
+  assign out_o.lock  = out_fresh_q ? out_info : out_info_q;
   assign idle_o      = (count_q == '0) && !cmd_busy && !sel_q;
+
+  // A command acts while no epoch is in the pipeline, and not in the phase of the output's CN
+  // read (a READ reads the CN RAM).
+  assign cmd_act_ok  = (frame_q == '0) && !choose && (phase_q != phase_t'(PhaseOutRead));
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-channel flags
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : channel_flags_next
+    written_d  = written_q;
+    mark_d     = mark_q;
+    inflight_d = inflight_q;
+    if (sel_q) begin
+      inflight_d[sel_chan] = 1'b1;
+      mark_d[sel_chan]     = !en0;
+    end
+    if (out_taken) begin
+      inflight_d[out_o.epoch.chan] = 1'b0;
+    end
+    if (cmd_mark) begin
+      mark_d[cmd_chan] = 1'b1;
+    end
+    if (cmd_wr) begin
+      written_d[cmd_chan] = 1'b1;
+    end
+  end
+
+  `ACG_FF(written_q, written_d, '0, clk_i, rst_ni)
+  `ACG_FF(mark_q, mark_d, '1, clk_i, rst_ni)
+  `ACG_FF(inflight_q, inflight_d, '0, clk_i, rst_ni)
+
+  // Bits this module does not read: flags only other modules read, the run generation before
+  // the restart substitution and the CN word's symbol fields (always 0: the symbol words hold
+  // them).
+  logic unused_bits;
+
+  assign unused_bits = ^{tag13_q, ct_b0, ct_b1.gen, cn_rdata.sym_end, cn_rdata.sym_valid,
+                         cn_rdata.sym_bit, cn_rdata.sym_soft};
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks and assertions
@@ -675,6 +742,8 @@ module acg_lock #(
   `ACG_ASSERT_INIT(check_chan_type, $bits(chan_idx_t) == ChanWidth)
   `ACG_ASSERT_INIT(check_out_type, $bits(lock_epoch_t) == EpochBits + $bits(acg_pkg::lock_info_t))
   `ACG_ASSERT_INIT(check_fingers, NF <= 8)
+  `ACG_ASSERT_INIT(check_schedule,
+                   (TResult < NumOffsets) && (PcWords >= NC) && (CnWords >= NC) && (LpWords >= NC))
 
 `ifdef ACG_ASSERTIONS_ENABLED
   // Handshakes: the output holds valid and payload until taken.
@@ -689,15 +758,17 @@ module acg_lock #(
   `ACG_ASSERT(done_bound, done_q <= count_q, clk_i, rst_ni)
   `ACG_ASSERT(no_count_underflow, out_taken |-> (count_q != '0), clk_i, rst_ni)
   `ACG_ASSERT(no_done_underflow, buf_read |-> (done_q != '0), clk_i, rst_ni)
-  `ACG_ASSERT(intake_not_in_flight, sel_q |-> !inflight_q[sel_epoch.chan], clk_i, rst_ni)
+  `ACG_ASSERT(intake_not_in_flight, sel_q |-> !inflight_q[sel_chan], clk_i, rst_ni)
   `ACG_ASSERT(taken_was_in_flight, out_taken |-> inflight_q[out_o.epoch.chan], clk_i, rst_ni)
-  `ACG_ASSERT(intake_phase, sel_q |-> ph_intake, clk_i, rst_ni)
-  `ACG_ASSERT(one_epoch_per_frame, $onehot0({vld[T0], vld[1], vld[2], vld[3]}), clk_i, rst_ni)
-  `ACG_ASSERT(out_read_phase, out_seq_q |-> ph_out_read, clk_i, rst_ni)
-  `ACG_ASSERT(hist_one_reader, !(f_hist_rd && s_hist_rd), clk_i, rst_ni)
-  `ACG_ASSERT(hist_one_writer, !(f_hist_wr && s_hist_wr), clk_i, rst_ni)
-  `ACG_ASSERT(par_read_one_user, $onehot0({choose, vld[T13], cmd_rd}), clk_i, rst_ni)
+  `ACG_ASSERT(one_epoch_per_frame, $onehot0(vld[FrameCycles-1:0]), clk_i, rst_ni)
+  `ACG_ASSERT(out_read_phase, out_cn_rd |-> (phase_q == phase_t'(PhaseOutRead)), clk_i, rst_ni)
+  // One access per cycle on each one-port RAM (distinct frame phases).
+  `ACG_ASSERT(pc_one_access, $onehot0({choose, vld[T2], cmd_rd, cmd_wr}), clk_i, rst_ni)
+  `ACG_ASSERT(lp_one_access, $onehot0({vld[T15], cmd_wr}), clk_i, rst_ni)
+  `ACG_ASSERT(cn_one_access, $onehot0({vld[T15], vld[TResult], out_cn_rd, cmd_rd}), clk_i, rst_ni)
+  `ACG_ASSERT(buf_one_access, $onehot0({buf_read, sel_q}), clk_i, rst_ni)
   `ACG_ASSERT(buf_write_not_held, sel_q |-> !out_hold, clk_i, rst_ni)
+  `ACG_ASSERT(cmd_acts_idle, (cmd_wr || cmd_rd || cmd_mark) |-> (frame_q == '0), clk_i, rst_ni)
   `ACG_COVER(all_lanes_waiting, &epoch_valid_i, clk_i, rst_ni)
 `endif
 

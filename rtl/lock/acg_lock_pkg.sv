@@ -16,7 +16,7 @@ package acg_lock_pkg;
   // Value widths
   // -------------------------------------------------------------------------------------------
   localparam int unsigned PromptWidth = 16;  // Ip, Qp
-  localparam int unsigned MagWidth = 17;  // |Ip|, Qc = sgn(Ip) Qp (signed)
+  localparam int unsigned MagWidth = 17;  // |Ip|, |Qp|, Dp (signed)
   localparam int unsigned CoefWidth = 16;  // K1, K2 (x 2^-16)
   localparam int unsigned CountWidth = 16;  // pc, oc, LP, LO
   localparam int unsigned FiltWidth = 21;  // F, units of 2^-4
@@ -43,8 +43,9 @@ package acg_lock_pkg;
   localparam int unsigned LogMantBits = 6;  // mantissa bits after the leading one
   localparam int unsigned MulAWidthA = 17;  // multiplier A operands (signed)
   localparam int unsigned MulAWidthB = 22;
-  localparam int unsigned MulBWidth = 22;  // multiplier B operands (signed)
-  localparam int unsigned WLowBits = 21;  // M W = M W[35:21] 2^21 + M W[20:0]
+  localparam int unsigned SquareWidth = 2 * SumWidth;  // SI^2, SQ^2 (squarer B, signed)
+  localparam int unsigned MwWidth = WideWidth + LenWidth;  // M W
+  localparam int unsigned SmoothWidth = DiffWidth + 1;  // D - Ds, E - Es (signed)
   localparam int unsigned MaskBits = 6;  // status bits of the lock-change mask
 
   // -------------------------------------------------------------------------------------------
@@ -74,9 +75,10 @@ package acg_lock_pkg;
   } lock_par_t;
 
   // -------------------------------------------------------------------------------------------
-  // Per-channel state, one RAM per group (read just before its step, written right after)
+  // Per-channel state: one word per channel in each state RAM, read just before its step and
+  // written right after it (doc/units/lock.rst, "Microarchitecture")
   // -------------------------------------------------------------------------------------------
-  // Control counters.
+  // Control counters (with the parameters in the PC RAM).
   typedef struct packed {
     acg_pkg::chan_gen_t       gen;
     logic [LenWidth-1:0]      hp;   // k mod M
@@ -86,41 +88,37 @@ package acg_lock_pkg;
     logic [EpochCntWidth-1:0] sc;
   } lock_ct_t;
 
-  // Phase lock detectors.
+  // PC RAM word: the channel's parameters and control counters.
   typedef struct packed {
-    logic signed [FiltWidth-1:0] f;
-    logic [CountWidth-1:0]       pc;
-    logic [CountWidth-1:0]       oc;
-    logic                        opt;
-    logic                        pess;
-  } lock_pl_t;
+    lock_par_t par;
+    lock_ct_t  ct;
+  } lock_pc_t;
 
-  // Symbol sum and false-lock detector.
+  // FRONT RAM word: phase lock, window sums and wideband power, symbol sum and false lock.
   typedef struct packed {
+    logic signed [FiltWidth-1:0]   f;
+    logic [CountWidth-1:0]         pc;
+    logic [CountWidth-1:0]         oc;
+    logic                          opt;
+    logic signed [SumWidth-1:0]    si;
+    logic signed [SumWidth-1:0]    sq;
+    logic [WideWidth-1:0]          w;
     logic signed [SymWidth-1:0]    ss;
     logic signed [DriftWidth-1:0]  fa;
     logic [RefWidth-1:0]           fr;
     logic [StabWidth-1:0]          fn;
     logic signed [PromptWidth-1:0] q_first;     // Qp of the symbol's first epoch
     logic                          false_lock;
-  } lock_sy_t;
+  } lock_fr_t;
 
-  // Window sums and the block's wideband power.
-  typedef struct packed {
-    logic signed [SumWidth-1:0] si;
-    logic signed [SumWidth-1:0] sq;
-    logic [WideWidth-1:0]       w;
-  } lock_cw_t;
-
-  // C/N0 smoothing and estimate.
+  // C/N0 smoothing (CS RAM).
   typedef struct packed {
     logic [StabWidth-1:0]        nb;
     logic signed [DiffWidth-1:0] ds;
     logic [NbpWidth-1:0]         es;
-    logic [Cn0Width-1:0]         cn0;
   } lock_cs_t;
 
-  // Bit-sync search.
+  // Bit-sync search (SR RAM).
   typedef struct packed {
     logic                 sync;
     logic [LenWidth-1:0]  edge_bin;
@@ -131,26 +129,94 @@ package acg_lock_pkg;
     logic [LenWidth-1:0]  bidx;
   } lock_sr_t;
 
-  // History and bin word (one per channel and bin index): lane 0 the prompt of the epoch, lane 1
-  // the bin.
+  // History RAM word (one per channel and bin index): the prompt of the epoch. The bins have a
+  // RAM of their own (BinWidth bits per channel and bin index); the CN RAM holds the channel's
+  // lock_info_t of its last epoch without the symbol fields (its cn0 is the state cn0).
   typedef struct packed {
-    logic [BinWidth-1:0]           bin;
     logic signed [PromptWidth-1:0] hq;
     logic signed [PromptWidth-1:0] hi;
   } lock_hist_t;
 
-  localparam int unsigned HistLanes = 2;
+  // Flags of an epoch, decided at t = 1 and passed along the pipeline with its channel, with the
+  // results that later stages add (the bits a stage no longer reads are not kept by synthesis).
+  typedef struct packed {
+    logic                en;           // enabled: results and state writes
+    logic                rst;          // restart epoch
+    logic                blk_end;      // the epoch ends a C/N0 block
+    logic                bc_zero;      // the block starts with the epoch
+    logic                win_full;     // k >= M: the window drops the prompt of epoch k - M
+    logic                sync_b;       // symbol timing known before the epoch
+    logic                sym_end;
+    logic                sym_valid;
+    logic                first_sym;    // the epoch is the first of its symbol
+    logic                active;       // false-lock detector active
+    logic                fl_auto;
+    logic                cl_b;         // code lock before the epoch
+    logic                srch_on;      // mode 1 and k >= L: the bin is updated
+    logic                first_round;  // k < 2 L
+    logic                round_start;  // h = 0
+    logic                round_end;    // h = L - 1
+    logic [LenWidth-1:0] h;            // bin and history index k mod M
+    logic [LenWidth-1:0] win;          // M
+    logic [2:0]          sshift;       // bitlen(L - 1): the soft value's shift
+    logic                opt;          // results added at t = 5
+    logic                pess;
+    logic                false_lock;
+    logic                fll_corr;
+    logic                corr_pos;
+    logic                cnv;          // cn0_valid', added at t = 9
+    logic                sync;         // sync', added at t = 13
+  } lock_tag_t;
+
+  // Symbol results of an epoch, kept in the history RAM (one word per channel after the
+  // history words) for the output.
+  typedef struct packed {
+    logic                                    sym_end;
+    logic                                    sym_valid;
+    logic                                    sym_bit;
+    logic signed [acg_pkg::SymSoftWidth-1:0] sym_soft;
+  } lock_sym_t;
+
+  // Late parameters (LP RAM, read-only for the pipeline): copies of cn0_ofs and corr.
+  typedef struct packed {
+    logic [Cn0Width-1:0] cn0_ofs;
+    logic signed [31:0]  corr;
+  } lock_lp_t;
+
+  // Word of channel chan and bin or history index h in the history and bin RAMs.
+  function automatic int unsigned bin_word(int unsigned chan, int unsigned h);
+    return chan * LenMax + h;
+  endfunction
+
+  // Words of a per-channel state RAM of the given width for nc channels: nc, raised in a small
+  // configuration to the depth at which the array has more than RamFlopMaxBits bits, the size
+  // from which the ASAP7 mapping builds a RAM from macros instead of flops (the macros have at
+  // least 32 words, so the unused words cost no macro in such a configuration).
+  localparam int unsigned RamFlopMaxBits = 4096;
+
+  function automatic int unsigned state_words(int unsigned nc, int unsigned width);
+    int unsigned words;
+    words = nc;
+    while (words * width <= RamFlopMaxBits) begin
+      words = 2 * words;
+    end
+    return words;
+  endfunction
 
   // -------------------------------------------------------------------------------------------
-  // Pipeline schedule: offsets t from the intake cycle (t = 0, frame phase 1). One epoch per
-  // four-cycle frame; a value registered at offset t is read at offsets t+1 .. t+4.
+  // Pipeline schedule: offsets t from the intake (t = 0, frame phase 0; the choice at t = -1,
+  // phase 3). One epoch per four-cycle frame. Each state RAM has one port and is accessed at fixed
+  // offsets of distinct frame phases; a read word is used only up to the next access of its RAM.
   // -------------------------------------------------------------------------------------------
   localparam int unsigned FrameCycles = 4;
-  localparam int unsigned PhaseIntake = 1;  // frame phase of the intake (t = 0)
-  localparam int unsigned PhaseOutRead = 2;  // frame phase of the epoch-buffer read
-  localparam int unsigned TDone = 21;  // results written, epoch complete
-  localparam int unsigned LockLatency = 27;  // intake (t = 0) to out_valid_o, output free
-  localparam int unsigned NumOffsets = TDone + 1;
+  localparam int unsigned NumFrames = 5;  // offsets 0 .. 19
+  localparam int unsigned NumOffsets = FrameCycles * NumFrames;
+  localparam int unsigned PhaseChoose = 3;  // frame phase of the choice (t = -1)
+  localparam int unsigned PhaseBufRead = 1;  // epoch-buffer read of the oldest completed epoch
+  localparam int unsigned PhaseOutRead = 2;  // CN and symbol-word reads of its results
+  localparam int unsigned TDone = 16;  // the epoch counts as completed (CN written at TResult)
+  localparam int unsigned TResult = 17;  // results written, LOCK_STAT updated
+  localparam int unsigned LockLatency = 19;  // intake (t = 0) to out_valid_o, output free
 
   // -------------------------------------------------------------------------------------------
   // Register window (offsets from 0x0B000) and reset values

@@ -3,10 +3,10 @@
 // counter, and the lock-change status (LOCK_STAT, LOCK_CHG, LOCK_IEN) with its event.
 //
 // Function: an access is decoded from the low 12 address bits and answered one cycle later. An
-// accepted LOCK_CMD sets busy and blocks the intake (block_o); once the pipeline is empty
-// (pipe_empty_i) the command acts in one cycle: WRITE writes the parameter word and marks the
-// channel for restart, RESET marks it, READ reads every RAM of the channel and one cycle later
-// loads the staging registers and LOCK_RB. A result (stat_valid_i) updates LOCK_STAT, sets
+// accepted LOCK_CMD sets busy and blocks the intake (block_o); once the pipeline is empty and
+// the RAMs are free (act_ok_i) the command acts in one cycle: WRITE writes the parameter word and
+// marks the channel for restart, RESET marks it, READ reads the channel's RAM words and one cycle
+// later loads the staging registers and LOCK_RB. A result (stat_valid_i) updates LOCK_STAT, sets
 // LOCK_CHG on a masked change and pulses evt_lock_o by the coalescing rule.
 // Latency: reg_rsp_valid_o one cycle after reg_req_valid_i; a command is done one cycle after
 // the pipeline drains (two for READ); evt_lock_o one cycle after stat_valid_i.
@@ -34,23 +34,23 @@ module acg_lock_regs #(
   // Pipeline control and command access
   output logic block_o,  // a command waits or acts
   output logic busy_o,  // a command is running
-  input logic pipe_empty_i,  // no epoch in the pipeline
+  input logic act_ok_i,  // no epoch in the pipeline, RAMs free
   output logic cmd_wr_o,  // WRITE acts
   output logic cmd_mark_o,  // WRITE or RESET acts
   output logic cmd_rd_o,  // READ acts: read every RAM
   output logic [ChanWidth-1:0] cmd_chan_o,
   output acg_lock_pkg::lock_par_t cmd_par_o,  // staging as a parameter word
-  input acg_lock_pkg::lock_par_t rd_par_i,  // READ data, cycle after cmd_rd_o
-  input acg_lock_pkg::lock_ct_t rd_ct_i,
-  input acg_lock_pkg::lock_pl_t rd_pl_i,
+  input acg_lock_pkg::lock_pc_t rd_pc_i,  // READ data, cycle after cmd_rd_o
+  input acg_lock_pkg::lock_fr_t rd_fr_i,
   input acg_lock_pkg::lock_sr_t rd_sr_i,
-  input acg_lock_pkg::lock_cs_t rd_cs_i,
+  input logic [acg_pkg::Cn0Width-1:0] rd_cn0_i,
   input logic rd_marked_i,  // the channel is marked
   // Epochs and results
   input logic epoch_taken_i,  // an epoch was taken
   input logic stat_valid_i,  // a result is formed
   input logic [ChanWidth-1:0] stat_chan_i,
   input acg_pkg::lock_status_t stat_i,
+  output logic [NC-1:0] stat_code_lock_o,  // LOCK_STAT code lock bit per channel
   output logic evt_lock_o  // lock-change event
 );
 
@@ -257,19 +257,19 @@ module acg_lock_regs #(
     if (rb_load) begin
       stg_ctrl_d = {
         11'b0,
-        rd_par_i.ps,
+        rd_pc_i.par.ps,
         5'b0,
-        rd_par_i.fp,
+        rd_pc_i.par.fp,
         2'b0,
-        rd_par_i.mode,
+        rd_pc_i.par.mode,
         1'b0,
-        rd_par_i.fl_auto,
-        rd_par_i.fl_en,
-        rd_par_i.enable
+        rd_pc_i.par.fl_auto,
+        rd_pc_i.par.fl_en,
+        rd_pc_i.par.enable
       };
-      stg_sym_d = {11'b0, rd_par_i.sym_ofs, 3'b0, rd_par_i.sym_len, 3'b0, rd_par_i.win};
-      stg_cn0_d = {16'b0, rd_par_i.cn0_ofs};
-      stg_corr_d = rd_par_i.corr;
+      stg_sym_d = {11'b0, rd_pc_i.par.sym_ofs, 3'b0, rd_pc_i.par.sym_len, 3'b0, rd_pc_i.par.win};
+      stg_cn0_d = {16'b0, rd_pc_i.par.cn0_ofs};
+      stg_corr_d = rd_pc_i.par.corr;
     end
   end
 
@@ -322,7 +322,7 @@ module acg_lock_regs #(
     refused_d   = refused_q;
     done_d      = done_q;
     rb_load     = 1'b0;
-    act         = (cmd_state_q == CmdDrain) && pipe_empty_i;
+    act         = (cmd_state_q == CmdDrain) && act_ok_i;
     if (cmd_write) begin
       if (cmd_ok) begin
         cmd_state_d = CmdDrain;
@@ -370,10 +370,10 @@ module acg_lock_regs #(
     if (rb_load) begin
       rb_d = '0;
       if (!rd_marked_i) begin
-        rb_d[0] = {rd_cs_i.cn0, 8'b0, stat_q[cmd_chan_q]};
-        rb_d[1] = 32'($signed(rd_pl_i.f));
-        rb_d[2] = {rd_pl_i.oc, rd_pl_i.pc};
-        rb_d[3] = {rd_sr_i.stab, 3'b0, rd_sr_i.cand, 3'b0, rd_sr_i.edge_bin, 3'b0, rd_ct_i.hp};
+        rb_d[0] = {rd_cn0_i, 8'b0, stat_q[cmd_chan_q]};
+        rb_d[1] = 32'($signed(rd_fr_i.f));
+        rb_d[2] = {rd_fr_i.oc, rd_fr_i.pc};
+        rb_d[3] = {rd_sr_i.stab, 3'b0, rd_sr_i.cand, 3'b0, rd_sr_i.edge_bin, 3'b0, rd_pc_i.ct.hp};
       end
     end
   end
@@ -450,7 +450,11 @@ module acg_lock_regs #(
   // Fields of the read words that LOCK_RB does not show.
   logic unused_rd;
 
-  assign unused_rd       = ^{rd_ct_i, rd_pl_i, rd_sr_i, rd_cs_i};
+  assign unused_rd = ^{rd_pc_i, rd_fr_i, rd_sr_i};
+
+  for (genvar c = 0; c < NC; c++) begin : gen_stat_code_lock
+    assign stat_code_lock_o[c] = stat_q[c].code_lock;
+  end
 
   assign reg_rsp_valid_o = rsp_valid_q;
   assign reg_rsp_o       = rsp_q;
@@ -464,8 +468,7 @@ module acg_lock_regs #(
 
 `ifdef ACG_ASSERTIONS_ENABLED
   `ACG_ASSERT(busy_matches_state, busy_q == (cmd_state_q != CmdIdle), clk_i, rst_ni)
-  `ACG_ASSERT(act_only_when_empty, (cmd_wr_o || cmd_rd_o || cmd_mark_o) |-> pipe_empty_i, clk_i,
-              rst_ni)
+  `ACG_ASSERT(act_only_when_empty, (cmd_wr_o || cmd_rd_o || cmd_mark_o) |-> act_ok_i, clk_i, rst_ni)
   `ACG_ASSERT(stat_chan_range, stat_valid_i |-> (32'(stat_chan_i) < NC), clk_i, rst_ni)
   `ACG_ASSERT(req_known, reg_req_valid_i |-> !$isunknown(reg_req_i), clk_i, rst_ni)
 `endif
