@@ -379,6 +379,24 @@ Results DMA (``make synth CONFIG=<wearable|handset> UNIT=acg_dma``)
   +591.4 ps after repair), ``clk_bus`` +1,245.9 ps, crossings +1,236.4 ps, against 109,133
   cells, 19,675 flops and +1,083.1 ps in the table below. Not placed or routed.
 
+Results, lock unit (``make synth CONFIG=wearable UNIT=acg_lock``)
+  On the RTL of commit ``0bcf41d`` (per-channel state in one-port RAMs, :doc:`units/lock`,
+  "Microarchitecture"): 24,993 cells, 5,880.8 um^2 of which 2,977.6 in 45 macros (28
+  ``fakeram_32x46``, 16 ``fakeram7_64x21``, 1 ``fakeram7_128x64``), 1,290 flops; worst setup
+  slack at the slow corner ``clk_core`` +594.2 ps (the FRONT RAM's read word through the filter,
+  the counters and the pessimistic lock into the flags, 36 cells; +468.2 ps after the flow's
+  design-rule repair), worst hold slack +47.8 ps (slow corner) and -1.9 ps (fast corner, ideal
+  clocks: ``W'`` to the FRONT macro's data pins, 0 cells, left to the hold repair after
+  clock-tree synthesis); every port has a delay. Synthesis and timing took 10.7 minutes on a
+  shared machine. The state RAMs of this configuration are given unused words
+  (``acg_lock_pkg::state_words``) so that each has more than 4,096 bits and maps to macros; the
+  unit's share of the 40,000-cell and 6,000-flop target with the loop engine is about 12,000
+  cells and 1,500 flops (:doc:`known_issues`). Before, on the RTL of commit ``229d1b5`` (the
+  first RTL with its pipeline fixes, one RAM per state group, most of them flop arrays): 53,168
+  cells, 9,241.7 um^2 (1,904.3 in 17 macros), 8,399 flops, +742.3 ps; the first RTL (commit
+  ``90adf24``) gave 53,036 cells and 8,412 flops. The handset configuration of the unit was not
+  synthesized.
+
 Results, handset (``make synth CONFIG=handset``, unit by unit)
   Run on 2026-12-19 with ``make synth CONFIG=handset`` (every unit; one unit:
   ``make synth CONFIG=handset UNIT=<unit>``), on the sources of commit ``e40b8fe`` with this

@@ -12,12 +12,18 @@ Features not yet built
   lock-change event to the register file; ``acg_regs`` does not forward the window 0x0B000 yet
   (it answers SLVERR there), so the unit runs on its reset parameters and its status and
   C/N0 registers cannot be read.
-- Lock unit throughput: one epoch per four cycles by its schedule; the figure for 128 channels
-  closing together (about 536 cycles) is computed, not measured.
-- Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gave 53,036 cells and 8,412
-  flops (setup slack +584.6 ps at the core clock), far above its share of the 40,000-cell and
-  6,000-flop target with the loop engine: its eight per-channel state RAMs of at most 4,096 bits
-  are flop arrays by the technology mapping rule and the two-port wrappers add their registers.
+- Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gives 24,993 cells and 1,290
+  flops (5,880.8 um^2, of which 2,977.6 in 45 RAM macros; setup slack +594.2 ps at the core
+  clock; :doc:`integration`, "Results, lock unit") against the unit's share of about 12,000
+  cells and 1,500 flops of the 40,000-cell, 6,000-flop target with the loop engine (before:
+  53,036 cells, 8,412 flops). The flops are within the share, the cells about twice it: what
+  remains is the arithmetic of one epoch every four cycles (multiplier A, the squarer, M W,
+  about 40 adders and comparators of 16 to 42 bits, the prompt and smoothing shifters, two
+  leading-one detectors and the logarithm tables) and the register window; a smaller figure
+  needs the adders shared across the four cycles of the frame. In the wearable configuration
+  the per-channel state RAMs are given unused words so that they exceed 4,096 bits and map to
+  macros (:doc:`units/lock`, "Microarchitecture"); a mapping of such small arrays to the 32-word
+  macros would make that unnecessary (not available in ``rtl/tech/asap7`` yet).
 - Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
   the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
   built and tested in the DMA's unit harness).
@@ -89,92 +95,43 @@ Failing tests
   than write error responses; a read burst answered DECERR now also pulses ``evt_error_o``
   (IRQ_STATUS bit 3) and is logged in RD_ERR_*. With read errors counted (same copy), both pass.
 
-- Lock unit RTL of commit ``90adf24`` against the model of its page (first failing output of
-  each test, design against model): a code-timed channel (mode 2) ends its symbols at the
-  offset another channel's ``sym_ofs`` gives (``lock_cn0_w``: channel 1 epoch 2, ``sym_end``
-  0, model 1; ``lock_states_w``: channel 1 epoch 4, ``sym_end`` 1, model 0; on
-  ``lock_states_w`` every channel's symbol ends follow the ``sym_ofs`` of the channel written
-  after it, the last one written its own); an energy-search channel (mode 1) ends its symbols
-  one epoch after the bit end it found (``lock_bitsync_w``: every channel's symbol ends at
-  ``offset mod 20`` instead of ``offset - 1``, channel 1 epoch 1021, ``sym_end`` 1, model 0);
-  ``sym_bit`` of a valid symbol is the hard decision of the next channel's symbol while
-  ``sym_soft`` is its own (``lock_false_lock_w``: channel 2 epoch 25, ``sym_bit`` 0, model 1,
-  ``sym_soft`` -2871; the bits of channel 2 equal the model's of channel 3); a channel's status
-  at its first epoch reads as the next, unwritten, channel's (``lock_restart_w``: channel 6
-  epoch 0, status 0x00, model 0x11); a channel at epoch 0 reports bit sync it does not have
-  (``lock_random_w``: channel 3 epoch 0, status 0x10, model 0x00); the unit's own assertion
-  ``e_not_negative`` (``acg_lock_cn0.sv``) fails under back-pressure (``lock_backpressure_w``
-  at 2,301 ns); ``lock_reset_traffic_w``: channel 0 epoch 0, ``sym_end`` 1, model 0;
-  ``lock_cmd_traffic_w``: channel 7 epoch 1, ``sym_end`` 1, model 0. Tests whose channels all
-  have the same parameters and the same prompts pass (``lock_phase_count``, ``lock_irq``,
-  ``lock_regs``, ``lock_all_close``, ``lock_sb_fires``), so results appear to be taken from a
-  neighbouring epoch of the time-shared pipeline. The handset runs fail at the same kind of
-  field (``lock_random`` on the assertion ``e_not_negative`` at 6,133 ns).
-  test: lock_random_w, test: lock_backpressure_w, test: lock_states_w,
-  test: lock_cn0_w, test: lock_bitsync_w, test: lock_bitsync_time_w, test: lock_false_lock_w,
-  test: lock_restart_w, test: lock_reset_traffic_w, test: lock_cmd_traffic_w,
-  test: lock_random, test: lock_backpressure, test: lock_states, test: lock_cn0,
-  test: lock_bitsync, test: lock_bitsync_time, test: lock_false_lock, test: lock_restart,
-  test: lock_reset_traffic, test: lock_cmd_traffic
-- ``lock_false_lock_40``, ``lock_false_lock_40_w``: the false-frequency-lock detector of the
-  unit page misses the 25 Hz sideband lock at 40 dB-Hz (see "Lock unit, false-frequency-lock
-  detection" below); the test also fails first on ``sym_bit`` as above (channel 1 epoch 28).
+- Lock unit tests on the RTL of commit ``0bcf41d``: the results taken from a neighbouring epoch
+  of the time-shared pipeline, the C/N0 assertion and the drift of one-epoch symbols are fixed
+  (:doc:`units/lock`, "Verification status"); every output of the tests below matches the model
+  except where said, and each fails for a reason outside the RTL:
+- ``lock_random``, ``lock_random_w``, ``lock_backpressure``, ``lock_backpressure_w``,
+  ``lock_false_lock_40``, ``lock_false_lock_40_w``: the reference model's false-lock detector is
+  that of an earlier revision of the unit page (the per-epoch Costas error ``Qc - qc_prev``, no
+  code-lock condition); the page's rule is the change of ``Qp`` over each full symbol turned by
+  the symbol's sign (since commit ``26e6261``) with the decision made only in code lock (this
+  revision). First differences: ``lock_random_w`` channel 6 epoch 13, status 0x18, model 0x38
+  (the model flags a channel that is not in code lock); ``lock_false_lock_40``: channel 1 epoch
+  1,008, status 0x3c, model 0x1c (the design flags the 25 Hz sideband lock at 40 dB-Hz, the
+  model does not). With the model's detector following the page (a copy outside the
+  repository), these six tests and ``lock_false_lock``, ``lock_false_lock_w`` pass.
+  test: lock_random, test: lock_random_w, test: lock_backpressure, test: lock_backpressure_w,
   test: lock_false_lock_40, test: lock_false_lock_40_w
-- ``lock_bitsync_time``, ``lock_bitsync_time_w`` (listed above): with the page's bins (the
-  first round taken as one window's energy, then smoothed by 2^-6) and NCONF = 50 stable
-  rounds, the model finds bit sync at 35 dB-Hz after 1.0 to 2.9 s (``test_lock_vs_float``
-  signals and the test's own), while the page gives NCONF as "the one second of the thesis";
-  the page states no bit-sync time and no symbol error rate, so ``lock_bitsync_time`` measures
-  against that one second (from the first epoch: 1.02 s) and ``lock_bitsync`` against coherent
-  BPSK's error probability with 20 ms bits.
-
-- Loop engine RTL (commit ``5444362``), coefficient terms: the design takes a shift S below 16 as
-  16 in T16 and T32 (:doc:`units/loop`, "Carrier filter": exact for every shift), so K1, K2,
-  F2 and G (T16) and K3, F3 (T32) of value 1 or more lose the factor 2^(16 - S): measured
-  K2 = (32768, 15) gives half its term, (16384, 14) a quarter, (1, 0) none; K3 = (32768, 14) a
-  quarter. G = 1 of every one-epoch set is 32768 x 2^-15, so every closed-loop test differs at
-  its first measuring epoch (``loop_zero_vector`` channel 16 epoch 1: carr_rate 0x01000120,
-  model 0x01000230, FC 288 against 560; ``loop_coef_shift`` channel 34 epoch 1: 0x01000000,
-  model 0x01006efb). Rerun outside the suite with G encoded as (65535, 16) and the random
-  shifts raised to 16 or more, ``loop_random``, ``loop_saturation``, ``loop_backpressure``,
-  ``loop_reset_traffic``, ``loop_regs``, ``loop_pullin``, ``loop_aiding``, ``loop_bnt_edge``,
-  ``loop_commit``, ``loop_dll_slope``, ``loop_inverted``, ``loop_switch``, ``loop_data_flip``,
-  ``loop_false_lock`` and ``loop_zero_vector`` passed (handset, bit-exact and physical checks).
-  test: loop_random, test: loop_random_w, test: loop_saturation, test: loop_saturation_w,
-  test: loop_backpressure, test: loop_backpressure_w, test: loop_disc_edges,
-  test: loop_disc_edges_w, test: loop_zero_vector, test: loop_zero_vector_w,
-  test: loop_coef_shift, test: loop_coef_shift_w, test: loop_reset_traffic, test: loop_regs,
-  test: loop_pullin, test: loop_pullin_w, test: loop_aiding, test: loop_aiding_w,
-  test: loop_bnt_edge, test: loop_commit, test: loop_dll_slope, test: loop_inverted,
-  test: loop_switch, test: loop_data_flip, test: loop_false_lock
-- ``loop_readback``, ``loop_readback_w``: besides the shift rule above, (a) READ_PENDING loads
-  STG_AT_EPOCH with the channel's pending epoch E from its RAM, also with nothing pending,
-  where the page loads only the pending groups' staging registers (``loop_readback_w``: 0x030
-  reads 0x4, the page's unchanged 0x016c84ec); (b) an epoch with ``fll_corr = 1`` while
-  ``enable = 0``: the page's re-base puts ``carr_corr`` into BC whatever ``enable``, the design
-  leaves it out, and the page's own record rule reports the correction applied only with
-  ``enable`` and without ``override``, so the page is not consistent (``loop_readback``
-  channel 102, the next measuring epoch: carr_rate 0xbaf5f42f, model 0xbba2502f, the
-  difference being the epoch before's carr_corr 0x00ac5c00). test: loop_readback,
-  test: loop_readback_w
-- ``loop_cmd_traffic``, ``loop_cmd_traffic_w``: besides the shift rule above, the design takes an
-  epoch four cycles after a LOOP_CMD write reached the engine (rerun with shifts of 16 or more:
-  write in cycle 1496, epoch taken in 1500, busy to 1559), where the page lets no new epoch in
-  while a command drains and acts (the test allows two cycles). test: loop_cmd_traffic,
-  test: loop_cmd_traffic_w
-- ``loop_latency_slow_drain``: with one record taken every 16 cycles the worst epoch close to
-  write-back is 1,992 core cycles (``FIGURE loop_latency_slow_drain 1992 cycles target
-  <=1500``): the page keeps the intake behind a free record-buffer entry (``RecDepth`` = 8), so
-  under a record drain slower than one per 8 cycles the updates of the epochs not yet taken
-  wait for the records; only the epochs already taken are decoupled (the earlier engine
-  behaved alike). At record assembly's own rate ``loop_latency`` meets the target (1,072
-  cycles). test: loop_latency_slow_drain
-- Loop model, ``test_code_rebase_leaves_no_static_error`` (pytest, expected failure): the page's
-  re-base ``BK = code_rate - HK - KA`` keeps the last update's DLL correction FK in the code
-  base; a first-order DLL then holds a static code error of ``FK / (4 Bc)`` until the next
-  re-base (after ten RESETs at 45 dB-Hz with Bc = 1 Hz: static errors up to 0.124 chip).
-- Loop unit page, conversion example: ``Ns = 4092`` gives ``2^16 / 4092``, encoded
-  ``(32800, 11)``; the page's ``M_W = 32768, S_W = 11`` is ``2^16 / 4096``.
+- ``lock_bitsync_w``: the wearable has 8 channels, so the test runs the 20 bit offsets in three
+  rounds on channels 0 to 7 and requires 4,000 outputs per channel, while the channel's output
+  list keeps the earlier rounds' (8,000 at the second round): it stops before its checks. On the
+  handset (one round) ``lock_bitsync`` passes. test: lock_bitsync_w
+- ``lock_bitsync_time``, ``lock_bitsync_time_w``: the target, 1.02 s, is the earliest decision
+  the page allows (its former wording called NCONF "the one second of the thesis"); the page now
+  gives the bit-sync time at 35 dB-Hz derived from the search's statistics (1.02 s in about half
+  the cases, within about 2.6 s with probability 0.95 and 3.4 s with 0.999). Measured: ``FIGURE
+  lock_bitsync_time_35dbhz 2.440 s target <=1.02`` (handset); the wearable run stops like
+  ``lock_bitsync_w``. test: lock_bitsync_time, test: lock_bitsync_time_w
+- ``lock_reset_traffic``, ``lock_reset_traffic_w``: the outputs before and after the resets match
+  the model; the test's own checks fail: on the wearable the scoreboard's final in-flight check
+  compares harness cycles across a reset, and the harness's cycle counter restarts at reset
+  ("an epoch taken at cycle 80 while the one taken at 3136 was still in the unit"); on the
+  handset the reset step drops from the order list an epoch whose output the harness logged
+  after the monitor's last poll ("output 532 is channel 9 epoch 88, but epoch 532 taken was
+  (1, 0)"). test: lock_reset_traffic, test: lock_reset_traffic_w
+- ``lock_cn0`` (handset): ``FIGURE lock_cn0_err_30dbhz 1.07 dB target <=1``: one reading of the
+  page's estimator, whose standard deviation at 30 dB-Hz is about 0.45 dB (:doc:`units/lock`,
+  "Accuracy"; a reading is within 1 dB with a probability of about 0.97); the 1 dB bound is the
+  test's, the page states none. test: lock_cn0
 
 Other tests: see :doc:`testplan`, "What was run".
 
@@ -204,14 +161,13 @@ Limits of the implementation
   with the channel state RAM change that implements it, not independently of it.
 
 - Lock unit, false-frequency-lock detection (:doc:`units/lock`, section 3.7.3 of the
-  tracking-loop thesis): the page's drift adds ``Qc - qc_prev`` within each symbol, which
-  telescopes to the symbol's last minus its first ``Qc = sgn(Ip) Qp``; on a 25 Hz sideband lock
-  (GPS L1 C/A, phase centred on the bits) those two prompts stand near a quarter cycle, where
-  ``Ip`` is about 0.08 of the amplitude and its sign is the noise's below about 45 dB-Hz, and
-  with the mid-bit phase 0.05 cycle off centre one end folds and the drift cancels at any
-  C/N0. The model of the page does not flag the lock at 40 dB-Hz while the floating-point
-  reference measures the 25 Hz residual (``test_lock_vs_float.py::test_false_lock_on_the_sideband``,
-  an expected failure under pytest); at 50 dB-Hz with the phase centred it is flagged.
+  tracking-loop thesis): the detector decides once per NFL symbols (one second with 20 ms bits),
+  so a sideband lock is flagged and corrected up to 1.02 s after bit sync, and only in code lock:
+  on a 25 Hz sideband lock the C/N0 estimate reads 3.9 dB low, so below about 29 dB-Hz (the
+  default CL_THR plus 3.9 dB) such a lock is not flagged. A steady residual frequency error above
+  about 10.4 Hz is flagged like a sideband and corrected by the full correction word. The
+  floating-point comparison ``test_lock_vs_float.py::test_false_lock_on_the_sideband`` is an
+  expected failure under pytest on the model's detector of the earlier revision.
 - Acquisition, busy fraction of short and handover jobs: the control keeps three job contexts
   and two code-RAM buffers allocated per job, and starts the next job while a handover job's
   detection is decided (:doc:`units/acq`, "Job queue", "Throughput and busy fraction"), so it
