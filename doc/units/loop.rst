@@ -59,7 +59,8 @@ Parameters
    * - ``reg_req_t``, ``reg_rsp_t``
      - register access types, default ``acg_pkg::reg_req_t`` and ``acg_pkg::reg_rsp_t``
    * - ``RecDepth``
-     - record buffer entries (default 8, power of two, 4..64)
+     - record buffer entries (power of two, 4..256; default ``num_channels``, at least 8: with
+       every channel closing together no claim waits for the record read-out)
    * - ``UpdDepth``
      - loop-update queue entries per lane (2..16; default 4 with one lane, 8 with two). Each
        epoch in flight holds an entry of its lane from its claim to the update's hand-over, so
@@ -326,14 +327,14 @@ of the channel).
 
 Coefficient terms: a coefficient c of the set is a 16-bit unsigned mantissa ``M_c`` and a 6-bit
 shift ``S_c`` (value ``M_c * 2^-S_c``);
-``T16(x, c) = floor(x * M_c * 2^16 / 2^S'_c)`` and ``T32(x, c) = floor(x * M_c * 2^32 / 2^S'_c)``
-(exact; a left shift when the exponent is positive, an arithmetic right shift otherwise), with
-``S'_c = max(S_c, 16)`` for the gains K1, K2, K3, F2, F3 and G, which are below 1 (a smaller
-shift written to their registers reads back as written and acts as 16), so that every term fits
-the 48-bit state exactly.
+``T16(x, c) = floor(x * M_c * 2^16 / 2^S_c)`` and ``T32(x, c) = floor(x * M_c * 2^32 / 2^S_c)``
+(exact for every shift; a left shift when the exponent is positive, an arithmetic right shift
+otherwise). Every sum below is formed exactly before its saturation.
 
 Carrier re-base (``init = 1``)
-   ``BC = wrap_32(ep.carr_rate - HC + (lk.fll_corr ? lk.carr_corr : 0))``;
+   ``BC = wrap_32(ep.carr_rate - HC + (corr ? lk.carr_corr : 0))`` with
+   ``corr = lk.fll_corr and enable and not override`` (the condition the record reports as the
+   correction applied, "Record fields");
    ``p = w = a = yp = s = 0``, ``q = 0``; ``FC = 0``.
 
    The NCO words an epoch runs with are total words: base plus host aiding plus filter output.
@@ -572,7 +573,7 @@ FLL (``Bf`` the FLL noise bandwidth, ``T`` the epoch)
 
 Conversion
    ``W = 2^16 / Ns`` with ``Ns = T fs`` the nominal samples per epoch (``fs`` the band's sample
-   rate); for example ``Ns = 4092`` at 4.092 Msps and 1 ms: ``M_W = 32768``, ``S_W = 11``.
+   rate); for example ``Ns = 4092`` at 4.092 Msps and 1 ms: ``M_W = 32800``, ``S_W = 11``.
 
 DLL (``Bc`` the code-loop noise bandwidth, ``Tm`` the period, ``g = (2 - Dc)/2`` the slope)
    ``Sk = 2^32 / fs`` (code-word units per chip per second).
@@ -583,8 +584,7 @@ DLL (``Bc`` the code-loop noise bandwidth, ``Tm`` the period, ``g = (2 - Dc)/2``
    ``Bc Tm = 0.1``.
 
 Recommended profiles (1 ms epochs, data channel, ``lock_sel = 0``)
-   ``G = 1`` is written as ``M_G = 65535``, ``S_G = 16`` (the gains act with a shift of at least
-   16). Pull-in: first-order wide FLL ``Bf = 3 Hz`` (``fll_wide = 1``) with a second-order PLL
+   Pull-in: first-order wide FLL ``Bf = 3 Hz`` (``fll_wide = 1``) with a second-order PLL
    ``Bp = 10 Hz``; tracking: third-order PLL ``Bp = 15 Hz``, no FLL; long (after bit sync):
    ``coh_sym = 1``, L = 20, third-order PLL ``Bp = 10 Hz`` at ``Tm = 20 ms``. In the
    floating-point model of this page (Costas PLL, 20 ms data bits, tracking set from epoch 900)
@@ -793,8 +793,9 @@ offset, a write with a partial strobe or a write to an RO register. Offsets are 
 
 Offset 0x018 (the pull-in epoch counts of the earlier profile scheme) is unmapped. A write to a
 staging register while LOOP_CMD_STATUS.busy is set returns SLVERR and changes nothing. Every
-command first lets the epochs in flight in the engine finish (new epochs wait meanwhile), then
-acts, so an epoch sees a channel's parameters and state entirely before or entirely after a
+command first lets the epochs in flight in the engine finish (new epochs wait meanwhile; an
+epoch claimed before the command's write is in flight, although its ``epoch_ready_o`` may rise
+up to ``TAccept`` cycles after that write), then acts, so an epoch sees a channel's parameters and state entirely before or entirely after a
 command; the command is done (busy clear) at most 128 cycles after the write. The coefficient
 and mode registers are written at once, without a command. Every access is answered one cycle
 after its request.
@@ -873,9 +874,10 @@ Coefficient sets
 Decoupling of updates and records
    The update of an epoch never waits for a record: it enters its lane's update queue at offset
    48 whatever the state of the record read-out. An epoch is claimed only with a free
-   record-buffer entry; with record assembly taking one record per ``4 + NF/2`` cycles (at
-   most 8) and the engine one epoch per 8 cycles, the buffer fills only while ``rec_ready_i``
-   is held low, and then only the claims wait, never an update of an epoch already taken.
+   record-buffer entry; with one entry per channel (the default ``RecDepth``) the epochs of all
+   channels closing together are claimed at one per slot however slowly the records drain;
+   only a run of more than ``RecDepth`` unread records makes the claims wait, never an update
+   of an epoch already taken.
 
 Latency and throughput
    One epoch per 8 cycles (51.15 M epochs per second at the core clock) while the update

@@ -25,7 +25,9 @@ module acg_loop #(
   parameter type epoch_rec_in_t = acg_loop_pkg::epoch_rec_in_t,  // engine -> record assembly
   parameter type reg_req_t = acg_pkg::reg_req_t,  // register access
   parameter type reg_rsp_t = acg_pkg::reg_rsp_t,  // register answer
-  parameter int unsigned RecDepth = 8,  // record-buffer entries
+  // Record-buffer entries: one per channel (at least 8), so that with every channel closing
+  // together no claim waits for the record read-out, however slow.
+  parameter int unsigned RecDepth = (Cfg.num_channels < 8) ? 8 : Cfg.num_channels,
   // Update-queue entries per lane: a lane's epochs in flight each hold one (up to 7 with one
   // lane; about 4 with two, whose channels alternate), so 4 keeps the wearable's 8 channels far
   // within the latency target and 8 keeps the two-lane rate at one epoch per slot.
@@ -495,7 +497,7 @@ module acg_loop #(
   // ---------------------------------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
   `ACG_ASSERT_INIT(check_rec_depth, acg_pkg::acg_is_pow2(RecDepth
-                   ) && (RecDepth >= 4) && (RecDepth <= 64))
+                   ) && (RecDepth >= 4) && (RecDepth <= 256))
   `ACG_ASSERT_INIT(check_upd_depth, (UpdDepth >= 2) && (UpdDepth <= 16))
   `ACG_ASSERT_INIT(check_lanes, (NL == 1) || (NL == 2))
   `ACG_ASSERT_INIT(check_flight, (FlightWindows + 1 <= Slots) && (TLast % EpochCycles == 0))

@@ -66,6 +66,7 @@ module acg_loop_filt #(
   typedef logic signed [MulB-1:0] mul_b_t;
   typedef logic signed [ShWidth-1:0] mul_sh_t;
   typedef logic signed [MulRes-1:0] mul_res_t;
+  typedef logic signed [MulRes+1:0] acc_sum_t;  // exact sum of a and two T32 terms
   typedef logic [RateWidth-1:0] word_t;
   typedef logic signed [CodeSumWidth-1:0] csum_t;
 
@@ -85,13 +86,7 @@ module acg_loop_filt #(
     return x[WideWidth-1:0];
   endfunction
 
-  // Coefficient exponents: gains (shift at least GainMinShift) and plain scales.
-  function automatic mul_sh_t gain_shift(logic [CoefShiftWidth-1:0] shift, int unsigned frac);
-    int signed eff;
-    eff = (32'(shift) < GainMinShift) ? GainMinShift : 32'(shift);
-    return mul_sh_t'($signed(frac) - eff);
-  endfunction
-
+  // Coefficient exponent: the term's fraction bits minus the coefficient's shift.
   function automatic mul_sh_t scale_shift(logic [CoefShiftWidth-1:0] shift, int unsigned frac);
     return mul_sh_t'($signed(frac) - $signed(32'(shift)));
   endfunction
@@ -211,22 +206,22 @@ module acg_loop_filt #(
       at_i[TF2Issue]: begin
         ma_a  = mul_a_t'(nf_q);
         ma_b  = mul_b_t'($unsigned(cs_a[CoefF2].mant));
-        ma_sh = gain_shift(cs_a[CoefF2].shift, 16);
+        ma_sh = scale_shift(cs_a[CoefF2].shift, 16);
       end
       at_i[TF3Issue]: begin
         ma_a  = mul_a_t'(nf_q);
         ma_b  = mul_b_t'($unsigned(cs_a[CoefF3].mant));
-        ma_sh = gain_shift(cs_a[CoefF3].shift, 32);
+        ma_sh = scale_shift(cs_a[CoefF3].shift, 32);
       end
       at_i[TK2Issue]: begin
         ma_a  = mul_a_t'(nu_q);
         ma_b  = mul_b_t'($unsigned(cs_b[CoefK2].mant));
-        ma_sh = gain_shift(cs_b[CoefK2].shift, 16);
+        ma_sh = scale_shift(cs_b[CoefK2].shift, 16);
       end
       at_i[TK3Issue]: begin
         ma_a  = mul_a_t'(nu_q);
         ma_b  = mul_b_t'($unsigned(cs_b[CoefK3].mant));
-        ma_sh = gain_shift(cs_b[CoefK3].shift, 32);
+        ma_sh = scale_shift(cs_b[CoefK3].shift, 32);
       end
       default: ma_valid = 1'b0;
     endcase
@@ -241,7 +236,7 @@ module acg_loop_filt #(
       at_i[TK1Issue]: begin
         mb_a  = mul_a_t'(nu_q);
         mb_b  = mul_b_t'($unsigned(cs_b[CoefK1].mant));
-        mb_sh = gain_shift(cs_b[CoefK1].shift, 16);
+        mb_sh = scale_shift(cs_b[CoefK1].shift, 16);
       end
       at_i[TV1Issue]: begin
         mb_a = mul_a_t'(sb.d1);
@@ -250,7 +245,7 @@ module acg_loop_filt #(
       at_i[TGIssue]: begin
         mb_a  = mul_a_t'(pc_q);
         mb_b  = mul_b_t'($unsigned(cs_b[CoefG].mant));
-        mb_sh = gain_shift(cs_b[CoefG].shift, 16);
+        mb_sh = scale_shift(cs_b[CoefG].shift, 16);
       end
       at_i[TWIssue]: begin
         mb_a  = mul_a_t'(vq_q);
@@ -502,6 +497,7 @@ module acg_loop_filt #(
   logic        [PhaseWidth-1:0] pn_q;
   wide_t                        wn_q;
   wide_t                        an_q;
+  wide_t                        an_d;
   logic        [PhaseWidth-1:0] p2_q;
   wide_t                        w2_q;
   logic signed [DeltaWidth-1:0] vq_d;
@@ -510,7 +506,21 @@ module acg_loop_filt #(
   `ACG_FFLNR(f3_q, ma_res, at_i[TF3Issue+2], clk_i)
   `ACG_FFLNR(pn_q, pt_q + mb_res[PhaseWidth-1:0], at_i[TPNew], clk_i)
   `ACG_FFLNR(wn_q, sat_wide(mul_res_t'(wt_q) + ma_res + f2_q), at_i[TWNew], clk_i)
-  `ACG_FFLNR(an_q, sat_wide(mul_res_t'(a_c_q) + ma_res + f3_q), at_i[TANew], clk_i)
+
+  // T32 terms reach 2^63 with a shift of 0: the sum is formed two bits wider before saturation.
+  always_comb begin : accel_sum
+    acc_sum_t sum;
+    sum = acc_sum_t'(a_c_q) + acc_sum_t'(ma_res) + acc_sum_t'(f3_q);
+    if (sum > acc_sum_t'({1'b0, {(WideWidth - 1) {1'b1}}})) begin
+      an_d = {1'b0, {(WideWidth - 1) {1'b1}}};
+    end else if (sum < -acc_sum_t'({1'b0, 1'b1, {(WideWidth - 1) {1'b0}}})) begin
+      an_d = {1'b1, {(WideWidth - 1) {1'b0}}};
+    end else begin
+      an_d = sum[WideWidth-1:0];
+    end
+  end
+
+  `ACG_FFLNR(an_q, an_d, at_i[TANew], clk_i)
   `ACG_FFLNR(p2_q, pn_q + wn_q[PhaseWidth-1:0] - mb_res[PhaseWidth-1:0], at_i[TP2], clk_i)
   `ACG_FFLNR(w2_q, sat_wide(mul_res_t'(wn_q) + (mul_res_t'(an_q) >>> 16)), at_i[TW2], clk_i)
 

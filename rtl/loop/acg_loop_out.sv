@@ -206,7 +206,7 @@ module acg_loop_out #(
   // Parameter checks
   // ---------------------------------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_rec_depth, acg_pkg::acg_is_pow2(RecDepth
-                   ) && (RecDepth >= 4) && (RecDepth <= 64))
+                   ) && (RecDepth >= 4) && (RecDepth <= 256))
   `ACG_ASSERT_INIT(check_upd_depth, (UpdDepth >= 2) && (UpdDepth <= 16))
 
   // ---------------------------------------------------------------------------------------------

@@ -152,7 +152,6 @@ package acg_loop_pkg;
   localparam int unsigned NumCoefs = 10;
   localparam int unsigned CoefMantWidth = 16;
   localparam int unsigned CoefShiftWidth = 6;
-  localparam int unsigned GainMinShift = 16;  // K1 .. G act with a shift of at least 16
 
   // Index of each coefficient inside a set.
   localparam int unsigned CoefK1 = 0;  // PLL innovation into p

@@ -455,7 +455,6 @@ module acg_loop_regs #(
         CtxFront: begin
           if (pmask[GroupCtrl]) stg_d[StgCtrl] = ctrl_word(rd_w0.pend_ctrl);
           if (pmask[GroupProf]) stg_d[StgSets] = sets_word(rd_w0.pend_sets);
-          stg_d[StgAtEpoch] = rd_w0.pend_epoch;
         end
         CtxBase: begin
           if (pmask[GroupProf]) stg_d[StgRatio] = 32'($unsigned(rd_w2.pend_ratio));
