@@ -53,8 +53,8 @@ cells"), so no partial word crosses and no output of a domain changes between it
 The recommended sequence is: assert all, run all clocks, release ``rst_bus_ni`` and
 ``rst_core_ni``, then the port resets; wait 16 core cycles before the first register access.
 A port reset while the core runs stops the band it feeds within a few core cycles, with the
-event ``port_reset_stop`` (``BAND_STATUS[3]``, W1C) and the band's ``running`` bit falling; its
-FIFO empties; re-enable the band to restart it. The channels of a band that stops stop too
+stop event of cause ``BandStopPortReset`` (``BAND_STATUS[3]``, W1C) and the band's ``running``
+bit falling; its FIFO empties; re-enable the band to restart it. The channels of a band that stops stop too
 (``ChanOverrun``, overrun interrupt) and are restarted with START once the band runs again.
 
 Test mode

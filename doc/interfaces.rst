@@ -26,8 +26,8 @@ domain, its asynchronous FIFO, and per band a band writer in the core domain.
    fe_clr_i[NP]       : fe_clr_t                W1C clear pulses and the histogram hold
    fe_stat_o[NP]      : fe_stat_t               status as the registers show it
    band_ctrl_i[NB]    : band_ctrl_t             register BAND_CTRL
-   band_evt_o[NB]     : band_evt_t              running level; refused, overflow-stop and
-                                                port-reset-stop events
+   band_evt_o[NB]     : band_evt_t              running level; refused and overflow-stop
+                                                events; stop event with its cause
    band_decim_o[NB]   : logic [5:0]             decimation factor D of each running band
    band_wr_valid_o[NB]                          one word per valid, no back-pressure
    band_wr_sos_o[NB]                            first word after a band start

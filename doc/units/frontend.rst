@@ -245,9 +245,12 @@ does, with its own cause:
   reset asserts; its rising edge is the one-cycle ``port_rst`` event of the port (resets
   within one handshake, about two round trips of the two clocks, give one event).
 * ``acg_fe_ctrl`` stops every running band of that port in the cycle of the event
-  (``running`` falls the next cycle) and raises ``port_reset_stop`` on ``band_evt_o`` for one
-  cycle; the register file keeps it as ``BAND_STATUS[3]`` (W1C). A port reset in the cycle of an
-  overflow report shows only ``port_reset_stop``; an enable accepted in that cycle runs.
+  (``running`` falls the next cycle) and shows the cause for one cycle in ``band_evt_o.stop``
+  (``BandStopPortReset``); the register file keeps it as ``BAND_STATUS[3]`` (W1C).
+  ``band_evt_o.stop`` gives the cause of every stop of a running band for one cycle:
+  ``BandStopDisable`` (the enable cleared), ``BandStopOverflow`` (also ``overflow_stop``),
+  ``BandStopPortReset``; ``BandStopNone`` otherwise. A port reset in the cycle of an
+  overflow report shows only the port reset; an enable accepted in that cycle runs.
 * The band's channels stop with it through the schedulers' band-stop path (``ChanOverrun``
   with the overrun event and interrupt), as for an overflow stop.
 * The port's crossings empty through their clear handshakes; the stop message the stop causes

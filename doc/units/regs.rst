@@ -180,7 +180,8 @@ Front-end ports (``acg_regs_fe``)
 Bands (``acg_regs_band``)
    ``BAND_CTRL`` (enable, source port) is ``band_ctrl_o[b]``, a level: the front end acts on the
    enable's edges. ``BAND_STATUS`` bit 0 is ``band_evt_i[b].running``; bits 1, 2 and 3 are
-   sticky here, set by ``cfg_refused``, ``overflow_stop`` and ``port_reset_stop`` and cleared by
+   sticky here, set by ``cfg_refused``, ``overflow_stop`` and a stop of cause
+   ``BandStopPortReset`` (``stop``) and cleared by
    writing one (an event in the same cycle wins). ``WR_IDX`` reads LO then HI through a holding register per band.
 
 Channel commands (``acg_regs_chan``)

@@ -5,16 +5,16 @@
 // num_ports, supported decimation code, no 4-bit format on a 2-bit port, histogram window code
 // <= 12, port not feeding the other band, lower band first when both start in one cycle). A
 // refused enable changes nothing and raises cfg_refused; an accepted one starts the band at
-// once with a copy of FE_CFG and a new run generation of its port. A falling enable stops it;
-// an overflow reported by the band's port for the band's run stops it with overflow_stop, a
-// reset of the band's port (port_rst_i) with port_reset_stop. Each port's wanted state (run,
-// generation, configuration) is sent as one message through its crossing whenever it differs
-// from the last one sent; messages coalesce while one is in flight, and an enable accepted
-// meanwhile leaves a restart pending that the next message carries, whatever the generation
-// (every message restarts the port). A band is armed (its writer may take words) once the
-// crossing has delivered the band's own start message and is idle again with no restart
-// pending, so every word of an earlier run has left the FIFO by then; overflow reports count
-// only in that state (doc/units/frontend.rst).
+// once with a copy of FE_CFG and a new run generation of its port. A falling enable, an
+// overflow reported by the band's port for the band's run (also overflow_stop) or a reset of
+// the band's port (port_rst_i) stops it, with a one-cycle stop event naming the cause. Each
+// port's wanted state (run, generation, configuration) is sent as one message through its
+// crossing whenever it differs from the last one sent (coalesced while one is in flight); an
+// enable accepted meanwhile leaves a restart pending that the next message carries, whatever
+// the generation (every message restarts the port). A band is armed (its writer may take
+// words) once the crossing has delivered its own start message and is idle with no restart
+// pending, so every word of an earlier run has left the FIFO; overflow reports count only then
+// (doc/units/frontend.rst).
 // Latency: band running the cycle after the enable edge is seen; events are one-cycle pulses a
 // cycle after the cause. Handshakes: messages valid/ready (held until taken); snapshots are
 // one-cycle pulses of the crossing.
@@ -64,7 +64,8 @@ module acg_fe_ctrl #(
   logic                     [NumBands-1:0] refuse;
   logic                     [NumBands-1:0] ovf_stop;
   logic                     [NumBands-1:0] rst_stop;  // the band's port was reset
-  logic                     [NumBands-1:0] rst_stop_q;
+  acg_pkg::band_stop_e      [NumBands-1:0] stop_d;  // cause of a stop in this cycle
+  acg_pkg::band_stop_e      [NumBands-1:0] stop_q;
   logic                     [NumBands-1:0] run_d;
   logic                     [NumBands-1:0] run_q;
   port_idx_t                [NumBands-1:0] port_q;
@@ -162,6 +163,16 @@ module acg_fe_ctrl #(
       end
       // A port reset wins over an overflow report of the same cycle: it is the cause shown.
       ovf_stop[b] = ovf_stop[b] && !rst_stop[b];
+      stop_d[b]   = acg_pkg::BandStopNone;
+      if (run_q[b] && !accept[b]) begin
+        if (rst_stop[b]) begin
+          stop_d[b] = acg_pkg::BandStopPortReset;
+        end else if (ovf_stop[b]) begin
+          stop_d[b] = acg_pkg::BandStopOverflow;
+        end else if (en_fall[b]) begin
+          stop_d[b] = acg_pkg::BandStopDisable;
+        end
+      end
       if (accept[b]) begin
         run_d[b]    = 1'b1;
         factor_d[b] = acg_fe_coef_pkg::FirFactor[req_cfg[b].decim];
@@ -185,7 +196,7 @@ module acg_fe_ctrl #(
     `ACG_FF(factor_q[b], factor_d[b], 6'd1, clk_i, rst_ni)
     `ACG_FF(refused_q[b], refuse[b], 1'b0, clk_i, rst_ni)
     `ACG_FF(ovf_stop_q[b], ovf_stop[b] && !accept[b], 1'b0, clk_i, rst_ni)
-    `ACG_FF(rst_stop_q[b], rst_stop[b] && !accept[b], 1'b0, clk_i, rst_ni)
+    `ACG_FF(stop_q[b], stop_d[b], acg_pkg::BandStopNone, clk_i, rst_ni)
   end
 
   // -------------------------------------------------------------------------------------------
@@ -275,14 +286,14 @@ module acg_fe_ctrl #(
   // -------------------------------------------------------------------------------------------
   always_comb begin : outputs
     for (int unsigned b = 0; b < NumBands; b++) begin
-      band_evt_o[b].port_reset_stop = rst_stop_q[b];
-      band_evt_o[b].running         = run_q[b];
-      band_evt_o[b].cfg_refused     = refused_q[b];
-      band_evt_o[b].overflow_stop   = ovf_stop_q[b];
-      band_decim_o[b]               = factor_q[b];
-      band_run_o[b]                 = run_q[b];
-      band_port_o[b]                = port_q[b];
-      band_armed_o[b]               = 1'b0;
+      band_evt_o[b].stop          = stop_q[b];
+      band_evt_o[b].running       = run_q[b];
+      band_evt_o[b].cfg_refused   = refused_q[b];
+      band_evt_o[b].overflow_stop = ovf_stop_q[b];
+      band_decim_o[b]             = factor_q[b];
+      band_run_o[b]               = run_q[b];
+      band_port_o[b]              = port_q[b];
+      band_armed_o[b]             = 1'b0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (run_q[b] && (32'(port_q[b]) == p) && sent_run_q[p] && (sent_gen_q[p] == gen_q[b])
             && port_idle[p]) begin
@@ -318,9 +329,15 @@ module acg_fe_ctrl #(
   `ACG_ASSERT(port_rst_known, !$isunknown(port_rst_i), clk_i, rst_ni)
   // A band stops on its port's reset with the event, and has no second cause shown.
   for (genvar b = 0; b < NumBands; b++) begin : gen_stop_checks
-    `ACG_ASSERT(rst_stop_stops, rst_stop[b] && !accept[b] |=> !run_q[b] && rst_stop_q[b], clk_i,
+    `ACG_ASSERT(
+      rst_stop_stops,
+      rst_stop[b] && !accept[b] |=> !run_q[b] && (stop_q[b] == acg_pkg::BandStopPortReset), clk_i,
+      rst_ni)
+    // The overflow event and the stop cause agree; a stop event only for a band that ran.
+    `ACG_ASSERT(stop_cause_matches, ovf_stop_q[b] == (stop_q[b] == acg_pkg::BandStopOverflow),
+                clk_i, rst_ni)
+    `ACG_ASSERT(stop_only_running, (stop_q[b] != acg_pkg::BandStopNone) |-> !run_q[b], clk_i,
                 rst_ni)
-    `ACG_ASSERT(one_stop_cause, !(rst_stop_q[b] && ovf_stop_q[b]), clk_i, rst_ni)
   end
   // An accepted start is always sent: a restart stays pending until a message is loaded.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_restart_checks

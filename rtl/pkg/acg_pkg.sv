@@ -220,9 +220,17 @@ package acg_pkg;
     logic clr_captured;        // clears captured and capture_lost
   } fe_clr_t;
 
+  // Cause of a band stop.
+  typedef enum logic [1:0] {
+    BandStopNone      = 2'd0,  // the band did not stop
+    BandStopDisable   = 2'd1,  // BAND_CTRL.enable cleared
+    BandStopOverflow  = 2'd2,  // a FIFO overflow of its port
+    BandStopPortReset = 2'd3   // a reset of its port
+  } band_stop_e;
+
   // Band status events for the register file.
   typedef struct packed {
-    logic port_reset_stop;     // one-cycle event: the band stopped on a reset of its port
+    band_stop_e stop;          // one-cycle event: the band stopped, with its cause
     logic running;
     logic cfg_refused;         // one-cycle event: an enable was refused
     logic overflow_stop;       // one-cycle event: the band stopped on a FIFO overflow

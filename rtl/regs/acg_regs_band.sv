@@ -142,7 +142,7 @@ module acg_regs_band #(
       end
       refused_d         = refused_d || band_evt_i[b].cfg_refused;
       overflow_stop_d   = overflow_stop_d || band_evt_i[b].overflow_stop;
-      port_reset_stop_d = port_reset_stop_d || band_evt_i[b].port_reset_stop;
+      port_reset_stop_d = port_reset_stop_d || (band_evt_i[b].stop == BandStopPortReset);
     end
 
     `ACG_FFL(ctrl_q, ctrl_d, ctrl_write && hit, '0, clk_i, rst_ni)
@@ -170,15 +170,14 @@ module acg_regs_band #(
 `ifdef ACG_ASSERTIONS_ENABLED
   `ACG_ASSERT(exec_selected, exec_i |-> sel_i, clk_i, rst_ni)
   for (genvar b = 0; b < NumBands; b++) begin : gen_check_band
-    `ACG_ASSERT(
-      events_known, !$isunknown(
-      {band_evt_i[b].cfg_refused, band_evt_i[b].overflow_stop, band_evt_i[b].port_reset_stop}),
-      clk_i, rst_ni)
+    `ACG_ASSERT(events_known, !$isunknown(
+                {band_evt_i[b].cfg_refused, band_evt_i[b].overflow_stop, band_evt_i[b].stop}),
+                clk_i, rst_ni)
     // Set wins over clear.
     `ACG_ASSERT(refused_sticky, band_evt_i[b].cfg_refused |=> refused_q[b], clk_i, rst_ni)
     `ACG_ASSERT(overflow_sticky, band_evt_i[b].overflow_stop |=> overflow_stop_q[b], clk_i, rst_ni)
-    `ACG_ASSERT(port_reset_sticky, band_evt_i[b].port_reset_stop |=> port_reset_stop_q[b], clk_i,
-                rst_ni)
+    `ACG_ASSERT(port_reset_sticky, band_evt_i[b].stop == BandStopPortReset |=> port_reset_stop_q[b],
+                clk_i, rst_ni)
   end
 `endif
 
