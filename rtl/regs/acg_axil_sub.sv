@@ -147,12 +147,14 @@ module acg_axil_sub #(
         end
       end
       BusWait: begin
-        // An answer lost in a core reset is replaced by SLVERR.
+        // An access that met a core reset is answered SLVERR, whatever the response crossing
+        // still delivers: an answer the core sent just before its reset may arrive in the
+        // cycles before the crossing sees the reset (its clear handshake), and is dropped.
         if (bus_rsp_valid || bus_lost_q) begin
           bus_rsp_load = 1'b1;
-          bus_rdata_d = (bus_rsp_valid && !bus_rsp.error) ? bus_rsp.rdata : '0;
-          bus_resp_d   = (bus_rsp_valid && !bus_rsp.error) ? acg_pkg::AxiRespOkay
-                                                           : acg_pkg::AxiRespSlvErr;
+          bus_rdata_d = (bus_rsp_valid && !bus_lost_q && !bus_rsp.error) ? bus_rsp.rdata : '0;
+          bus_resp_d   = (bus_rsp_valid && !bus_lost_q && !bus_rsp.error) ? acg_pkg::AxiRespOkay
+                                                                           : acg_pkg::AxiRespSlvErr;
           bus_state_d = bus_req_q.write ? BusWriteRsp : BusReadRsp;
         end
       end
@@ -343,8 +345,9 @@ module acg_axil_sub #(
               rst_bus_ni)
   `ACG_ASSERT(resp_matches_kind, axil_rsp_o.b_valid |-> bus_req_q.write, clk_bus_i, rst_bus_ni)
   `ACG_ASSERT(rdata_matches_kind, axil_rsp_o.r_valid |-> !bus_req_q.write, clk_bus_i, rst_bus_ni)
-  // An answer arrives only for the access in flight.
-  `ACG_ASSERT(rsp_solicited, bus_rsp_valid |-> (bus_state_q == BusWait), clk_bus_i, rst_bus_ni)
+  // An answer arrives only for the access in flight, or after a core reset (dropped).
+  `ACG_ASSERT(rsp_solicited, bus_rsp_valid |-> (bus_state_q == BusWait) || bus_lost_q, clk_bus_i,
+              rst_bus_ni)
   // The register file holds one access: an answer only while it owes one, a new access only
   // after the answer.
   `ACG_ASSUME(reg_rsp_solicited, reg_rsp_valid_i |-> core_busy_q, clk_core_i, rst_core_ni)
