@@ -381,13 +381,14 @@ Results DMA (``make synth CONFIG=<wearable|handset> UNIT=acg_dma``)
 
 Results, lock unit (``make synth CONFIG=wearable UNIT=acg_lock``)
   On the RTL of commit ``0bcf41d`` (per-channel state in one-port RAMs, :doc:`units/lock`,
-  "Microarchitecture"): 24,993 cells, 5,880.8 um^2 of which 2,977.6 in 45 macros (28
+  "Microarchitecture"): 24,314 cells, 5,809.2 um^2 of which 2,977.6 in 45 macros (28
   ``fakeram_32x46``, 16 ``fakeram7_64x21``, 1 ``fakeram7_128x64``), 1,290 flops; worst setup
-  slack at the slow corner ``clk_core`` +594.2 ps (the FRONT RAM's read word through the filter,
-  the counters and the pessimistic lock into the flags, 36 cells; +468.2 ps after the flow's
-  design-rule repair), worst hold slack +47.8 ps (slow corner) and -1.9 ps (fast corner, ideal
+  slack at the slow corner ``clk_core`` +501.9 ps (the FRONT RAM's read word through the filter,
+  the counters and the pessimistic lock into the flags, 37 cells; +313.5 ps after the flow's
+  design-rule repair, the CS RAM's read word through the ``E - Es`` difference, 48 cells),
+  worst hold slack +47.8 ps (slow corner) and -1.9 ps (fast corner, ideal
   clocks: ``W'`` to the FRONT macro's data pins, 0 cells, left to the hold repair after
-  clock-tree synthesis); every port has a delay. Synthesis and timing took 10.7 minutes on a
+  clock-tree synthesis); every port has a delay. Synthesis and timing took 4.8 minutes on a
   shared machine. The state RAMs of this configuration are given unused words
   (``acg_lock_pkg::state_words``) so that each has more than 4,096 bits and maps to macros; the
   unit's share of the 40,000-cell and 6,000-flop target with the loop engine is about 12,000

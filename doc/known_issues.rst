@@ -12,8 +12,8 @@ Features not yet built
   lock-change event to the register file; ``acg_regs`` does not forward the window 0x0B000 yet
   (it answers SLVERR there), so the unit runs on its reset parameters and its status and
   C/N0 registers cannot be read.
-- Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gives 24,993 cells and 1,290
-  flops (5,880.8 um^2, of which 2,977.6 in 45 RAM macros; setup slack +594.2 ps at the core
+- Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gives 24,314 cells and 1,290
+  flops (5,809.2 um^2, of which 2,977.6 in 45 RAM macros; setup slack +501.9 ps at the core
   clock; :doc:`integration`, "Results, lock unit") against the unit's share of about 12,000
   cells and 1,500 flops of the 40,000-cell, 6,000-flop target with the loop engine (before:
   53,036 cells, 8,412 flops). The flops are within the share, the cells about twice it: what
