@@ -234,7 +234,7 @@ def unmapped(cfg: dict) -> dict[str, list[int]]:
         "loop": [lm.LOOP_WINDOW + off for off in (
             0x008, 0x00C, 0x018, 0x034, 0x03C, 0x08C, 0x0FC, lm.mode_reg(0) + 4,
             lm.coef_reg(0, 0) + 0x3C, lm.coef_reg(lm.SETS_PER_BAND * bands, 0), 0xFFC)],
-        "unlisted": [0x07000, 0x07FFC, 0x09000, 0x09FFC, 0x0B000, 0x0D000, 0x10000, 0x80000,
+        "unlisted": [0x07000, 0x07FFC, 0x09000, 0x09FFC, 0x0D000, 0x0E000, 0x10000, 0x80000,
                      0xFF000, 0xFFFFC],
     }
     # Instances beyond this configuration (every register of the first missing one).

@@ -4,12 +4,12 @@
 // region's block execute it: acg_regs_irq (identification, configuration, interrupts),
 // acg_regs_fe (front-end ports), acg_regs_band (bands), acg_regs_chan (channel commands),
 // acg_regs_code (finger profiles, memory codes), acg_regs_perf (performance counters); the
-// windows 0x08000 (ring registers), 0x0A000 (loop engine) and 0x0C000 (acquisition) go
-// unchanged to acg_dma / acg_loop / acg_acq. Misaligned addresses, partial strobes on writes,
-// unmapped offsets and accesses a block refuses answer with error (SLVERR) and change nothing;
-// so do, while quiesced_i (Q_STOPPED), the writes that give a unit work: BAND_CTRL, RING_CTRL
-// and ACQ_CTRL with enable, ACQ_HEAD, CHAN_CMD, MCODE_DATA, LOOP_CMD. idle_o: no such write waiting or
-// executed in the last StartSettle cycles, no channel command busy, no memory-code transfer.
+// windows 0x08000 (rings), 0x0A000 (loop engine), 0x0B000 (lock unit) and 0x0C000 (acquisition)
+// go unchanged to acg_dma / acg_loop / acg_lock / acg_acq. Misaligned addresses, partial write
+// strobes, unmapped offsets and accesses a block refuses answer with error (SLVERR) and change
+// nothing; so do, while quiesced_i (Q_STOPPED), the writes that give a unit work: BAND_CTRL,
+// RING_CTRL and ACQ_CTRL with enable, ACQ_HEAD, CHAN_CMD, MCODE_DATA, LOOP_CMD. idle_o: no such
+// write waiting or done in the last StartSettle cycles, no channel command or code transfer busy.
 // Latency: the access executes the cycle after reg_req_valid_i unless its block stalls it (a
 // staging write while a channel command is being handed to a scheduler, a memory-code write
 // while the previous one waits for the lanes); reg_rsp_valid_o follows one cycle after the
@@ -85,6 +85,11 @@ module acg_regs #(
   output reg_req_t loop_req_o,  // the access, address unchanged
   input logic loop_rsp_valid_i,  // pulse: answer
   input reg_rsp_t loop_rsp_i,
+  // Lock unit window 0x0B000..0x0BFFF (acg_lock)
+  output logic lock_req_valid_o,  // pulse
+  output reg_req_t lock_req_o,  // the access, address unchanged
+  input logic lock_rsp_valid_i,  // pulse: answer
+  input reg_rsp_t lock_rsp_i,
   // Acquisition window 0x0C000..0x0CFFF (acg_acq)
   output logic acq_req_valid_o,  // pulse
   output reg_req_t acq_req_o,  // the access, address unchanged
@@ -122,10 +127,11 @@ module acg_regs #(
   typedef enum logic [1:0] {
     WinDma  = 2'd0,  // 0x08000 ring registers (acg_dma)
     WinLoop = 2'd1,  // 0x0A000 loop parameters and state (acg_loop)
-    WinAcq  = 2'd2   // 0x0C000 acquisition job queue, pool, templates (acg_acq)
+    WinAcq  = 2'd2,  // 0x0C000 acquisition job queue, pool, templates (acg_acq)
+    WinLock = 2'd3   // 0x0B000 lock, C/N0 and bit-sync parameters and status (acg_lock)
   } reg_window_e;
 
-  localparam int unsigned NumWindows = 3;
+  localparam int unsigned NumWindows = 4;
 
   // Writes that give a unit work (refused while quiesced, doc/registers.rst): region codes
   // (address bits [19:12]), offsets and the enable bits.
@@ -149,7 +155,8 @@ module acg_regs #(
   // enable: BAND_CTRL, front-end control, band status, the idle register: 4 cycles).
   localparam int unsigned StartSettle = 8;
   localparam int unsigned SettleWidth = $clog2(StartSettle + 1);
-  // Longest answer of a forwarded window (DMA and acquisition windows 2 cycles, the loop's 1).
+  // Longest answer of a forwarded window (DMA and acquisition windows 2 cycles, the loop's and
+  // the lock unit's 1).
   localparam int unsigned WinAnswerMax = 4;
 
   // IRQ_STATUS bit positions of the event inputs (doc/registers.rst).
@@ -225,6 +232,7 @@ module acg_regs #(
       8'h06:        blk_sel[BlkPerf] = req_valid_q;
       8'h08:        win_sel[WinDma] = req_valid_q;
       8'h0A:        win_sel[WinLoop] = req_valid_q;
+      8'h0B:        win_sel[WinLock] = req_valid_q;
       8'h0C:        win_sel[WinAcq] = req_valid_q;
       default: begin
         blk_sel = '0;
@@ -405,12 +413,15 @@ module acg_regs #(
     win_rsp_valid[WinDma]  = dma_rsp_valid_i;
     win_rsp_valid[WinLoop] = loop_rsp_valid_i;
     win_rsp_valid[WinAcq]  = acq_rsp_valid_i;
+    win_rsp_valid[WinLock] = lock_rsp_valid_i;
     win_answer             = |(win_wait_q & win_rsp_valid);
     win_rsp                = dma_rsp_i;
     if (win_wait_q[WinLoop]) begin
       win_rsp = loop_rsp_i;
     end else if (win_wait_q[WinAcq]) begin
       win_rsp = acq_rsp_i;
+    end else if (win_wait_q[WinLock]) begin
+      win_rsp = lock_rsp_i;
     end
     win_wait_d = win_wait_q;
     if (win_exec) begin
@@ -429,6 +440,8 @@ module acg_regs #(
   assign loop_req_o       = req_q;
   assign acq_req_valid_o  = win_send_q[WinAcq];
   assign acq_req_o        = req_q;
+  assign lock_req_valid_o = win_send_q[WinLock];
+  assign lock_req_o       = req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt events: IRQ_STATUS bit positions of doc/registers.rst
@@ -531,6 +544,8 @@ module acg_regs #(
               clk_i, rst_ni)
   `ACG_ASSUME(acq_rsp_owed, acq_rsp_valid_i |-> win_wait_q[WinAcq] && !win_send_q[WinAcq], clk_i,
               rst_ni)
+  `ACG_ASSUME(lock_rsp_owed, lock_rsp_valid_i |-> win_wait_q[WinLock] && !win_send_q[WinLock],
+              clk_i, rst_ni)
   `ACG_ASSERT(window_rsp_known, win_answer |-> !$isunknown(win_rsp), clk_i, rst_ni)
   `ACG_ASSERT(ring_events_known, !$isunknown({evt_ring_i, evt_dma_error_i, evt_lock_i,
                                               evt_acq_error_i, evt_job_done_i}), clk_i, rst_ni)
@@ -547,6 +562,7 @@ module acg_regs #(
   `ACG_COVER(cover_dma_window, dma_rsp_valid_i, clk_i, rst_ni)
   `ACG_COVER(cover_loop_window, loop_rsp_valid_i, clk_i, rst_ni)
   `ACG_COVER(cover_acq_window, acq_rsp_valid_i, clk_i, rst_ni)
+  `ACG_COVER(cover_lock_window, lock_rsp_valid_i, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -293,6 +293,10 @@ module acg_top #(
   logic                                                        lock_evt;
   logic                                                        loop_reg_rsp_valid;
   acg_pkg::reg_rsp_t                                           loop_reg_rsp;
+  logic                                                        lock_reg_req_valid;
+  acg_pkg::reg_req_t                                           lock_reg_req;
+  logic                                                        lock_reg_rsp_valid;
+  acg_pkg::reg_rsp_t                                           lock_reg_rsp;
   logic                                                        acq_reg_req_valid;
   acg_pkg::reg_req_t                                           acq_reg_req;
   logic                                                        acq_reg_rsp_valid;
@@ -363,6 +367,10 @@ module acg_top #(
     .loop_req_o        (loop_reg_req),
     .loop_rsp_valid_i  (loop_reg_rsp_valid),
     .loop_rsp_i        (loop_reg_rsp),
+    .lock_req_valid_o  (lock_reg_req_valid),
+    .lock_req_o        (lock_reg_req),
+    .lock_rsp_valid_i  (lock_reg_rsp_valid),
+    .lock_rsp_i        (lock_reg_rsp),
     .acq_req_valid_o   (acq_reg_req_valid),
     .acq_req_o         (acq_reg_req),
     .acq_rsp_valid_i   (acq_reg_rsp_valid),
@@ -639,14 +647,12 @@ module acg_top #(
   end
 
   // ---- Lock, C/N0 and bit-sync unit --------------------------------------------------------
-  // Its register window (0x0B000) is not forwarded by the register file yet: the unit runs on
-  // its reset parameters (doc/known_issues.rst).
+  // Between the lanes and the loop engine; its register window (0x0B000) is forwarded by the
+  // register file.
   logic              lock_valid;
   logic              lock_ready;
   lock_epoch_t       lock_epoch;
   logic              lock_idle;
-  logic              lock_rsp_valid;
-  acg_pkg::reg_rsp_t lock_rsp;
 
   acg_lock #(
     .Cfg         (Cfg),
@@ -664,10 +670,10 @@ module acg_top #(
     .out_valid_o    (lock_valid),
     .out_ready_i    (lock_ready),
     .out_o          (lock_epoch),
-    .reg_req_valid_i(1'b0),
-    .reg_req_i      ('0),
-    .reg_rsp_valid_o(lock_rsp_valid),
-    .reg_rsp_o      (lock_rsp),
+    .reg_req_valid_i(lock_reg_req_valid),
+    .reg_req_i      (lock_reg_req),
+    .reg_rsp_valid_o(lock_reg_rsp_valid),
+    .reg_rsp_o      (lock_reg_rsp),
     .evt_lock_o     (lock_evt),
     .idle_o         (lock_idle)
   );
@@ -853,10 +859,8 @@ module acg_top #(
   );
 
   // ---- Outputs with no consumer in this release (doc/known_issues.rst) ----------------------
-  // The lock unit's register answer has no consumer until the register file forwards its
-  // window.
   logic unused_outputs;
-  assign unused_outputs = ^{snap_ready, lock_rsp_valid, lock_rsp};
+  assign unused_outputs = ^{snap_ready};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
