@@ -649,10 +649,10 @@ module acg_top #(
   // ---- Lock, C/N0 and bit-sync unit --------------------------------------------------------
   // Between the lanes and the loop engine; its register window (0x0B000) is forwarded by the
   // register file.
-  logic              lock_valid;
-  logic              lock_ready;
-  lock_epoch_t       lock_epoch;
-  logic              lock_idle;
+  logic        lock_valid;
+  logic        lock_ready;
+  lock_epoch_t lock_epoch;
+  logic        lock_idle;
 
   acg_lock #(
     .Cfg         (Cfg),
