@@ -572,6 +572,26 @@ Acquisition engine (``make synth CONFIG=handset UNIT=acg_acq``)
   mapping), on commit ``d68016a``, was still in Yosys's optimization passes when the figures
   here were written; it gives no figure either.
 
+Tracking-loop engine (``make synth CONFIG=<config> UNIT=acg_loop``)
+  Wearable, run on commit ``9561e36`` (the time-shared engine before the exact coefficient
+  shifts and the record buffer of one entry per channel of ``3a9c1bf``; the wearable keeps 8
+  entries either way): 75,964 cells, 12,183.8 um^2 of which 1,977.9 um^2 are 24
+  ``fakeregfile_32x46`` macros (7 for the context RAM of 32 x 295 bits, 17 for the record
+  buffer of 8 entries), 10,073 flops; worst setup slack at the core clock +101.5 ps (+0.8 ps
+  after the pre-placement buffering), 30.6 minutes. Handset, same commit (record buffer of 8
+  entries then): 98,714 cells, 20,491.0 um^2 of which 7,316.8 um^2 are macros, 13,473 flops;
+  worst setup slack +36.5 ps (-15.2 ps after the pre-placement buffering, on the epoch's
+  sample count formed in the decision cycle), 87.5 minutes. The wearable's flops are the
+  schedule's working registers (front, filter stages and their two-bank values), the
+  coefficient sets (4 x 222 bits), the staging and read-back registers, the update queue, the
+  one-record output register (a whole ``epoch_rec_in_t``), the field RAM of 8 x 49 bits and
+  the two-port wrappers' pending write word and held read word of each macro RAM. With the
+  lock unit's wearable figure (53,036 cells, 8,412 flops) the two units are far above their
+  common target of 40,000 cells and 6,000 flops (:doc:`known_issues`). An earlier run of the
+  same engine (commit ``a373844``, the residual words formed from the input in the accept
+  cycle) missed the clock by -180.6 ps on the path from the epoch input to the record buffer;
+  the intake now registers the epoch's fields first.
+
 Acquisition engine, wearable (``make synth CONFIG=wearable UNIT=acg_acq``)
   Run on 2026-12-19 on commit ``454d68a`` (the unit before the last control, integrator and
   input-stage changes of that day): 169,076 cells, 45,374.1 um^2 of which 22,015.1 um^2 are RAM
