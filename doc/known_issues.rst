@@ -138,6 +138,15 @@ Other tests: see :doc:`testplan`, "What was run".
 Limits of the implementation
 ----------------------------
 
+- Loop engine area: ``make synth CONFIG=wearable UNIT=acg_loop`` (commit ``9561e36``) gave
+  75,964 cells and 10,073 flops (setup slack +101.5 ps); with the lock unit's 53,036 cells and
+  8,412 flops the two are far above their common target of 40,000 cells and 6,000 flops. The
+  per-channel words are in macros; what remains is the schedule's working registers, the
+  coefficient sets in flops, the staging and read-back registers, the update queue, the
+  one-record output register and the two-port wrappers' held words (:doc:`integration`). The
+  handset unit (same commit, 8 record entries) gave 98,714 cells and 13,473 flops, setup slack
+  +36.5 ps and -15.2 ps after the pre-placement buffering; the current design, with one record
+  entry per channel and exact coefficient shifts, is not yet synthesized.
 - Loop engine, code loop: it keeps the zero-delay coefficients of the thesis (the carrier
   filter predicts across the two-boundary delay, the code filter does not); by the linear model
   of :doc:`units/loop` the delay raises the DLL's realized noise bandwidth by up to 15 % at
