@@ -237,16 +237,51 @@ Limits of the implementation
   823 s of its 900 s timeout (284 s), ``top_closed_loop_4bit`` 832 s of 1,200 s (317 s),
   ``top_main_scenario`` 1,019 s of 1,200 s (312 s); the timeouts and the CI time target are at
   risk.
-- RAM mapping on ASAP7 (``rtl/tech/asap7``, :doc:`integration`, "Synthesis"): used by
-  synthesis only; the platform macros have no simulation model in the repository yet, so a
-  mapped netlist cannot be simulated (the gate-level check of ``make pnr`` needs one).
+- RAM mapping on ASAP7 (``rtl/tech/asap7``, :doc:`integration`, "Synthesis"): the eight
+  macros it uses have gate-level simulation models (``rtl/tech/asap7/sim/``), compiled in
+  Icarus but not yet run on a netlist. They drive the read word unknown after any edge without
+  a read, as the Liberty times the output; the one-port mapping with ``ReadHold = 0`` assumes
+  the output holds until the next write of the lane, so a ``ReadHold = 0`` user that takes the
+  word later than the cycle after the read (not checked for the acquisition's coherent copies;
+  the sample buffer takes it in that cycle) reads unknown in a gate-level simulation.
+- ASAP7 synchronizers and clock gate: mapped to ``DFFASRHQNx1_ASAP7_75t_R`` and
+  ``ICGx1_ASAP7_75t_R`` with ``keep`` and ``dont_touch`` attributes; OpenROAD does not read the
+  attributes, and ``syn/`` has no ``set_dont_touch`` for the synchronizer flops yet (needed
+  before placement and repair, :doc:`integration`). Neither mapping has been through ``make
+  synth`` yet.
+- Crossings, reset window: a side sees the other side's reset ``Stages`` to ``Stages + 1`` of
+  its clock edges after the assertion (the price of never resetting a flop from another domain):
+  a FIFO destination may deliver for those cycles words completed before a source reset, and a
+  source may accept words in those cycles after a destination reset that the clear drops
+  (:doc:`common_cells`). In the design: the front end (a port reset also stops the band),
+  the register interface and the DMA crossings; the DMA reset tests have not been re-run on the
+  new cells (see :doc:`testplan`).
+- Results DMA and register interface, own reset combinations: ``acg_dma`` resets its core side
+  with ``rst_core_ni`` and the bus reset through ``acg_rst_sync`` (``core_rst_n``), and
+  ``acg_axil_sub`` resets a few flops of each side from the other side's reset the same way:
+  these still reset flops asynchronously from another domain, outside the common cells; they
+  now take ``test_mode_i`` (bypass in scan) but were not changed otherwise.
+- Register interface under a core or bus reset with the new crossings: an answer the core
+  sent just before its reset may still reach the bus side in the reset window; the bus side
+  now answers SLVERR for an access that met a core reset whatever arrives
+  (``acg_axil_sub``, BusWait), as its header states. The mirror case on the core side, a
+  request delivered in the window after a bus reset, is dropped only while the core side's
+  synchronized bus reset is still asserted (it is held at least two core cycles past a bus
+  reset, the window is up to four): not analysed further, no test seen to fail
+  (``top_regs_reset_wearable`` passed after the bus-side change, see :doc:`testplan`).
+- Port reset report: resets of one port that follow each other within one clear handshake
+  (about two round trips of the sample and core clocks) give one stop event (``BandStopPortReset``).
+- Sample buffer, row staging: each word rewrites its whole row (four row writes per row), so a
+  word is readable one cycle after it is taken as before; a row write costs 320 bits (handset)
+  instead of one 80-bit lane. The banks read and write whole rows with no write mask.
 - Correlator lane, stage F: the code NCO's epoch-boundary decision feeds the lane's slot-end and
   slot-start decisions in the same cycle (estimated at about 2.1 ns of the 2.444 ns period on
   the unit page). The proposed fix decides the boundary of group g + 1 one group ahead.
   Measured before placement (``make synth``, slow corner), no failing path in either
   configuration: wearable +690 ps in the lane slot control and +728 ps in the code generator;
   handset (``UNIT=acg_lane``) +688.8 ps in the slot control and +702.8 ps in the code NCO.
-- Sample buffer, handset (``make synth CONFIG=handset UNIT=acg_sbuf``, before placement):
+- Sample buffer, handset (``make synth CONFIG=handset UNIT=acg_sbuf``, before placement, on the
+  earlier masked-lane banks; not re-run with the whole-row banks of 20 macros each):
   synthesis leaves the address of each bank's 32 RAM macros and a select derived from the
   writer's cycle (40 loads) unbuffered, so as synthesized the path from ``wr_fire_q`` to the
   macro address fails by 445.6 ps; after the pre-placement buffering that ``syn/timing.tcl``
@@ -282,10 +317,9 @@ Limits of the implementation
   move it forwards).
 - Results DMA, read path: RREADY is low for one cycle after each read burst that returned an
   error while its report enters the error crossing.
-- ``acg_fifo_async_ram``: a reset of one side changes the other side's outputs asynchronously,
-  as ``acg_fifo_async`` does; its RAM access rule needs ``Stages`` source periods to exceed one
+- ``acg_fifo_async_ram``: its RAM access rule needs ``Stages + 1`` source periods to exceed one
   destination period (true for the core and bus clocks where it is used), which no assertion
-  checks.
+  checks. (A reset of one side no longer changes the other side's outputs asynchronously.)
 - Results DMA, synthesis: after the queues and crossing storage moved to RAM macros, the
   registered enable end check and the 24-entry burst trackers, only the unit was synthesized
   (``make synth UNIT=acg_dma``: wearable 62,618 cells, 11,013 flops, ``clk_core`` +653.5 ps;
@@ -369,3 +403,20 @@ Targets not yet measured
   ``make synth CONFIG=handset UNIT=acg_acq`` was started and stopped before its ABC mapping
   (486,120 generic gates) finished, and a hierarchical run (``SYNTH_HIERARCHICAL=1``) did not
   finish within the time it had either.
+
+Fixed in the sample path
+------------------------
+
+- A port reset while its band ran left the band running with no event and no words: the band
+  now stops with the stop cause ``BandStopPortReset`` (``BAND_STATUS[3]``) and its channels stop with the
+  overrun event (:doc:`units/frontend`, "Port reset").
+- Crossing cells: a one-sided reset reset the other side's flops asynchronously, so a valid
+  flag and its word could change between the consumer's clock edges; each side is now reset by
+  its own reset only, through a clear handshake (:doc:`common_cells`).
+- Front-end run messages: four enables while a message was in flight could bring the two-bit
+  generation back to the value sent and lose the restart; an accepted start is now pending
+  until sent.
+- Crossing cells' reset synchronizers had test mode tied to 0: the cells now take
+  ``test_mode_i`` (connected from ``acg_top`` through the front end, DMA and register interface).
+- Sample buffer: banks written one word at a time through a four-lane write mask (on maskless
+  macros one padded column per lane); rows are now staged and written whole, one RAM per bank.
