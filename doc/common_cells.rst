@@ -134,8 +134,12 @@ Ordering against the payload
   cleared at least one handshake round trip earlier.
 
 Consequences
-  * A reset of either side empties the crossing. A word or pulse in flight is lost; none is
-    created, duplicated or torn.
+  * A reset of either side empties the crossing; no word or pulse is created, duplicated or
+    torn. A word or pulse in flight at a reset of the destination side is lost. One in flight at
+    a reset of the source side is delivered once if it reaches the destination before the
+    destination sees the clear (``Stages`` to ``Stages + 1`` destination edges after the
+    assertion), and lost otherwise: the source's state reverts at its reset, the destination
+    learns of it only through the handshake.
   * The other side learns of the reset ``Stages`` to ``Stages + 1`` of its clock edges after
     the assertion. Until then it goes on as before: a FIFO destination may still deliver, for
     those cycles, words that were complete in the FIFO before a source reset, and a source may
@@ -848,6 +852,21 @@ rules; they are part of the cells' behaviour.
 
 Status
 ------
+
+After the clear handshake (``acg_cdc_clear``) and the one-stage-longer payload synchronizers,
+run with ``dv/run_tests.py --jobs 2``: ``fifo_async_random_*`` (six clock ratios and
+``d4_s3``), ``fifo_async_jitter_*``, ``cdc_bundle_random_*``, ``cdc_bundle_jitter_rand_a``,
+``pulse_sync_random_*``, ``pulse_sync_jitter_rand_b``, ``pulse_sync_random_s3`` and the input
+and protocol assertion tests pass; the new reset tests ``cdc_bundle_reset_*`` and
+``pulse_sync_reset_rand_b`` pass; ``fifo_async_reset_core_to_sample``, ``_bus_to_core`` and
+``_rand_b`` failed against their earlier scoreboard (it emptied the FIFO at the reset's
+assertion, see `Reset scheme of the crossing cells`_, Consequences); with the scoreboard that
+takes the window, all ``fifo_async_reset_*`` tests (eleven) pass; ``pulse_sync_reset_core_to_sample`` and ``_sample_to_core`` fail (listed in
+:doc:`known_issues`). ``make lint-cells``, ``make elab`` (cells and both configurations) and
+``make lint-asap7`` are clean. The latency figures marked as earlier measurements were not
+repeated. Not run: formal proofs, synthesis of the cells.
+
+Earlier status:
 
 Run: Verilator ``--lint-only -Wall`` and ``slang -Wextra -Werror`` on every cell at the default
 and at non-default parameters (odd depths, ``N = 1`` and 128, ``Stages = 3``, masked RAMs),

@@ -281,8 +281,24 @@ reset stopping its band with the event and one cause shown, an accepted start al
 What was run
 ------------
 
-After the port-reset stop, the pending restart and the crossing clear handshakes: see the
-last items of this list. The earlier runs:
+After the port-reset stop, the pending restart and the crossing clear handshakes
+(``dv/run_tests.py --jobs 2``, on a machine loaded to 10 to 35 runnable processes on 8 cores):
+
+* Handset, with the earlier one-bit port-reset field of ``band_evt_t``: the 21 handset
+  ``fe_*`` tests and ``fe_sb_fires`` pass (``fe_decim2`` to ``fe_decim6`` first ran out of their
+  300 s wall-clock limit and passed when run again, in 7 to 8 s). With the final
+  ``band_evt_t`` (stop cause): ``fe_port3_band1``, ``fe_bad_cfg``, ``fe_overflow``,
+  ``fe_decim0``, ``fe_decim5``, ``fe_decim6``, ``fe_hist``, ``fe_time_capture`` pass; the others
+  were not run again.
+* Wearable, final RTL: the 14 ``fe_w_*`` tests pass, and the new ``fe_w_restart_burst`` passes.
+* ``top_band_words_wearable``, ``top_reset_traffic_wearable`` and the new
+  ``top_port_reset_wearable`` pass. Not run: the handset ``top_*`` tests.
+* Verilator ``-Wall`` and slang ``-Wextra -Werror`` of ``acg_top`` (both configurations),
+  Verible format and style, ``make elab`` (both configurations): clean.
+* A four-bit ``band_evt_t`` made Verilator 5.052 fail in its timing pass (out of memory) on the
+  wearable front-end harness built with public signals; the five-bit struct builds in 1.5 s.
+
+The earlier runs:
 
 * ``make test TESTS='fe_*' BUILD=build/fe JOBS=2``: the 31 front-end unit tests of
   ``dv/testlist.py`` (every decimation factor, both formats, rounding and saturation, blanking,

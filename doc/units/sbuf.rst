@@ -199,8 +199,20 @@ its row reads.
 What was run
 ------------
 
-After the row staging (whole-row writes, no write mask, ``ReadHold = 0``): see the last items
-of this list. The earlier runs, with masked word writes:
+After the row staging (whole-row writes, no write mask, ``ReadHold = 0``):
+
+* ``dv/run_tests.py --jobs 2 'sbuf_*'``: the nine sample-buffer tests (``sbuf_readers``,
+  ``sbuf_lag``, ``sbuf_abort``, ``sbuf_throughput`` and their wearable forms,
+  ``sbuf_drv_fires``) pass; ``sbuf_lag`` first ran out of its 300 s wall-clock limit on a
+  machine loaded to about 35 runnable processes on 8 cores and passed when run again (27 s).
+* Verilator ``-Wall`` and slang ``-Wextra -Werror`` of ``acg_top`` in both configurations,
+  Verible format and style on the unit, ``make elab`` (both configurations): clean.
+* ``make lint-asap7`` with the bank's shape (1,024 x 320, no mask, ``ReadHold = 0``): clean.
+* ``top_band_words_wearable`` (the band's words and ``WR_IDX`` through ``acg_top`` against the
+  model) passes. Not run after the change: ``top_band_words_handset`` and the other handset
+  top-level tests, synthesis.
+
+The earlier runs, with masked word writes:
 
 * ``make test TESTS='sbuf_*' BUILD=build/sbuf JOBS=2``: the eight sample-buffer unit tests
   (every read port at random offsets across three wraparounds with random back-pressure, a
