@@ -19,7 +19,7 @@ module acg_tech_clk_gate (
   output logic clk_o       // gated clock
 );
 
-  (* keep = "true", dont_touch = "true" *)
+  (* keep, dont_touch *)
   ICGx1_ASAP7_75t_R i_icg (
     .GCLK(clk_o),
     .ENA (en_i),

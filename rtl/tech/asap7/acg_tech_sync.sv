@@ -39,7 +39,7 @@ module acg_tech_sync #(
     assign reset_n = QnReset ? rst_ni : 1'b1;
     assign set_n   = QnReset ? 1'b1 : rst_ni;
 
-    (* keep = "true", dont_touch = "true" *)
+    (* keep, dont_touch *)
     DFFASRHQNx1_ASAP7_75t_R i_stage (
       .QN    (stage_qn[k]),
       .D     (stage_d[k-1]),
