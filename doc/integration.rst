@@ -246,7 +246,11 @@ Synchronizers and clock gates (``rtl/tech/asap7/``)
   flow needs ``set_dont_touch [get_cells -hierarchical *gen_stage*.i_stage]`` after reading the
   netlist (not yet in ``syn/``; the per-landing synthesis does not place). The cells' port
   declarations sit beside the macros' and are black boxes in synthesis
-  (``syn/config.mk``: ``ACG_STD_CELLS``). Not yet synthesized with these mappings.
+  (``syn/config.mk``: ``ACG_STD_CELLS``). ``make synth CONFIG=wearable UNIT=acg_frontend``
+  with the synchronizer mapping: 17,203 cells, 3,097 flops, worst setup slack +1,346.5 ps
+  (``clk_core``) and +8,485.1 ps (``clk_rf_0``), no design-rule repair; a first run with
+  string-valued attributes (``keep = "true"``) stopped in OpenROAD's ``link_design``, the
+  attributes are now valueless. The clock-gate mapping has no instance in the design yet.
 
 RAM mapping (``rtl/tech/asap7/``)
   The flow refuses arrays over 4,096 bits. ``acg_tech_ram_1p`` and ``acg_tech_ram_2p`` for

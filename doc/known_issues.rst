@@ -247,8 +247,9 @@ Limits of the implementation
 - ASAP7 synchronizers and clock gate: mapped to ``DFFASRHQNx1_ASAP7_75t_R`` and
   ``ICGx1_ASAP7_75t_R`` with ``keep`` and ``dont_touch`` attributes; OpenROAD does not read the
   attributes, and ``syn/`` has no ``set_dont_touch`` for the synchronizer flops yet (needed
-  before placement and repair, :doc:`integration`). Neither mapping has been through ``make
-  synth`` yet.
+  before placement and repair, :doc:`integration`). The synchronizer mapping went through
+  ``make synth`` of the wearable front end (:doc:`integration`); the clock gate has no instance
+  in the design yet, so its mapping was only linted.
 - Crossings, reset window: a side sees the other side's reset ``Stages`` to ``Stages + 1`` of
   its clock edges after the assertion (the price of never resetting a flop from another domain):
   a FIFO destination may deliver for those cycles words completed before a source reset, and a
