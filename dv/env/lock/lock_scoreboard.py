@@ -113,6 +113,11 @@ class LockScoreboard(pyuvm.uvm_component):
         self.check()
         missing = {c: len(v) for c, v in self.want.items() if v}
         assert not missing, f"outputs missing per channel: {missing}"
+        self._check_in_flight()
+
+    def _check_in_flight(self) -> None:
+        """At most one epoch of a channel in the unit: each epoch taken after the channel's
+        previous output (cycles since the last reset)."""
         for chan, outs in self.out_cycles.items():
             taken = self.taken_cycles[chan]
             for n in range(min(len(outs), len(taken) - 1)):
@@ -121,12 +126,17 @@ class LockScoreboard(pyuvm.uvm_component):
                     f"taken at {taken[n]} was still in the unit (out at {outs[n]})"
 
     def forget(self) -> None:
-        """A reset of the unit: epochs taken but not yet out are lost with it."""
+        """A reset of the unit: epochs taken but not yet out are lost with it. The cycles
+        before it are checked for the in-flight rule here and then dropped: the harness's
+        cycle counter restarts at the reset, so they are not compared with later ones."""
         self.check()
         self.want.clear()
         self.order = self.order[:self.out_seen]
         for chan in list(self.taken_cycles):
             self.taken_cycles[chan] = self.taken_cycles[chan][:len(self.out_cycles[chan])]
+        self._check_in_flight()
+        self.taken_cycles.clear()
+        self.out_cycles.clear()
 
 
 def fmt_status(word: int) -> str:

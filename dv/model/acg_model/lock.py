@@ -19,8 +19,10 @@ Per processed epoch of an enabled channel (k = epochs since the last restart, be
               best and second, a vote per round, NCONF stable rounds set sync and edge
   symbols     SS = sum of Ip over the symbol, sym_valid for a full symbol, sym_bit = SS < 0,
               sym_soft = sat16(floor(SS / 2^bitlen(L - 1)))
-  false lock  drift fa of Qc = sgn(Ip) Qp within symbols, fr = sum |SS|, a decision every NFL
-              symbols: |fa| >= floor(fr / 2^FS); correction +-corr when fl_auto
+  false lock  drift fa = sum over full symbols of sgn(SS) (Qp - q_first) (q_first the Qp of
+              the symbol's first epoch), fr = sum |SS|, a decision every NFL symbols:
+              |fa| >= floor(fr / 2^FS) and code_lock_b (code lock before the epoch, 0 at a
+              restart); correction +-corr when fl_auto
   interrupt   LOCK_STAT, LOCK_CHG under LOCK_IRQ_MASK, an event when a LOCK_IEN channel's
               LOCK_CHG bit goes from 0 to 1
 
@@ -32,9 +34,6 @@ byte, sym_soft and carr_corr as signed integers).
 
 Readings of the unit page where it leaves a choice (the RTL must agree or the page must say
 otherwise):
-  * a symbol end with a valid symbol that does not end the decision period keeps the updated
-    fa, fr and fn; a symbol end without a valid symbol (the period starts again) keeps the
-    false_lock bit of the state;
   * LOCK_RB0's status byte is the status the channel's last epoch reported.
 """
 
@@ -242,9 +241,7 @@ class ChanState:
         self.fa = 0
         self.fr = 0
         self.fn = 0
-        self.qc_prev = 0
-        self.end_prev = False
-        self.prev_ok = False
+        self.q_first = 0
         self.false_lock = False
 
     def status(self) -> int:
@@ -369,6 +366,8 @@ class LockUnit:
         ip = prompt_of(epoch["acc_i"][fp], ps)
         qp = prompt_of(epoch["acc_q"][fp], ps)
         info = zero_info()
+        code_lock_b = st.code_lock     # status.code_lock of the last epoch, 0 at a restart
+        sc_b = st.sc                   # the symbol's epoch count before the epoch
 
         # Phase lock detectors.
         dp = ((g("K2") * abs(ip)) >> 16) - abs(qp)
@@ -451,15 +450,18 @@ class LockUnit:
             st.sc = 0
 
         # False-frequency-lock detection.
-        qc = -qp if ip < 0 else qp
+        q_first_b = st.q_first
+        if sc_b == 0:
+            st.q_first = qp
         active = p["fl_en"] and mode in (1, 2) and sync_b
         if active:
-            fa = st.fa + (qc - st.qc_prev) if (st.prev_ok and not st.end_prev) else st.fa
             if sym_end and sym_valid:
+                dr = 0 if sc_b == 0 else (-1 if ss_sum < 0 else 1) * (qp - q_first_b)
+                fa = st.fa + dr
                 fr = st.fr + abs(ss_sum)
                 fn = st.fn + 1
                 if fn >= max(1, g("NFL")):
-                    det = fr > 0 and abs(fa) >= (fr >> g("FS"))
+                    det = fr > 0 and abs(fa) >= (fr >> g("FS")) and code_lock_b
                     st.false_lock = det
                     if det and p["fl_auto"]:
                         info["fll_corr"] = 1
@@ -470,14 +472,9 @@ class LockUnit:
                     st.fa, st.fr, st.fn = fa, fr, fn
             elif sym_end:
                 st.fa = st.fr = st.fn = 0
-            else:
-                st.fa = fa
         else:
             st.fa = st.fr = st.fn = 0
             st.false_lock = False
-        st.qc_prev = qc
-        st.end_prev = bool(sym_end)
-        st.prev_ok = True
 
         info["status"] = st.status()
         info["cn0"] = st.cn0

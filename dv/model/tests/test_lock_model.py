@@ -247,28 +247,69 @@ def test_energy_search_ties_and_round_max():
 
 
 # ---- false lock --------------------------------------------------------------------------------
-def test_false_lock_detection_and_correction():
-    u = unit(mode=2, win=2, sym_len=2, fl_en=1, fl_auto=1, corr=-1234)
+def fl_unit(cl_thr=0, mode=2, **prm):
+    """A mode-2 channel with NFL = 1, FS = 4 and code lock from the first block end on
+    (CN0_MIN = 1, CL_THR = cl_thr)."""
+    u = unit(mode=mode, fl_en=1, **prm)
     u.globals[lock.REG_FLOCK_CFG] = (4 << 8) | 1      # NFL = 1, FS = 4
-    out = run(u, [(100, -10), (100, 10), (100, -1), (100, 0)])
-    # symbol 1 (epochs 0, 1): fa = 10 - (-10) = 20, fr = 200, 20 >= floor(200 / 16) = 12.
-    assert out[1]["status"] & lock.ST_FALSE and out[1]["fll_corr"] == 1
-    assert out[1]["carr_corr"] == -1234               # fa > 0: corr itself
-    # symbol 2 (epochs 2, 3): the drift restarts after the symbol end: fa = 0 - (-1) = 1 < 12.
-    assert not out[3]["status"] & lock.ST_FALSE and out[3]["fll_corr"] == 0
-    assert out[3]["carr_corr"] == 0
+    u.globals[lock.REG_CN0_CFG] = 0x0003              # CN0_MIN = 0 acts as 1
+    u.globals[lock.REG_CL_THR] = cl_thr
+    return u
+
+
+def test_false_lock_detection_and_correction():
+    u = fl_unit(win=2, sym_len=2, fl_auto=1, corr=-1234)
+    out = run(u, [(100, -10), (100, 10)] * 2 + [(100, -1), (100, 0)])
+    # symbol 1 (epochs 0, 1): dr = sgn(200) (10 - (-10)) = 20 >= floor(200 / 16) = 12, but
+    # code_lock_b = 0 (a restart at epoch 0, the first block ends at epoch 1): no decision.
+    assert not out[1]["status"] & lock.ST_FALSE and out[1]["fll_corr"] == 0
+    assert out[1]["status"] & lock.ST_CODE
+    # symbol 2 (epochs 2, 3): the same drift in code lock.
+    assert out[3]["status"] & lock.ST_FALSE and out[3]["fll_corr"] == 1
+    assert out[3]["carr_corr"] == -1234               # fa > 0: corr itself
+    # symbol 3 (epochs 4, 5): the period restarts after the decision: fa = 0 - (-1) = 1 < 12.
+    assert not out[5]["status"] & lock.ST_FALSE and out[5]["fll_corr"] == 0
+    assert out[5]["carr_corr"] == 0
+
+
+def test_false_lock_full_symbol_drift():
+    # L = 3: Qp runs -10, 0, 10 with Ip +100, +100, -50; SS = 150, dr = +(10 - (-10)) = 20 >=
+    # floor(150 / 16) = 9. (The per-epoch Costas error sgn(Ip) Qp of an earlier page revision,
+    # -10, 0, -10, gives no drift here.)
+    u = fl_unit(win=3, sym_len=3, fl_auto=1, corr=77)
+    out = run(u, [(100, -10), (100, 0), (-50, 10)] * 2)
+    assert not out[2]["fll_corr"]                     # not yet in code lock
+    assert out[5]["status"] & lock.ST_FALSE and out[5]["carr_corr"] == 77
+    # The drift is the change over the symbol only: the first epoch's Qp is taken afresh at
+    # each symbol start (a jump between symbols adds nothing).
+    u = fl_unit(win=2, sym_len=2, fl_auto=1, corr=77)
+    out = run(u, [(100, 5), (100, 5), (100, -300), (100, -300), (100, 300), (100, 300)])
+    assert not any(x["status"] & lock.ST_FALSE or x["fll_corr"] for x in out)
+
+
+def test_false_lock_needs_code_lock():
+    u = fl_unit(cl_thr=0xFFFF, win=2, sym_len=2, fl_auto=1, corr=5)
+    out = run(u, [(100, -10), (100, 10)] * 4)
+    assert not any(x["status"] & (lock.ST_FALSE | lock.ST_CODE) or x["fll_corr"] for x in out)
+    # A restart clears code_lock_b: the first symbol after it is not decided.
+    u = fl_unit(win=2, sym_len=2, fl_auto=1, corr=5)
+    run(u, [(100, -10), (100, 10)] * 2)
+    u.reset_state(0)
+    out = run(u, [(100, -10), (100, 10)] * 2)         # restarted at epoch 0 (mode 2 syncs)
+    assert [bool(x["fll_corr"]) for x in out] == [False, False, False, True]
 
 
 def test_false_lock_sign_and_inactive():
-    u = unit(mode=2, win=2, sym_len=2, fl_en=1, fl_auto=1, corr=-(1 << 31))
-    u.globals[lock.REG_FLOCK_CFG] = (4 << 8) | 1
-    out = run(u, [(-100, -10), (-100, 10)])           # Qc = 10, -10: fa = -20
-    assert out[1]["fll_corr"] == 1 and out[1]["carr_corr"] == -(1 << 31)
-    u = unit(mode=2, win=2, sym_len=2, fl_en=1, fl_auto=0, corr=5)
-    u.globals[lock.REG_FLOCK_CFG] = (4 << 8) | 1
-    out = run(u, [(100, -10), (100, 10)])
-    assert out[1]["status"] & lock.ST_FALSE and out[1]["fll_corr"] == 0
-    u = unit(mode=0, win=2, sym_len=2, fl_en=1, fl_auto=1, corr=5)
+    u = fl_unit(win=2, sym_len=2, fl_auto=1, corr=-(1 << 31))
+    out = run(u, [(-100, -10), (-100, 10)] * 2)       # sgn(SS) = -1: dr = -20
+    assert out[3]["fll_corr"] == 1 and out[3]["carr_corr"] == -(1 << 31)
+    u = fl_unit(win=2, sym_len=2, fl_auto=1, corr=5)
+    out = run(u, [(-100, -10), (-100, 10)] * 2)
+    assert out[3]["fll_corr"] == 1 and out[3]["carr_corr"] == -5
+    u = fl_unit(win=2, sym_len=2, fl_auto=0, corr=5)
+    out = run(u, [(100, -10), (100, 10)] * 2)
+    assert out[3]["status"] & lock.ST_FALSE and out[3]["fll_corr"] == 0
+    u = fl_unit(win=2, sym_len=2, fl_auto=1, corr=5, mode=0)
     out = run(u, [(100, -10), (100, 10)] * 3)
     assert not any(x["status"] & lock.ST_FALSE or x["fll_corr"] for x in out)
 

@@ -140,14 +140,10 @@ def sideband(freq_hz, offset, seed, n=2200):
                       freq_hz=freq_hz, phase0=phase0)
 
 
-# The unit page's drift is the sum over each symbol of Qc_last - Qc_first (the differences
-# telescope), and Qc = sgn(Ip) Qp folds where the phase crosses a quarter cycle: on the 25 Hz
-# sideband the phase stands near +-0.24 cycle at a symbol's first and last epochs, where Ip is
-# about 0.08 of the amplitude and its sign is the noise's below about 45 dB-Hz; with the mid-bit
-# phase 0.05 cycle off centre one end folds and the drift cancels at any C/N0. The model, like
-# the page, does not flag this false lock at 40 dB-Hz (doc/known_issues.rst).
-@pytest.mark.xfail(strict=True, reason="the page's false-lock drift misses the 25 Hz sideband "
-                   "lock below about 45 dB-Hz (doc/known_issues.rst)")
+# The unit page's drift is, for each full symbol, sgn(SS) (Qp_last - Qp_first): on the 25 Hz
+# sideband the quadrature prompt runs from one side of the in-phase axis to the other over each
+# bit, so the drift is about 2 A per bit against the threshold |SS| / 16 (the page's "Detection
+# time and false alarms"); the decision counts only in code lock.
 def test_false_lock_on_the_sideband():
     corr = lock.corr_word(50.0, FS_HZ)
     for freq in (25.0, -25.0):
@@ -161,8 +157,10 @@ def test_false_lock_on_the_sideband():
         assert corrs, "no false lock flagged"
         k0, c0 = corrs[0]
         assert np.sign(c0) == np.sign(f_res) and abs(c0) == corr
-        # the first decision: NFL = 50 valid symbols after the first symbol end
-        assert k0 < 1100 and flag(out, lock.ST_FALSE)[k0]
+        # the first decision: NFL = 50 valid symbols after the first symbol end, on a
+        # code-timed channel started at epoch 0 at epoch 1,019 at the latest (the page's
+        # "Detection time and false alarms")
+        assert k0 <= 1019 and flag(out, lock.ST_FALSE)[k0]
 
 
 @pytest.mark.parametrize("freq", [0.0, 5.0])

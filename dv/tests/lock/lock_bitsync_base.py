@@ -32,16 +32,18 @@ class LockBitSyncBase(LockTestBase):
                                                phase0=0.02 * (off % 5), seed=1000 + off))
                 await self.program(chan, **self.params(mode=1))
             gen = first // per_round
+            seen = {c: len(self.outputs(c)) for c in sigs}    # earlier rounds' outputs
             await self.send_channels([s.epochs(c, gen=gen) for c, (_, s) in sigs.items()])
             for chan, (off, sig) in sigs.items():
                 await self.command(lock.CMD_READ << 8 | chan)
                 rb3 = await self.regs.read(lock.REG_LOCK_RB + 12)
-                self.results[off] = self.evaluate(chan, sig, (rb3 >> 8) & 0x1F)
+                self.results[off] = self.evaluate(chan, sig, (rb3 >> 8) & 0x1F, seen[chan])
         self.final()
 
-    def evaluate(self, chan, sig, edge) -> dict:
-        outs = self.outputs(chan)
-        assert len(outs) == EPOCHS
+    def evaluate(self, chan, sig, edge, seen=0) -> dict:
+        """The round's outputs of the channel: those after the seen of earlier rounds."""
+        outs = self.outputs(chan)[seen:]
+        assert len(outs) == EPOCHS, f"channel {chan}: {len(outs)} outputs, {EPOCHS} sent"
         sync = [bool(lk["status"] & lock.ST_SYNC) for _, lk in outs]
         first = sync.index(True) if any(sync) else None
         i, q = sig.prompt()

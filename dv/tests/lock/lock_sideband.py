@@ -10,6 +10,9 @@ from acg_model import lock
 from lock_test_base import FS_HZ
 
 CORR = lock.corr_word(50.0, FS_HZ)
+# The unit page's detection time ("Detection time and false alarms"): flagged at the end of the
+# first decision period, on a code-timed channel started at epoch 0 at epoch 1,019 at the latest.
+LATEST = 1019
 
 
 def sideband_signal(test, freq_hz, cn0, offset, seed, n, skew=0.0):
@@ -25,8 +28,8 @@ def corrections(outs):
 
 def judge(test, name, sig, outs, freq_hz):
     """Problems of one channel: a false lock (|freq| >= 20 Hz) must be flagged, with the
-    status bit, a correction of CORR towards the float's residual frequency; a true lock must
-    not be."""
+    status bit, a correction of CORR towards the float's residual frequency, first at epoch
+    LATEST at the latest; a true lock must not be."""
     f_res = lf.residual_frequency(*sig.prompt())
     corr = corrections(outs)
     flagged = [k for k, (_, lk) in enumerate(outs) if lk["status"] & lock.ST_FALSE]
@@ -42,6 +45,8 @@ def judge(test, name, sig, outs, freq_hz):
     probs = []
     if (c0 > 0) != (f_res > 0) or abs(c0) != CORR:
         probs.append(f"{name}: correction {c0} for a residual of {f_res:+.0f} Hz")
+    if k0 > LATEST:
+        probs.append(f"{name}: first correction at epoch {k0}, after epoch {LATEST}")
     if k0 not in flagged:
         probs.append(f"{name}: correction at epoch {k0} without the false_lock bit")
     return probs

@@ -200,6 +200,7 @@ class LockTestBase(pyuvm.uvm_test):
         self.env.driver.release(False)
         for _ in range(cycles):
             await FallingEdge(dut.clk)
+        self.env.monitor.poll()    # what the harness logged up to the reset (after the check)
         self.sb.forget()
         self.model.reset()
         self.regs_model.reset()

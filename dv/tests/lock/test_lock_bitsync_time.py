@@ -1,15 +1,17 @@
 """acg_lock: the time bit synchronization by energy search takes at 35 dB-Hz, the longest over
-the 20 bit offsets of lock_bitsync_base, against the one second the unit page gives for its
-decision ("NCONF = 50: 50 rounds of 20 ms, the one second of the thesis"), counted from the
-channel's first epoch: the earliest the page allows is the end of the first round (k = 2 L - 1)
-plus 49 rounds. Prints `FIGURE lock_bitsync_time_35dbhz <seconds> s target <=1.02`. The page
-states no other bound (doc/known_issues.rst)."""
+the 20 bit offsets of lock_bitsync_base, counted from the channel's first epoch, against the
+unit page's bit-sync time ("Bit-sync time", derived from the search's statistics with the reset
+parameters): reported after 1.02 s (the earliest decision) in about half of the cases, within
+about 2.6 s with probability 0.95 and within about 3.4 s with probability 0.999. The figure is
+the longest of 20 channels, so its target is the page's 0.999 bound, 3.4 s (all 20 within it
+with a probability of about 0.98; the 0.95 bound would hold for all 20 with about 0.36).
+Prints `FIGURE lock_bitsync_time_35dbhz <seconds> s target <=3.4`."""
 
 import pyuvm
 
-from lock_bitsync_base import L, LockBitSyncBase
+from lock_bitsync_base import LockBitSyncBase
 
-TARGET_S = (2 * L + 49 * L) * 1e-3
+TARGET_S = 3.4
 
 
 @pyuvm.test()
@@ -23,6 +25,6 @@ class LockBitSyncTimeTest(LockBitSyncBase):
         worst = max((r["first"] + 1) * 1e-3 for r in self.results.values())
         suffix = "" if self.cfg_name == "handset" else "_w"
         self.report(f"FIGURE lock_bitsync_time_35dbhz{suffix} {worst:.3f} s target "
-                    f"<={TARGET_S:.2f}")
-        assert worst <= TARGET_S, f"bit sync after {worst:.3f} s, beyond {TARGET_S:.2f} s"
+                    f"<={TARGET_S:.1f}")
+        assert worst <= TARGET_S, f"bit sync after {worst:.3f} s, beyond {TARGET_S:.1f} s"
         self.drop_objection()

@@ -1,8 +1,9 @@
 """acg_lock: false-frequency-lock detection of the 25 Hz data sideband lock at 40 dB-Hz (both
 signs, and the phase 0.05 cycle off the bits' centre), the case of the tracking-loop thesis's
 false-lock detector on GPS L1 C/A: the floating-point reference measures the 25 Hz residual;
-the design must flag the lock within two seconds, with a correction towards it. The unit
-page's drift misses it (doc/known_issues.rst). Every output bit-exact against the model."""
+the design must flag the lock at the end of the first decision period (epoch 1,019 at the
+latest, the unit page's "Detection time and false alarms"), with a correction towards it.
+Every output bit-exact against the model."""
 
 import pyuvm
 
