@@ -95,43 +95,12 @@ Failing tests
   than write error responses; a read burst answered DECERR now also pulses ``evt_error_o``
   (IRQ_STATUS bit 3) and is logged in RD_ERR_*. With read errors counted (same copy), both pass.
 
-- Lock unit tests on the RTL of commit ``0bcf41d``: the results taken from a neighbouring epoch
-  of the time-shared pipeline, the C/N0 assertion and the drift of one-epoch symbols are fixed
-  (:doc:`units/lock`, "Verification status"); every output of the tests below matches the model
-  except where said, and each fails for a reason outside the RTL:
-- ``lock_random``, ``lock_random_w``, ``lock_backpressure``, ``lock_backpressure_w``,
-  ``lock_false_lock_40``, ``lock_false_lock_40_w``: the reference model's false-lock detector is
-  that of an earlier revision of the unit page (the per-epoch Costas error ``Qc - qc_prev``, no
-  code-lock condition); the page's rule is the change of ``Qp`` over each full symbol turned by
-  the symbol's sign (since commit ``26e6261``) with the decision made only in code lock (this
-  revision). First differences: ``lock_random_w`` channel 6 epoch 13, status 0x18, model 0x38
-  (the model flags a channel that is not in code lock); ``lock_false_lock_40``: channel 1 epoch
-  1,008, status 0x3c, model 0x1c (the design flags the 25 Hz sideband lock at 40 dB-Hz, the
-  model does not). With the model's detector following the page (a copy outside the
-  repository), these six tests and ``lock_false_lock``, ``lock_false_lock_w`` pass.
-  test: lock_random, test: lock_random_w, test: lock_backpressure, test: lock_backpressure_w,
-  test: lock_false_lock_40, test: lock_false_lock_40_w
-- ``lock_bitsync_w``: the wearable has 8 channels, so the test runs the 20 bit offsets in three
-  rounds on channels 0 to 7 and requires 4,000 outputs per channel, while the channel's output
-  list keeps the earlier rounds' (8,000 at the second round): it stops before its checks. On the
-  handset (one round) ``lock_bitsync`` passes. test: lock_bitsync_w
-- ``lock_bitsync_time``, ``lock_bitsync_time_w``: the target, 1.02 s, is the earliest decision
-  the page allows (its former wording called NCONF "the one second of the thesis"); the page now
-  gives the bit-sync time at 35 dB-Hz derived from the search's statistics (1.02 s in about half
-  the cases, within about 2.6 s with probability 0.95 and 3.4 s with 0.999). Measured: ``FIGURE
-  lock_bitsync_time_35dbhz 2.440 s target <=1.02`` (handset); the wearable run stops like
-  ``lock_bitsync_w``. test: lock_bitsync_time, test: lock_bitsync_time_w
-- ``lock_reset_traffic``, ``lock_reset_traffic_w``: the outputs before and after the resets match
-  the model; the test's own checks fail: on the wearable the scoreboard's final in-flight check
-  compares harness cycles across a reset, and the harness's cycle counter restarts at reset
-  ("an epoch taken at cycle 80 while the one taken at 3136 was still in the unit"); on the
-  handset the reset step drops from the order list an epoch whose output the harness logged
-  after the monitor's last poll ("output 532 is channel 9 epoch 88, but epoch 532 taken was
-  (1, 0)"). test: lock_reset_traffic, test: lock_reset_traffic_w
-- ``lock_cn0`` (handset): ``FIGURE lock_cn0_err_30dbhz 1.07 dB target <=1``: one reading of the
-  page's estimator, whose standard deviation at 30 dB-Hz is about 0.45 dB (:doc:`units/lock`,
-  "Accuracy"; a reading is within 1 dB with a probability of about 0.97); the 1 dB bound is the
-  test's, the page states none. test: lock_cn0
+- ``lock_cn0`` (handset), on the RTL of commit ``0bcf41d``: ``FIGURE lock_cn0_err_30dbhz 1.07 dB
+  target <=1``; every output matches the model, so this is the page's estimator, whose standard
+  deviation at 30 dB-Hz is about 0.45 dB: :doc:`units/lock`, "Accuracy", puts a single reading
+  within 1 dB of the signal's C/N0 with a probability of about 0.97 at 30 dB-Hz (above 0.997 from
+  35 dB-Hz on), and this seed's reading is outside it. The bound stays the page's 1 dB; a reading
+  that meets it with a higher probability needs a larger A. test: lock_cn0
 
 Other tests: see :doc:`testplan`, "What was run".
 
@@ -174,9 +143,11 @@ Limits of the implementation
   so a sideband lock is flagged and corrected up to 1.02 s after bit sync, and only in code lock:
   on a 25 Hz sideband lock the C/N0 estimate reads 3.9 dB low, so below about 29 dB-Hz (the
   default CL_THR plus 3.9 dB) such a lock is not flagged. A steady residual frequency error above
-  about 10.4 Hz is flagged like a sideband and corrected by the full correction word. The
-  floating-point comparison ``test_lock_vs_float.py::test_false_lock_on_the_sideband`` is an
-  expected failure under pytest on the model's detector of the earlier revision.
+  about 10.4 Hz is flagged like a sideband and corrected by the full correction word.
+- Lock unit tests, symbol error rate: ``lock_bitsync`` prints ``FIGURE lock_ber_35dbhz`` against
+  the page's 1.2e-29 from the valid symbols after bit sync of its 20 channels (2,437 on the
+  handset, 2,373 on the wearable), so it fails on any symbol error but cannot show an error rate
+  anywhere near that figure.
 - Acquisition, busy fraction of short and handover jobs: the control keeps three job contexts
   and two code-RAM buffers allocated per job, and starts the next job while a handover job's
   detection is decided (:doc:`units/acq`, "Job queue", "Throughput and busy fraction"), so it

@@ -696,11 +696,15 @@ signal's truth and the independent floating-point reference ``acg_indep.lock_flo
   true edge found and kept (also by the float search), never before the page's earliest
   decision, symbol ends on the bit ends, every valid symbol equal to the transmitted bit and the
   float demodulation; ``FIGURE lock_ber_35dbhz`` against coherent BPSK's error probability.
-* ``lock_bitsync_time``: the longest time to bit sync over the 20 offsets against the one second
-  the page gives NCONF; ``FIGURE lock_bitsync_time_35dbhz``.
+* ``lock_bitsync_time``: the longest time to bit sync over the 20 offsets against the page's
+  bit-sync time ("Bit-sync time": within about 3.4 s with probability 0.999, the bound for the
+  longest of 20 channels); ``FIGURE lock_bitsync_time_35dbhz`` (target 3.4 s). The wearable runs
+  the 20 offsets in three rounds on its 8 channels, each round's outputs taken on their own.
 * ``lock_false_lock``: the 25 Hz sideband lock at 50 dB-Hz flagged at epoch 1,005 with the
   correction towards the float's residual frequency; a true lock and 5 Hz not flagged.
   ``lock_false_lock_40``: the same lock at 40 dB-Hz (and 0.05 cycle off centre) must be flagged.
+  In both the first correction comes at epoch 1,019 at the latest (the page's "Detection time
+  and false alarms").
 * ``lock_phase_count``: the counting convention on the epoch it changes (defaults, LP = 3 /
   LO = 5, LP = LO = 0), expected epochs written from the page's rule.
 * ``lock_restart``: restart by ``epoch_idx = 0``, a new generation, WRITE, RESET; disable and
@@ -715,7 +719,9 @@ signal's truth and the independent floating-point reference ``acg_indep.lock_flo
   lanes alternating, one channel's epochs back to back; ``FIGURE lock_all_close_<cfg>``
   (target ``4 NC + LockLatency + 8`` cycles).
 * ``lock_reset_traffic``: reset with epochs queued, in flight and buffered (and once during a
-  command): reset values, idle, ``lock = 0`` until re-written, then the model again.
+  command): reset values, idle, ``lock = 0`` until re-written, then the model again; the
+  in-flight rule checked on each side of a reset (the harness's cycle counter restarts there),
+  and what the harness logged up to the reset read before the epochs in the unit are dropped.
 * ``lock_cmd_traffic``: WRITE, READ and RESET of quiet channels while others stream; busy
   cleared within ``LockLatency + 4`` cycles.
 * ``lock_sb_fires``: the model's ``cn0_ofs`` planted one unit off; the scoreboard must report the
@@ -724,16 +730,21 @@ signal's truth and the independent floating-point reference ``acg_indep.lock_flo
 Model self-checks (``dv/model/tests``, pytest): ``test_lock_model`` (hand-worked values of the
 page), ``test_lock_float`` (the float reference and the signal model against the truth),
 ``test_lock_vs_float`` (the fixed-point model against the float reference and the truth: C/N0
-within 1 dB at 30 to 45 dB-Hz after one second, the 20 bit offsets, lock states, false lock;
-``test_false_lock_on_the_sideband`` is an expected failure, :doc:`known_issues`).
+within 1 dB at 30 to 45 dB-Hz after one second, the 20 bit offsets, lock states, false lock
+of the 25 Hz sideband at 40 and 50 dB-Hz flagged by epoch 1,019). The model follows the page's
+false-lock rule: the drift ``sgn(SS) (Qp - q_first_b)`` of each full symbol and the decision
+only with ``code_lock_b``; ``test_lock_model`` works it by hand (the full-symbol drift where the
+per-epoch Costas error of the earlier revision gives none, no decision without code lock or in
+the first symbol after a restart, both signs of the correction).
 
-What was run (lock unit): the pytest files above (86 passed, 1 expected failure); every
-``lock_*`` test of both configurations against the RTL of commit ``90adf24``. Passed:
-``lock_phase_count``, ``lock_irq``, ``lock_regs``, ``lock_all_close`` (both configurations;
-``FIGURE lock_all_close_wearable 58 cycles target <=67``, ``FIGURE lock_all_close_handset 538
-cycles target <=547``) and ``lock_sb_fires``; the others fail on the first output that differs
-from the model or on the unit's own assertion (:doc:`known_issues`), so their figures were not
-reached.
+What was run (lock unit): ``pytest dv/model/tests/test_lock*.py``: 89 passed. Every ``lock_*``
+test of both configurations (31) against the RTL of commit ``0bcf41d``: 30 passed, ``lock_cn0``
+failed (known, :doc:`known_issues`: ``FIGURE lock_cn0_err_30dbhz 1.07 dB target <=1``). Figures:
+``lock_all_close_handset 529 cycles target <=539``, ``lock_all_close_wearable 49 cycles target
+<=59``, ``lock_bitsync_time_35dbhz 2.440 s target <=3.4``, ``lock_bitsync_time_35dbhz_w 2.920 s
+target <=3.4``, ``lock_ber_35dbhz`` and ``lock_ber_35dbhz_w`` 0 errors, ``lock_cn0_err`` 0.83,
+1.07, 0.05, 0.19, 0.46 dB (handset, 25 to 45 dB-Hz) and 0.14, 0.14, 0.49, 0.20, 0.00 dB
+(wearable). Not run with these: the top-level tests (``top_lock_*``) and synthesis.
 
 Group-correlator acquisition (``acg_acq``)
 ------------------------------------------
