@@ -917,3 +917,14 @@ a host commit, a false-lock correction, a RESET, an override on and off and defe
 writes at an epoch and at a commit, and compared every update and record with the bit-exact
 reference model of ``dv/model``: no mismatch in 7,200 epochs. The same harness measured the
 latency figure above. Synthesis figures are in :doc:`../integration`.
+
+The suite's loop tests (``make test TESTS='loop_*'``, written from this page and its reference
+model by the verification side) were run on the design of the commit that made the coefficient
+terms exact for every shift: 35 tests, 30 pass (``loop_latency`` among them), 5 are known
+failures (:doc:`../known_issues`): ``loop_readback`` and ``loop_readback_w`` (the reference
+model adds the false-lock correction to the base also while ``enable = 0``, which this page
+now excludes), ``loop_cmd_traffic`` and ``loop_cmd_traffic_w`` (the test lets no epoch be
+taken after a command's write, where an epoch claimed before it is still taken up to
+``TAccept`` cycles later, "Register window"), ``loop_aiding_w`` (the carrier 3.4 Hz off after
+its event against the test's 3 Hz). The lane and scheduler tests (``lane_*``, ``sched_*``)
+pass with the host-commit rule of the channel state RAM.
