@@ -203,7 +203,12 @@ class SlowLane:
                 acc_i = [0] * nf
                 acc_q = [0] * nf
                 flags = 0
-                if epoch in late:
+                if epoch >= 2 and (epoch - 1) in commits:
+                    # The boundary after the one where a host commit applied (the start is no
+                    # boundary) takes no loop update and is not late: that update was computed
+                    # on the old words (architecture page, "Host shadow commits").
+                    pass
+                elif epoch in late:
                     flags |= 0x80
                 elif epoch in loops and epoch not in commits:
                     code_rate = loops[epoch]["code_rate"]
