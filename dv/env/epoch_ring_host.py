@@ -1,7 +1,9 @@
 """The host side of the epoch ring at the top level (the host's driver of the ring): polls
 RING_WR through the register agent, reads each newly exposed record from system memory at
 once (the record must be complete when its index is exposed), publishes (ring index, bytes)
-on its analysis port and releases the slots by writing RING_RD."""
+on its analysis port and releases the slots by writing RING_RD. With a write-acknowledgement
+tracker (`acks`, fed by the memory agent's monitor) it also checks that every beat of an
+exposed record was written and acknowledged OKAY after its slot was last released."""
 
 from __future__ import annotations
 
@@ -31,6 +33,8 @@ class EpochRingHost(pyuvm.uvm_component):
         self.polling = False
         self.last_wr = 0
         self.in_poll = False
+        self.acks = None        # WriteAckTracker, when the memory agent's monitor feeds one
+        self.released: dict[int, list[int]] = {}   # slot -> OKAY counts at its release
 
     def attach(self, base: int, size_code: int) -> None:
         """The ring was enabled at base with 2^size_code slots (indices restart at 0)."""
@@ -38,6 +42,7 @@ class EpochRingHost(pyuvm.uvm_component):
         self.size = 1 << size_code
         self.consumed = 0
         self.last_wr = 0
+        self.released = {}
         self.polling = True
 
     async def run_phase(self):
@@ -53,8 +58,16 @@ class EpochRingHost(pyuvm.uvm_component):
         self.last_wr = wr
         for k in range(self.consumed, wr):
             addr = self.base + (k % self.size) * self.slot_bytes
+            if self.acks is not None:
+                why = self.acks.exposed_ok(addr, self.slot_bytes, self.released.get(k % self.size))
+                if why is not None:
+                    raise AssertionError(f"RING_WR = {wr} exposes record {k}: {why}")
             self.ap.write((k, self.mem.read_mem(addr % self.mem.size, self.slot_bytes)))
         if wr != self.consumed:
+            if self.acks is not None:
+                for k in range(self.consumed, wr):
+                    addr = self.base + (k % self.size) * self.slot_bytes
+                    self.released[k % self.size] = self.acks.snapshot(addr, self.slot_bytes)
             self.consumed = wr
             await self.regs.write(rm.reg(rm.RING_EPOCH, rm.RD), wr)
         return wr

@@ -1,6 +1,8 @@
 """Environment of the acg_top tests: the register agent, system memory, interrupt monitor,
 Q-Channel agent, one RF-port agent per port, one band write monitor and scoreboard per band,
-and the cycle watchdog."""
+and the cycle watchdog. The system memory is SysMem (cocotbext-axi's AxiRam), or with
++axi_mem=<profile> other than "plain" the memory agent with the adversarial subordinate
+(dv/agents/axi_mem/), whose monitor's port `ap` the tests may connect."""
 
 import pyuvm
 
@@ -11,6 +13,7 @@ from env.rf_port_agent import RfPortAgent
 from env.rf_port_config import RfPortConfig
 from env.sbuf_scoreboard import SbufScoreboard
 from env.sbuf_wr_monitor import SbufWrMonitor
+from agents.axi_mem.axi_mem_agent import AxiMemAgent, cfg_from_plusargs
 from env.sys_mem import SysMem
 from env.watchdog import CycleWatchdog
 
@@ -31,7 +34,12 @@ class TopEnv(pyuvm.uvm_env):
         cdb.set(self, "*", "mem_size", MEM_BYTES)
         self.watchdog = CycleWatchdog("watchdog", self)
         self.regs = RegAgent("regs", self)
-        self.mem = SysMem("mem", self)
+        mem_cfg = cfg_from_plusargs()
+        if mem_cfg.adversarial:
+            cdb.set(self, "mem*", "axi_mem_cfg", mem_cfg)
+            self.mem = AxiMemAgent("mem", self)
+        else:
+            self.mem = SysMem("mem", self)
         self.irq = IrqMonitor("irq", self)
         self.qchan = QChannelAgent("qchan", self)
         self.rf = []

@@ -27,6 +27,7 @@ from cocotb.triggers import Timer
 import acg_model
 import acg_model.params as mp
 from acg_model import loop as lm
+from agents.axi_mem.axi_mem_agent import cfg_from_plusargs
 from env import regmap as rm
 from env.band_align import stream_offset
 from env.epoch_ring_host import EpochRingHost
@@ -34,6 +35,7 @@ from env.record_scoreboard import RecordScoreboard
 from env.top_host import TopHost
 from env.top_test_base import TopTestBase, fe_cfg_of, fe_model_args
 from env.track import Track
+from env.write_ack_tracker import WriteAckTracker
 
 CHIP_HZ = 1.023e6
 CARRIER_GAIN = 63  # amplitude of the lane's carrier table (architecture page, mixing)
@@ -69,12 +71,17 @@ class TopTrackTestBase(TopTestBase):
         cdb.set(None, "*", "dma_cfg", self.cfg)
         self.ring_host = EpochRingHost("ring_host", self)
         self.rec_sb = RecordScoreboard("rec_sb", self)
+        # With the memory agent, its monitor feeds the ring host's exposure check.
+        self.acks = WriteAckTracker("acks", self) if cfg_from_plusargs().adversarial else None
 
     def connect_phase(self):
         super().connect_phase()
         self.ring_host.regs = self.env.regs
         self.ring_host.mem = self.env.mem
         self.ring_host.ap.connect(self.rec_sb.fifo.analysis_export)
+        if self.acks is not None:
+            self.env.mem.ap.connect(self.acks.export.analysis_export)
+            self.ring_host.acks = self.acks
         self.host = TopHost(self.env.regs)
 
     # ---- Scenario ------------------------------------------------------------------------------
@@ -257,6 +264,9 @@ class TopTrackTestBase(TopTestBase):
             waited += epoch_ps // 4
         await self.ring_host.poll_once()
         self.rec_sb.final_check()
+        if self.acks is not None:
+            self.report(f"memory agent: {self.acks.checked} exposed records checked written and "
+                        f"acknowledged OKAY; {self.env.mem.summary()}")
         if not keep_playing:
             await play
             await self.drain()
