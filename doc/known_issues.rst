@@ -70,30 +70,22 @@ Failing tests
   the shortest a confirmation allows (4 and 9 blocks), still waits for the front end's prefill
   (same figures at ``21073de``). test: acq_busy_handover_w, test: acq_busy_handover
 
-- Results DMA unit harness against the revised DMA specification (:doc:`units/dma`): every test
-  stops at its first write burst, because the harness's copy of the manager attributes
-  (``AW_PROT`` of ``dv/env/regmap.py``) still expects AWPROT 0b000, while the unit page and
-  :doc:`integration` ("AXI4 manager attributes") now give 0b010 (unprivileged, Non-secure):
-  test: dma_epoch_records, test: dma_bursts, test: dma_ring_wrap, test: dma_coalesce_count,
-  test: dma_coalesce_timeout, test: dma_four_ids, test: dma_backpressure, test: dma_slverr,
-  test: dma_decerr, test: dma_ring_full, test: dma_refused, test: dma_reset_traffic,
-  test: dma_reset_core, test: dma_ordering, test: dma_utilization, test: dma_epoch_records_w,
-  test: dma_bursts_w, test: dma_ring_wrap_w, test: dma_coalesce_count_w,
-  test: dma_coalesce_timeout_w, test: dma_four_ids_w, test: dma_backpressure_w, test: dma_slverr_w,
-  test: dma_decerr_w, test: dma_ring_full_w, test: dma_refused_w, test: dma_reset_traffic_w,
-  test: dma_reset_core_w, test: dma_ordering_w, test: dma_utilization_w, test: dma_ordering_fires.
-  In a copy of the tree with that one value set to 0b010, 28 of the 31 pass (both
-  configurations); the other three contradict the revised specification as the next two entries
-  say.
-- ``dma_backpressure``, ``dma_backpressure_w``, ``dma_ordering``, ``dma_ordering_w`` (listed
-  above): the epoch driver fails a record held more than 64 core cycles (the former rule that a
-  full queue drops rather than holds); the specification now holds the epoch input while the
-  ring has a free slot, so a memory that holds W or B back holds the input as long (833 core
-  cycles measured in ``dma_backpressure``). With the limit lifted (same copy), all four pass,
-  every record matched and RING_DROPPED equal to the host's count.
-- ``dma_decerr``, ``dma_decerr_w`` (listed above): the scoreboard allows no more error events
-  than write error responses; a read burst answered DECERR now also pulses ``evt_error_o``
-  (IRQ_STATUS bit 3) and is logged in RD_ERR_*. With read errors counted (same copy), both pass.
+- ``dma_random_errors``, ``dma_random_errors_w``: fewer error events than causes. The
+  specification raises ``evt_error_o`` once per ring run stopped by a write error and once per
+  read burst with a beat not OKAY (:doc:`units/dma`, "Error stop" and "Read path"); when a ring
+  stop and a read error reach the core side together, one ``evt_error_o`` cycle comes for the
+  two. Handset: 8,862 events for 2,051 stopped runs and 6,934 failing read bursts (123 short);
+  the first: a read burst at ``0x00000c63a0`` answered SLVERR (RLAST at bus cycle 645) and the
+  snapshot ring stopped by SLVERR on its burst at ``0x010f081000`` (B at bus cycle 646) gave one
+  event where two were expected. Wearable: 8,904 events for 2,000 runs and 7,004 bursts (100
+  short); the first: a read burst at ``0x00000cf540`` (DECERR, RLAST at bus cycle 390) and the
+  snapshot ring's stop (DECERR, B at bus cycle 391). On the wearable run's record of causes and
+  events, an isolated ring stop gives its event 4.0 to 5.0 core cycles after its B handshake and
+  an isolated read error 5.0 to 6.0 after its RLAST; every one of the 99 clusters short of an
+  event holds a read error and a ring stop whose events fall in the same core cycle. IRQ_STATUS
+  bit 3 is sticky, so software loses no interrupt; RD_ERR_COUNT counted every failing burst and
+  every other check of the test passed (records lost 0, no index ahead of its data, no ring
+  stopped by another's error). test: dma_random_errors, test: dma_random_errors_w
 
 - ``lock_cn0`` (handset), on the RTL of commit ``0bcf41d``: ``FIGURE lock_cn0_err_30dbhz 1.07 dB
   target <=1``; every output matches the model, so this is the page's estimator, whose standard
@@ -275,9 +267,11 @@ Limits of the implementation
   register lets Secure software choose Secure accesses (that needs the AXI4-Lite AxPROT carried
   from ``acg_axil_sub`` to the DMA window, which ignores it today).
 - Results DMA, protocol checkers: the DMA may have 24 write bursts of a ring, 72 in all, in
-  flight; ``acg_axi_checker`` is bound with ``MaxOutstanding`` 16 in the unit and top harnesses,
-  so a memory model that accepts more than 16 bursts before answering trips the checker's own
-  bound (not a protocol error); the binds need ``MaxOutstanding`` 128.
+  flight; ``acg_axi_checker`` is bound with ``MaxOutstanding`` 16 in the unit and top harnesses.
+  That bound is on the write bursts whose AW and W data are not yet paired (the DMA keeps at
+  most one) and on the read bursts per ID (the DMA keeps four); the responses owed are counted
+  per ID up to 63. ``dma_long_latency`` had 24 bursts of a ring and up to 55 in all between AW and B
+  with no report from the checker; more than 63 of one ID would pass the count unchecked.
 - Results DMA, epoch input: records are held, not dropped, while the ring has a free slot, so a
   memory that stalls W or B stalls the loop engine and, behind it, the lanes, which flag their
   channels overrun; not measured at the top level.
@@ -357,19 +351,24 @@ Targets not yet measured
   per 8 cycles: ``FIGURE loop_latency 1072 cycles target <=1500``; the lock unit in front not
   included); not at the top level. The moonshot of 400
   cycles is out of reach at one epoch per 8-cycle slot (at least 1,024 for 128 channels).
-- DMA write-data utilization: measured in the DMA's unit harness only
-  (``make test TESTS='dma_utilization*'``: handset 96.3 %, wearable 86.7 %, with a memory that
-  answers each burst at once), not at the top level. At the specified write-response latency
-  (up to 256 bus cycles, :doc:`units/dma`) it was measured only outside the suite, with a probe
-  in a copy of the tree that delays every B response by a fixed latency and raises AWREADY only
-  with WVALID (coalesced epoch records, 400 records): handset 96.3 % at 0, 100, 200, 256 and 320
-  cycles, 86.7 % at 400, 71.2 % at 500; wearable 87.1 % at 0, 86.9 % at 200, 85.1 % at 256,
-  83.2 % at 320; no record dropped. No test of the suite measures it yet.
-- Results DMA, not yet covered by a test of the suite: the read-channel error log (RD_ERR_*),
-  RING_RD refused outside its range, W offered before the AW handshake to a memory that waits
-  for WVALID, RING_DROPPED at the end of a run and for records offered to a ring stopped on an
-  error, the enable's start in the third cycle (the first three were checked outside the suite
-  with probes in a copy of the tree).
+- DMA write-data utilization: measured in the DMA's unit harness only, not at the top level:
+  with a memory that answers each burst at once (``dma_utilization``: handset 96.3 %, wearable
+  86.7 %) and at the specified write-response latency of 256 bus cycles (``dma_util_latency``,
+  every B exactly 256 cycles after its last W beat, nothing withheld: ``dma_util_latency256``
+  96.3 %, ``dma_util_latency256_w`` 85.6 %, against the 80 % target; the 95 % aim is reached on
+  the handset only, the wearable's bursts averaging 14.8 beats).
+- Results DMA, not yet covered by a test of the suite: the enable's start in the third cycle;
+  RING_DROPPED saturation and RD_ERR_COUNT saturation (2^32 events); a disable while bursts with
+  error responses are in flight. Interleaved read data cannot be exercised against the DMA, which
+  reads with one ID: the memory agent's interleaving is checked against cocotbext-axi's manager
+  only (``axi_adversary_legal``).
+- Testbench, still to do: the ``dv/env`` folder is flat (one module per class) and is to be
+  grouped into folders per unit and agent once the units' environments are stable; at the top
+  level the memory stays ``SysMem`` (AxiRam with error windows) unless ``+axi_mem`` names an
+  adversarial profile, and ``RegAgent`` is a wrapper of cocotbext-axi's AxiLiteMaster without a
+  monitor or sequences (the unit harnesses' register port is an agent); the adversarial memory
+  runs at the top in ``top_open_loop_wearable_adv`` and ``top_regs_irq_dma_wearable_adv`` only
+  (no handset top-level run against it).
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 - Acquisition area, gate equivalents per parallel search bin (target below 21): not measured;
   ``make synth CONFIG=handset UNIT=acg_acq`` was started and stopped before its ABC mapping

@@ -41,7 +41,10 @@ Agents and components (``dv/env/``, pyuvm on cocotb)
    monitor ``SbufWrMonitor`` (passive, at ``gen_band[b].u_sbuf``'s write inputs or a unit
    harness's band writer outputs, sampled at the falling core-clock edge) with
    ``SbufScoreboard`` against the front-end model; ``SbufDriver`` (cycle driver and checker of
-   the buffer's write and read ports).
+   the buffer's write and read ports). In ``dv/agents/``: the AXI4 memory agent ``AxiMemAgent``
+   (the cooperative AxiRam or the adversarial subordinate, see "Results DMA"; the default of the
+   top level stays ``SysMem`` unless ``+axi_mem`` names an adversarial profile) and the
+   register-port agent of the unit harnesses' core-clock register port.
 
 Alignment of a band stream
    The band stream begins at a sample the test cannot time exactly (the enable crosses clock
@@ -242,18 +245,46 @@ has two slots in flight.
 Results DMA (``acg_dma``)
 -------------------------
 
-``dma_*`` (handset) and ``dma_*_w`` (wearable) in ``acg_tb_dma`` (``dv/tb/dma/``): the DMA with
-its AXI4 port on cocotbext-axi's AxiRam (random background, error responses planned per burst,
-pause generators on all five channels) and ``acg_axi_checker`` bound into it. The epoch input is
-one valid/ready stream of ``epoch_rec_in_t``; the expected record of every input is the
-reference model's packing (``pack_epoch_record``). The scoreboard pairs every AW with its B per
-ID, follows each ring's slot order and burst rules (INCR, full beats, at most 16 beats, never
-across 4 KiB or the ring end, never into a slot the host has not released, the attributes of
-:doc:`integration`), checks every RING_WR value that the harness's poller or a register read
-sees (never back, never past a record whose beats are not all acknowledged OKAY, never past a
-failing record), reads each exposed record from memory at once and matches it bit for bit, and
-at the end checks that every byte no burst addressed still holds the background and that
-RING_DROPPED equals the records the host found missing.
+``dma_*`` (handset) and ``dma_*_w`` (wearable) in ``acg_tb_dma`` (``dv/tb/dma/``), with
+``acg_axi_checker`` bound into the DMA. The AXI4 port is answered by the memory agent
+(``dv/agents/axi_mem/``: configuration, driver, passive monitor, control sequences), whose
+subordinate is either the cooperative one, cocotbext-axi's AxiRam (``plain``: one burst at a time,
+AW before W, responses in order), or the adversarial one built on cocotbext-axi's channel models
+(``AxiAdversary``). Its configuration (``AxiMemCfg``, named profiles, plusarg
+``+axi_mem=<profile>``) chooses the orderings every AXI4 subordinate may use: AWREADY free, only
+after the burst's WVALID, or only after its last W beat (W before AW), or one of these per burst;
+write responses in order, in random order across IDs or youngest ID first (always in order within
+an ID); read beats interleaved across IDs with idle cycles between beats; long and long-tailed
+latencies (many bursts in flight); withholding of every ready and response valid; SLVERR and
+DECERR on chosen bursts (ID, address range, bursts to skip), address windows or at random rates,
+for writes and reads (all or some beats of a read burst). A failing write burst writes nothing.
+The memory holds a random background. The agent's monitor takes every AW, W, B, AR and R
+handshake from the harness's transfer counters (one wake-up per handshake) and feeds the
+scoreboard; the register port is a register-port agent (``dv/agents/reg_port/``: driver,
+passive monitor, access sequence) whose monitor feeds the scoreboard's RING_WR checks. The
+epoch input is one valid/ready stream of ``epoch_rec_in_t``; the expected record of every input
+is the reference model's packing (``pack_epoch_record``).
+
+The scoreboard pairs every AW with its B per ID, follows each ring's slot order and burst rules
+(INCR, full beats, at most 16 beats, never across 4 KiB or the ring end, never into a slot the
+host has not released, AxPROT 0b010 and AxCACHE 0b0011 on writes and reads and the other
+attributes of :doc:`integration`), checks every RING_WR value that the harness's poller or a
+register read sees (never back, never past a record whose beats are not all acknowledged OKAY on
+its own ring's ID, never past a failing record), reads each exposed record from memory at once
+and matches it bit for bit, tracks the read bursts (a burst with a beat not OKAY is a read
+error), allows one error event per ring run stopped by a write error and one per failing read
+burst and requires exactly that many at the end, and checks that every byte no burst addressed
+still holds the background and that RING_DROPPED equals the records the host found missing. The
+read client checks each beat's response against the one the memory gave and the data of OKAY
+beats. The epoch driver measures how long the input is held (the specification holds it while
+the ring has a free slot, with no time limit); the drivers can stop offering new records at a
+record boundary, which the error tests use around a restart.
+
+The existing tests run against both memories: ``dma_<test>`` and ``dma_<test>_w`` with the
+plain one, ``dma_<test>_adv`` and ``dma_<test>_w_adv`` with the ``adversarial`` profile (every
+ordering at random, B latencies 1 to 48 cycles with 10 % from 150 to 400, reads 1 to 40 with
+10 % from 100 to 250, withholding on all five channels), all but ``dma_utilization``, whose
+target the specification states for a memory that withholds nothing.
 
 * ``dma_epoch_records``: random epoch inputs (every field at random), records in input order.
 * ``dma_bursts``: bursts at every slot and page boundary over several laps; records queued while
@@ -271,10 +302,12 @@ RING_DROPPED equals the records the host found missing.
 * ``dma_slverr``, ``dma_decerr``: an error response on a chosen burst of the epoch ring
   (SLVERR) or the map ring (DECERR): the ring stops with RING_WR at the failing record, the
   burst address and response logged, one error event, nothing written for later records, the
-  other rings intact; clear, re-enable and run again; a read DECERR reaches the read client.
+  other rings intact; clear, re-enable and run again; a read DECERR reaches the read client and
+  raises its own error event.
 * ``dma_ring_full``: the host holds RING_RD: full status, the queue holds the oldest records and
-  the newest are dropped and counted, the epoch input is never held back for long, no unread slot
-  overwritten; the map ring back-pressures its input instead.
+  the newest are dropped and counted, no unread slot overwritten; the map ring back-pressures
+  its input instead. Against the adversarial memory the traffic after the release may fill the
+  four slots again; those drops are counted exactly too.
 * ``dma_refused``: misaligned base, base beyond 40 bits, size codes 0, 17, 31, a ring ending
   beyond 2^40: refused status, not running, no burst, no error event, the running ring
   unharmed; W1C clear; a good enable.
@@ -287,8 +320,133 @@ RING_DROPPED equals the records the host found missing.
   not yet acknowledged.
 * ``dma_ordering_fires``: the B responses of the epoch ring reach the scoreboard 3,000 cycles
   late (a fault planted in the test), so the ordering check must fire.
-* ``dma_utilization``: records back to back with coalescing: W handshakes per bus cycle from the
-  first to the last beat, printed, against the requirements' 80 % target.
+* ``dma_utilization``: records back to back with coalescing, a memory answering at once: W
+  handshakes per bus cycle from the first to the last beat, printed, against the 80 % target.
+
+Against the adversarial memory, each test naming its profile (all in both configurations):
+
+* ``dma_aw_after_wvalid``: AWREADY only after the burst's WVALID; all rings and the read client
+  for three rounds, each round's records all exposed within 20,000 core cycles or the test fails
+  as stuck, with the records the DMA holds (taken, neither exposed nor counted as dropped) per
+  ring; the monitor shows every AW accepted after the first W beat of its burst.
+* ``dma_w_before_aw``: every W beat of a burst accepted before its AW; the same scenario and
+  bound; every burst's last W beat before its AW.
+* ``dma_b_reorder``: write responses youngest ID first, latencies up to 320 cycles; at least 20
+  responses overtake an older burst of another ID.
+* ``dma_long_latency``: B latencies 200 to 600, reads 100 to 300: at least 16 epoch bursts in
+  flight between AW and B, never more than ``Cfg.dma_ring_bursts`` (24) per ring or 72 in all,
+  at most four read bursts between AR and RLAST.
+* ``dma_read_order``: reads of 1 to 255 beats across pages answered late, with gaps and RVALID
+  withheld: every beat, response and ``last``, the AR split rules, three or four reads in flight.
+  The DMA has one read ID, so its read data cannot be interleaved: the subordinate's interleaving
+  is exercised by ``axi_adversary_legal`` below.
+* ``dma_axprot``: AxPROT 0b010 and AxCACHE 0b0011 on every write of each ring and every read,
+  with at least two bursts per ring and four reads seen (the plain memory, or the plusarg's).
+* ``dma_read_errors``: read bursts with SLVERR or DECERR on some beats: each beat reaches the
+  client with its response; RD_ERR_ADDR (40 bits, the failing burst's ARADDR), RD_ERR_RESP
+  (first response not OKAY, bit 8) and RD_ERR_COUNT after the first failing burst, the log kept
+  for the second, cleared by W1C, then set by the middle burst of a three-burst request; one
+  error event per failing burst; the rings running with every record.
+* ``dma_hold_no_drop``: W, AW and B withheld and responses 100 to 300 cycles late while epoch
+  records arrive back to back into 256 slots with a prompt host: RING_DROPPED exactly 0 on every
+  ring, every record exposed in order, the input held at least 50 cycles at a time, the ring
+  never full.
+* ``dma_drop_exact`` (plain memory): four slots held by the host, 30 records far apart: 4
+  written, the queue's 8 (handset) or 10 (wearable) records held, RING_DROPPED exactly the rest,
+  those taken at once; after the release the queued records are the next ones written.
+* ``dma_rd_range``: RING_RD writes outside ``RING_WR - 2^size .. RING_WR`` (one above, one
+  below, far outside, the wrap below 0 modulo 2^32) answer SLVERR and change nothing; the ends
+  and a backward move inside answer OKAY and are taken; any value while idle; 0 after an enable.
+* ``dma_util_latency``: every write answered exactly 256 bus cycles after its last W beat, no
+  withholding, coalesced epoch records: ``FIGURE dma_util_latency256 <v> % target >=80`` (``_w``
+  for the wearable), the moonshot 95 % logged, no record dropped, the latency confirmed on every
+  burst from the monitor.
+* ``dma_err_reorder``: responses youngest ID first with SLVERR or DECERR on 15 % of the map and
+  snapshot rings' bursts: every stop checked (env/dma_stop.py: stopped on error, RING_WR at the
+  run's first failing burst, that burst logged, RING_DROPPED grown by exactly the run's records
+  never exposed, the other rings running), restarted; the epoch ring loses nothing; at least six
+  stops and three error responses that overtook another ID's burst.
+* ``dma_two_ring_errors``: responses withheld, the next burst of the epoch ring (SLVERR) and of
+  the map ring (DECERR) planned to fail, then released: the two errors within 64 bus cycles,
+  both rings stopped on their own bursts, two error events, the snapshot ring untouched, both
+  restarted and matched.
+* ``dma_random_errors``: random SLVERR and DECERR on 20 % of all write bursts and 60 % of the
+  read bursts (some beats), responses reordered, short records and reads, until at least 10,000
+  errors are injected; every stop handled as in ``dma_err_reorder``; at the end records taken =
+  exposed + RING_DROPPED growth per ring, RD_ERR_COUNT = failing read bursts, the read-error log
+  naming a failing burst at every check, error events = stopped runs + failing read bursts.
+  Prints ``FIGURE dma_random_errors_injected``, ``_lost``, ``_unacked_exposed`` and
+  ``_other_ring_stops`` (``_w`` for the wearable).
+* ``axi_adversary_legal`` (in ``acg_axi_checker_tb``): cocotbext-axi's AxiMaster on four IDs
+  against the adversarial subordinate with random errors, ``acg_axi_checker`` watching: data
+  read back where the writes answered OKAY, every error one the subordinate gave, and each
+  ordering used (AW after all and after some of its W beats, responses overtaking other IDs,
+  read beats of different IDs interleaved).
+
+At the top level, ``top_open_loop_wearable_adv`` and ``top_regs_irq_dma_wearable_adv`` run the
+same tests as their plain entries with ``+axi_mem=adversarial``: ``acg_top``'s manager port on the
+memory agent (its monitor on the pins through cocotbext-axi's channel monitors); in the record
+test the monitor feeds a write-acknowledgement tracker that the epoch ring host checks every
+exposed record against (every beat written and acknowledged OKAY after its slot was released).
+
+Faults of the earlier DMA (commit ``c48d8ca``), each shown by its test there: the tests of this
+tree were run in a worktree of that commit with its RTL (the copy's AxPROT expectation set to the
+earlier value 0b000, so that each test reaches its own fault; ``dma_axprot`` with the
+specification's value):
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - test (both configurations)
+     - on ``c48d8ca``
+     - now
+   * - W waits for AW
+     - ``dma_aw_after_wvalid``, ``dma_w_before_aw``
+     - stuck after 20,000 cycles with 15 (handset) and 16 (wearable) records held (10 and 13
+       epoch records), no write burst; ``dma_w_before_aw`` 14 and 16
+     - pass
+   * - AxPROT Secure
+     - ``dma_axprot``
+     - the first read burst ARPROT 0b000 (and every write AWPROT 0b000)
+     - pass
+   * - RRESP errors not logged or raised
+     - ``dma_read_errors``
+     - RD_ERR_ADDR_LO (0x08100) answers SLVERR
+     - pass
+   * - utilization at the specified latency
+     - ``dma_util_latency``
+     - ``dma_util_latency256`` 44.2 %, ``dma_util_latency256_w`` 42.4 % (target 80)
+     - 96.3 % and 85.6 %
+   * - records dropped under ordinary back-pressure
+     - ``dma_hold_no_drop``
+     - record 10 (handset) and 13 (wearable) exposed holding the record offered as number 33 and
+       45: 23 and 32 records dropped with free slots
+     - pass, none dropped
+   * - RING_RD outside ``RING_WR - size .. RING_WR`` accepted
+     - ``dma_rd_range``
+     - RING_RD = 9 with RING_WR 8 and 8 slots answered OKAY
+     - pass
+
+The other new tests on ``c48d8ca``: ``dma_b_reorder``, ``dma_two_ring_errors`` and
+``dma_err_reorder`` (handset) failed on records dropped with free slots, ``dma_err_reorder_w`` on
+RING_DROPPED not counting a stopped run's records, ``dma_long_latency`` and ``dma_read_order``
+stalled with no write burst (their mixed AW orders include AWREADY after WVALID);
+``dma_drop_exact`` passed in both configurations (the earlier design dropped exactly there too);
+``dma_random_errors`` was not run there.
+
+Run on this tree (``dv/run_tests.py 'dma_*' axi_adversary_legal``, one job, 18 minutes): 86
+passed (the 31 earlier tests with both memories, the new ones, ``axi_adversary_legal``), and
+``dma_random_errors`` and ``dma_random_errors_w`` failed as :doc:`known_issues` says (about 210 s
+each: 10,004 and 10,000 errors injected, 0 records lost, 0 indices ahead of their data, 0 rings
+stopped by another's error, error events short by 123 and 100). Figures: ``dma_utilization``
+96.3 % and 86.7 %, ``dma_util_latency256`` 96.3 % and ``dma_util_latency256_w`` 85.6 %;
+``dma_long_latency`` reached 24 bursts of a ring in flight (55 in all, handset), four reads;
+``dma_hold_no_drop`` held the epoch input up to 105 core cycles with no record dropped.
+``top_regs_irq_dma_wearable``, ``top_regs_irq_dma_wearable_adv``, ``top_open_loop_wearable`` and
+``top_open_loop_wearable_adv`` passed (the last with 25 exposed records checked against the
+acknowledgements by the end of its required epochs, 39 records matched in all). Not run: the
+handset top-level tests against the adversarial memory.
 
 Top level (``acg_top``)
 -----------------------
