@@ -270,8 +270,8 @@ Limits of the implementation
   flight; ``acg_axi_checker`` is bound with ``MaxOutstanding`` 16 in the unit and top harnesses.
   That bound is on the write bursts whose AW and W data are not yet paired (the DMA keeps at
   most one) and on the read bursts per ID (the DMA keeps four); the responses owed are counted
-  per ID up to 63. ``dma_long_latency`` had 24 bursts of a ring and up to 55 in all between AW and B
-  with no report from the checker; more than 63 of one ID would pass the count unchecked.
+  per ID up to 63. ``dma_long_latency`` had 24 bursts of a ring and up to 55 in all between AW
+  and B with no report from the checker; more than 63 of one ID would pass the count unchecked.
 - Results DMA, epoch input: records are held, not dropped, while the ring has a free slot, so a
   memory that stalls W or B stalls the loop engine and, behind it, the lanes, which flag their
   channels overrun; not measured at the top level.
