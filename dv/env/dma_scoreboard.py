@@ -309,7 +309,8 @@ class DmaScoreboard(pyuvm.uvm_component):
         t0 = cluster[0][0]
         causes = "; ".join(f"{what} at {(ps - t0) / self.core_ps:+.1f}" for ps, what in cluster)
         times = ", ".join(f"{(e - t0) / self.core_ps:+.1f}" for e in got)
-        return (f"{len(short)} clusters of causes with fewer events than causes, "
+        return (f"{len(short)} clusters of causes with fewer events than causes (of "
+                f"{min(len(c) for c, _ in short)} to {max(len(c) for c, _ in short)} causes), "
                 f"{sum(len(c) - len(g) for c, g in short)} events short; the first at "
                 f"{t0} ps (core cycles from there): causes {causes}; events at {times or 'none'}")
 
