@@ -73,6 +73,7 @@ module acg_acq_coh #(
 
   typedef logic signed [CohWidth-1:0] coh_t;
   typedef logic signed [CohWidth:0] coh_sum_t;
+  typedef logic signed [MWidth-1:0] mval_t;
   typedef logic [CreditWidth-1:0] credit_t;
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
   typedef logic [WordBits-1:0] word_t;
@@ -93,76 +94,83 @@ module acg_acq_coh #(
     logic                 discard;  // abort inside an interval: free that interval's copy
   } item_ctl_t;
 
+  // sat_24: above CohMax is value >= 2^23 (top bits 01); below -CohMax is value <= -2^23 (top bit
+  // set, and the next one clear or no bit below it set).
   function automatic coh_t sat_coh(coh_sum_t value);
-    if (value > coh_sum_t'(CohMax)) begin
+    logic over;
+    logic under;
+    over  = !value[CohWidth] && value[CohWidth-1];
+    under = value[CohWidth] && !(value[CohWidth-1] && (|value[CohWidth-2:0]));
+    if (over) begin
       return CohMax;
     end
-    if (value < -coh_sum_t'(CohMax)) begin
+    if (under) begin
       return -CohMax;
     end
     return coh_t'(value);
   endfunction
 
   // Input and interlock (in_copy: the copy of the item in S0)
-  logic                                                                       interval_start;
-  logic                                                                       interval_end;
-  logic                                                                       next_copy;
-  logic                                                                       interlock;
-  logic                                                                       no_credit;
-  logic                                                                       take;
-  logic                                                                       move;
-  logic                                                                       adv;
-  logic                                                                       in_copy;
-  item_ctl_t                                                                  new_ctl;
+  logic                                                      interval_start;
+  logic                                                      interval_end;
+  logic                                                      next_copy;
+  logic                                                      interlock;
+  logic                                                      no_credit;
+  logic                                                      take;
+  logic                                                      move;
+  logic                                                      adv;
+  logic                                                      in_copy;
+  item_ctl_t                                                 new_ctl;
   // Copy and dwell state
-  logic                                                                       acc_copy_d;
-  logic                                                                       acc_copy_q;
-  logic       [            1:0]                                               busy_d;
-  logic       [            1:0]                                               busy_q;
-  logic                                                                       interval_open_d;
-  logic                                                                       interval_open_q;
-  logic                                                                       dwell_open_d;
-  logic                                                                       dwell_open_q;
-  logic                                                                       drain_d;
-  logic                                                                       drain_q;
-  credit_t                                                                    credit_d;
-  credit_t                                                                    credit_q;
-  logic       [ CountWidth-1:0]                                               interval_cnt_d;
-  logic       [ CountWidth-1:0]                                               interval_cnt_q;
-  dump_cmd_t                                                                  in_job_q;  // S0
-  dump_cmd_t                                                                  pipe_job_q;  // S1
-  dump_cmd_t                                                                  new_job;
-  item_ctl_t                                                                  resolved_ctl;
-  logic                                                                       in_job_load;
-  logic                                                                       pipe_job_load;
-  logic                                                                       unused_job;
+  logic                                                      acc_copy_d;
+  logic                                                      acc_copy_q;
+  logic       [            1:0]                              busy_d;
+  logic       [            1:0]                              busy_q;
+  logic                                                      interval_open_d;
+  logic                                                      interval_open_q;
+  logic                                                      dwell_open_d;
+  logic                                                      dwell_open_q;
+  logic                                                      drain_d;
+  logic                                                      drain_q;
+  credit_t                                                   credit_d;
+  credit_t                                                   credit_q;
+  logic       [ CountWidth-1:0]                              interval_cnt_d;
+  logic       [ CountWidth-1:0]                              interval_cnt_q;
+  dump_cmd_t                                                 in_job_q;  // S0
+  dump_cmd_t                                                 pipe_job_q;  // S1
+  dump_cmd_t                                                 new_job;
+  item_ctl_t                                                 resolved_ctl;
+  logic                                                      in_job_load;
+  logic                                                      pipe_job_load;
+  logic                                                      unused_job;
   // Pipeline; ctl_q, valid_q and stage_load are indexed by stage. S0: in_* (the item taken);
   // S1: rd_* (its old word on the RAM output, the sum and its write)
-  logic       [     Stages-1:0]                                               valid_d;
-  logic       [     Stages-1:0]                                               valid_q;
-  logic       [     Stages-1:0]                                               stage_load;
-  logic                                                                       mixer_take;
-  item_ctl_t  [     Stages-1:0]                                               ctl_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  in_z_q;
-  logic       [NumSections-1:0][            1:0][ZWidth-1:0]                  rd_z_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              new_sector;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              in_sector_q;
-  logic       [    NumBins-1:0][SectorWidth-1:0]                              rd_sector_q;
-  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0][MWidth-1:0] sum_term;
-  logic       [NumSections-1:0][    NumBins-1:0][       1:0][1:0]             sum_term_neg;
-  word_t                                                                      old_word;
-  word_t                                                                      wr_word;
-  logic                                                                       exit_item;
+  logic       [     Stages-1:0]                              valid_d;
+  logic       [     Stages-1:0]                              valid_q;
+  logic       [     Stages-1:0]                              stage_load;
+  logic                                                      mixer_take;
+  item_ctl_t  [     Stages-1:0]                              ctl_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0] in_z_q;
+  logic       [NumSections-1:0][            1:0][ZWidth-1:0] rd_z_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]             new_sector;
+  logic       [    NumBins-1:0][SectorWidth-1:0]             in_sector_q;
+  logic       [    NumBins-1:0][SectorWidth-1:0]             rd_sector_q;
+  logic       [NumSections-1:0][            3:0][MWidth-1:0] rot_value;
+  logic       [    NumBins-1:0][            1:0][       1:0] rot_sel;
+  logic       [    NumBins-1:0][            1:0]             rot_neg;
+  word_t                                                     old_word;
+  word_t                                                     wr_word;
+  logic                                                      exit_item;
   // RAMs [copy][bank]
-  logic       [            1:0][            1:0]                              acc_rd_sel;
-  logic       [            1:0][            1:0]                              acc_wr_sel;
-  logic       [            1:0][            1:0]                              dump_sel;
-  logic       [            1:0][            1:0]                              ram_req;
-  logic       [            1:0][            1:0]                              ram_we;
-  bank_addr_t [            1:0][            1:0]                              ram_addr;
-  word_t      [            1:0][            1:0]                              ram_rdata;
-  logic       [            1:0]                                               copy_bank;
-  word_t      [            1:0]                                               copy_word;
+  logic       [            1:0][            1:0]             acc_rd_sel;
+  logic       [            1:0][            1:0]             acc_wr_sel;
+  logic       [            1:0][            1:0]             dump_sel;
+  logic       [            1:0][            1:0]             ram_req;
+  logic       [            1:0][            1:0]             ram_we;
+  bank_addr_t [            1:0][            1:0]             ram_addr;
+  word_t      [            1:0][            1:0]             ram_rdata;
+  logic       [            1:0]                              copy_bank;
+  word_t      [            1:0]                              copy_word;
 
   // -------------------------------------------------------------------------------------------
   // Input: the item's flags are taken into S0; it moves on unless the interlock, the drain or a
@@ -352,14 +360,15 @@ module acg_acq_coh #(
     .sector_o    (new_sector),
     .rot_z_i     (rd_z_q),
     .rot_sector_i(rd_sector_q),
-    .term_o      (sum_term),
-    .term_neg_o  (sum_term_neg)
+    .prod_o      (rot_value),
+    .sel_o       (rot_sel),
+    .neg_o       (rot_neg)
   );
 
   // -------------------------------------------------------------------------------------------
   // Accumulation: the word read at S0 -> S1 is on its bank's output while the item is in S1; the
   // bank is next accessed by the item's own write as it leaves S1, at whose edge the sum of that
-  // word and the mixer terms is taken as the write data
+  // word and the mixer's rotation is taken as the write data
   // -------------------------------------------------------------------------------------------
   // Each copy's word is one bank's output: the bank of the accumulation's item in S1 while that
   // item reads this copy, else the bank the dump selects. The two never need one copy at once: an
@@ -386,10 +395,16 @@ module acg_acq_coh #(
     for (int unsigned s = 0; s < NumSections; s++) begin
       for (int unsigned b = 0; b < NumBins; b++) begin
         for (int unsigned c = 0; c < 2; c++) begin
+          mval_t    chosen;
+          logic     neg;
+          logic     unused_low;
           coh_sum_t sum;
-          sum = coh_sum_t'($signed(old_value[s][b][c])) +
-            coh_sum_t'($signed(sum_term[s][b][c][0])) + coh_sum_t'($signed(sum_term[s][b][c][1])) +
-            coh_sum_t'(sum_term_neg[s][b][c][0]) + coh_sum_t'(sum_term_neg[s][b][c][1]);
+          // C + M with M = +-value: C + (value XOR {neg}) + neg, the carry in as the low bit of
+          // a one-bit-wider sum of {C, 1} and {value XOR {neg}, neg}.
+          chosen = mval_t'(rot_value[s][rot_sel[b][c]]);
+          neg = rot_neg[b][c];
+          {sum, unused_low} = {coh_sum_t'($signed(old_value[s][b][c])), 1'b1} +
+            {coh_sum_t'($signed(neg ? ~chosen : chosen)), neg};
           new_word[s][b][c] = sat_coh(sum);
         end
       end

@@ -5,12 +5,13 @@
 // taken with first_i has window index 0 (phi = 0); Wb is formed from the dwell's dopp_step and
 // rate in that cycle, as at most one add of two shifted terms (|b - B/2| <= 8), and phi then
 // holds the phase of the next item. sector_o is q = phi[31:29] of the item taken in this cycle.
-// Rotation: M_I = Z_I CB[q] + Z_Q SB[q], M_Q = Z_Q CB[q] - Z_I SB[q] with CB, SB in {+-1, +-2}:
-// each product is a shift and a sign, no multiplier. The rotation is given as its two terms per
-// component, term k = (x << t) XOR {n} with its negation bit n, so that M = term_0 + term_1 +
-// n_0 + n_1 and the accumulation adds M and the old value in one carry-save sum (no adder
-// here). The terms are combinational from rot_z_i and rot_sector_i.
-// Latency: sector_o in the cycle of take_i; the terms in the cycle of their inputs.
+// Rotation: M_I = Z_I CB[q] + Z_Q SB[q], M_Q = Z_Q CB[q] - Z_I SB[q] with CB, SB in {+-1, +-2},
+// |CB| + |SB| = 3: every M is plus or minus one of the four section values 2 Z_I + Z_Q,
+// 2 Z_I - Z_Q, Z_I + 2 Z_Q, Z_I - 2 Z_Q (prod_o, one add each per section, no multiplier),
+// chosen per bin and component by the sector (sel_o, neg_o); the accumulation adds the chosen
+// value, inverted when negated, and the negation as carry to the old value. The values and
+// the choices are combinational from rot_z_i and rot_sector_i.
+// Latency: sector_o in the cycle of take_i; the rotation outputs in the cycle of their inputs.
 // Handshakes: none; the accumulation pipeline (acg_acq_coh) calls take_i once per item taken.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
@@ -31,11 +32,12 @@ module acg_acq_mixer #(
   input logic [31:0] dopp_step_i,  // with first_i
   input acg_acq_pkg::acq_rate_e rate_i,  // with first_i
   output logic [NumBins-1:0][SectorWidth-1:0] sector_o,  // q of the item
-  // Rotation terms
+  // Rotation
   input logic [NumSections-1:0][1:0][ZWidth-1:0] rot_z_i,  // [s][0] I, Q
   input logic [NumBins-1:0][SectorWidth-1:0] rot_sector_i,  // q per bin
-  output logic [NumSections-1:0][NumBins-1:0][1:0][1:0][MWidth-1:0] term_o,  // [s][b][c][k]
-  output logic [NumSections-1:0][NumBins-1:0][1:0][1:0] term_neg_o  // negation bit of term k
+  output logic [NumSections-1:0][3:0][MWidth-1:0] prod_o,  // [s][k], the values of the header
+  output logic [NumBins-1:0][1:0][1:0] sel_o,  // [b][c]: M_c of bin b is value sel_o[b][c]
+  output logic [NumBins-1:0][1:0] neg_o  // [b][c]: negated
 );
 
   localparam int unsigned PhaseWidth = 32;
@@ -95,12 +97,6 @@ module acg_acq_mixer #(
     return phase_t'(used && neg);
   endfunction
 
-  // x CB[q] or x SB[q] (+-1 or +-2) less its negation bit: (x << t) XOR {neg}.
-  function automatic mval_t scale(mval_t value, logic neg, logic twice);
-    mval_t shifted;
-    shifted = twice ? (value <<< 1) : value;
-    return neg ? ~shifted : shifted;
-  endfunction
 
   phase_t               sample_step;
   phase_t [NumBins-1:0] bin_word;
@@ -156,33 +152,36 @@ module acg_acq_mixer #(
   `ACG_FFL(phase_valid_q, 1'b1, dwell_start, 1'b0, clk_i, rst_ni)
 
   // -------------------------------------------------------------------------------------------
-  // Rotation terms. q: CB negative for q in 2..5, SB negative for q in 4..7, |CB| = 2 for q in
-  // {0, 3, 4, 7} and |SB| = 2 otherwise. I: Z_I CB[q] and Z_Q SB[q]; Q: Z_Q CB[q] and -Z_I SB[q].
+  // Rotation. Section values k: 0 = 2 Z_I + Z_Q, 1 = 2 Z_I - Z_Q, 2 = Z_I + 2 Z_Q, 3 = Z_I - 2 Z_Q.
+  // By sector q (CB, SB): 0 (2, 1), 1 (1, 2), 2 (-1, 2), 3 (-2, 1), 4 (-2, -1), 5 (-1, -2),
+  // 6 (1, -2), 7 (2, -1); M_I is value 0, 2, 3, 1 for q mod 4 = 0 .. 3, negated for q in 2 .. 5;
+  // M_Q is value 3, 1, 0, 2, negated for q in 0 .. 3.
   // -------------------------------------------------------------------------------------------
-  always_comb begin : rotations
+  always_comb begin : section_values
+    for (int unsigned s = 0; s < NumSections; s++) begin
+      mval_t z_in_phase;
+      mval_t z_quadrature;
+      z_in_phase   = mval_t'($signed(rot_z_i[s][0]));
+      z_quadrature = mval_t'($signed(rot_z_i[s][1]));
+      prod_o[s][0] = (z_in_phase <<< 1) + z_quadrature;
+      prod_o[s][1] = (z_in_phase <<< 1) - z_quadrature;
+      prod_o[s][2] = z_in_phase + (z_quadrature <<< 1);
+      prod_o[s][3] = z_in_phase - (z_quadrature <<< 1);
+    end
+  end
+
+  always_comb begin : rotation_choice
     for (int unsigned b = 0; b < NumBins; b++) begin
       logic [SectorWidth-1:0] q;
-      logic                   cb_neg;
-      logic                   sb_neg;
-      logic                   cb_two;
-      q      = rot_sector_i[b];
-      cb_neg = (q == 3'd2) || (q == 3'd3) || (q == 3'd4) || (q == 3'd5);
-      sb_neg = q[2];
-      cb_two = (q == 3'd0) || (q == 3'd3) || (q == 3'd4) || (q == 3'd7);
-      for (int unsigned s = 0; s < NumSections; s++) begin
-        mval_t z_in_phase;
-        mval_t z_quadrature;
-        z_in_phase             = mval_t'($signed(rot_z_i[s][0]));
-        z_quadrature           = mval_t'($signed(rot_z_i[s][1]));
-        term_o[s][b][0][0]     = scale(z_in_phase, cb_neg, cb_two);
-        term_o[s][b][0][1]     = scale(z_quadrature, sb_neg, !cb_two);
-        term_o[s][b][1][0]     = scale(z_quadrature, cb_neg, cb_two);
-        term_o[s][b][1][1]     = scale(z_in_phase, !sb_neg, !cb_two);
-        term_neg_o[s][b][0][0] = cb_neg;
-        term_neg_o[s][b][0][1] = sb_neg;
-        term_neg_o[s][b][1][0] = cb_neg;
-        term_neg_o[s][b][1][1] = !sb_neg;
-      end
+      q = rot_sector_i[b];
+      case (q[1:0])
+        2'd0: sel_o[b] = {2'd3, 2'd0};
+        2'd1: sel_o[b] = {2'd1, 2'd2};
+        2'd2: sel_o[b] = {2'd0, 2'd3};
+        default: sel_o[b] = {2'd2, 2'd1};
+      endcase
+      neg_o[b][0] = (q >= 3'd2) && (q <= 3'd5);
+      neg_o[b][1] = !q[2];
     end
   end
 
