@@ -609,10 +609,14 @@ Integrator pipelines
    Accumulation (``acg_acq_coh`` with ``acg_acq_mixer``): S0 takes the item and its bin
    sectors; S0 -> S1 reads address d of the interval's copy (not in a first block); in S1 the
    read word of the item's copy and bank (0 in a first block), on the RAM output, and the
-   mixer's shift-and-sign terms form one carry-save sum with ``sat_24``, which is written to
-   address d as the item leaves S1 (L = 1), two cycles after the item was taken. The coherent
-   RAMs keep no copy of a read word (``acg_ram_1p`` with ``ReadHold = 0``): a bank's next
-   access after the read is the item's own write, and the dump reads only a finished copy.
+   mixer's rotation M form ``sat_24(C + M)`` in one add, which is written to address d as the
+   item leaves S1 (L = 1), two cycles after the item was taken. Since ``|CB| + |SB| = 3``, every
+   M is plus or minus one of four values of its section, ``2 Z_I + Z_Q``, ``2 Z_I - Z_Q``,
+   ``Z_I + 2 Z_Q``, ``Z_I - 2 Z_Q`` (one add each, shared by the B bins and both components),
+   chosen by the bin's sector; a negation is the inverted value with a carry into the add.
+   The coherent RAMs keep no copy of a read word (``acg_ram_1p`` with ``ReadHold = 0``): a
+   bank's next access after the read is the item's own write, and the dump reads only a
+   finished copy.
    ``z_ready_i`` is low for the copy interlock, for the two-cycle drain after a dwell's last
    item, and, behind aborted dwells only, while the two dump commands the dump holds are
    taken.
