@@ -577,13 +577,12 @@ Acquisition engine (``make synth CONFIG=handset UNIT=acg_acq``)
   here were written; it gives no figure either.
 
 Tracking-loop engine (``make synth CONFIG=<config> UNIT=acg_loop``)
-  Wearable, run on commit ``9561e36`` (the time-shared engine before the exact coefficient
-  shifts and the record buffer of one entry per channel of ``3a9c1bf``; the wearable keeps 8
-  entries either way): 75,964 cells, 12,183.8 um^2 of which 1,977.9 um^2 are 24
+  Wearable, run on commit ``3a9c1bf`` (and on ``9561e36``, before the exact coefficient shifts,
+  with the same figures; the wearable's record buffer has 8 entries either way): 75,964 cells, 12,183.8 um^2 of which 1,977.9 um^2 are 24
   ``fakeregfile_32x46`` macros (7 for the context RAM of 32 x 295 bits, 17 for the record
   buffer of 8 entries), 10,073 flops; worst setup slack at the core clock +101.5 ps (+0.8 ps
-  after the pre-placement buffering), 30.6 minutes. Handset, same commit (record buffer of 8
-  entries then): 98,714 cells, 20,491.0 um^2 of which 7,316.8 um^2 are macros, 13,473 flops;
+  after the pre-placement buffering), 16.1 minutes. Handset, on ``9561e36`` (record buffer of 8
+  entries then; the current one entry per channel is not yet synthesized): 98,714 cells, 20,491.0 um^2 of which 7,316.8 um^2 are macros, 13,473 flops;
   worst setup slack +36.5 ps (-15.2 ps after the pre-placement buffering, on the epoch's
   sample count formed in the decision cycle), 87.5 minutes. The wearable's flops are the
   schedule's working registers (front, filter stages and their two-bank values), the
