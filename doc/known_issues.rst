@@ -99,7 +99,8 @@ Other tests: see :doc:`testplan`, "What was run".
 Limits of the implementation
 ----------------------------
 
-- Loop engine area: ``make synth CONFIG=wearable UNIT=acg_loop`` (commit ``9561e36``) gave
+- Loop engine area: ``make synth CONFIG=wearable UNIT=acg_loop`` (commits ``9561e36`` and
+  ``3a9c1bf``) gave
   75,964 cells and 10,073 flops (setup slack +101.5 ps); with the lock unit's 53,036 cells and
   8,412 flops the two are far above their common target of 40,000 cells and 6,000 flops. The
   per-channel words are in macros; what remains is the schedule's working registers, the
