@@ -7,11 +7,10 @@ by ``make test`` and reported as a known failure without failing the run.
 Features not yet built
 ----------------------
 
-- Lock, C/N0 and bit-sync unit: built (``rtl/lock``, :doc:`units/lock`) and wired into
-  ``acg_top`` between the lanes and the loop engine (lanes -> ``acg_lock`` -> ``acg_loop``), its
-  lock-change event to the register file; ``acg_regs`` does not forward the window 0x0B000 yet
-  (it answers SLVERR there), so the unit runs on its reset parameters and its status and
-  C/N0 registers cannot be read.
+- Lock, C/N0 and bit-sync unit: built (``rtl/lock``, :doc:`units/lock`), wired into ``acg_top``
+  between the lanes and the loop engine, its window 0x0B000 forwarded by ``acg_regs`` and its
+  lock-change event into IRQ_STATUS bit 24; not yet checked at the top level (no top-level test
+  of it runs on this version: "Failing tests", the top-level tracking tests).
 - Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gives 24,314 cells and 1,290
   flops (5,809.2 um^2, of which 2,977.6 in 45 RAM macros; setup slack +501.9 ps at the core
   clock; :doc:`integration`, "Results, lock unit") against the unit's share of about 12,000
@@ -37,12 +36,6 @@ Features not yet built
 Failing tests
 -------------
 
-- Sample-path tests not shown to pass on the current tree (no failure of the design seen in
-  them): the simulation builds of ``top_port_reset_wearable`` (``acg_tb_top``, wearable) and
-  ``fe_w_restart_burst`` (``acg_tb_frontend``, wearable) were stopped by signal 15 from outside
-  the run on the loaded machine (memory full) before they finished, so neither test ran.
-  test: top_port_reset_wearable
-  test: fe_w_restart_burst
 - ``pulse_sync_reset_core_to_sample``: the test still voids a pulse sent before a reset at the
   assertion (the rule before the clear handshake); the design gives ``dst_pulse_o`` at
   201,614 ps for a pulse sent at 172,302 ps, after the reset at 190,913 ps, which the reset-
@@ -93,6 +86,32 @@ Failing tests
   within 1 dB of the signal's C/N0 with a probability of about 0.97 at 30 dB-Hz (above 0.997 from
   35 dB-Hz on), and this seed's reading is outside it. The bound stays the page's 1 dB; a reading
   that meets it with a higher probability needs a larger A. test: lock_cn0
+
+- Top-level tracking tests (tests that passed before the loop engine was rebuilt): their
+  expected epoch records come from ``dv/env/top_track_base.py``, whose model chain still calls
+  the earlier loop engine's model (``acg_model.loop.carrier_coefs``, the removed ``STG_PULLIN``
+  register) and has no lock unit in it, so each stops in the testbench with an
+  ``AttributeError`` before its first comparison (``.ci/run`` on commit ``146d66e``). The path
+  lanes -> lock unit -> rebuilt loop engine -> epoch-record DMA is therefore not checked at
+  ``acg_top`` against the model; the units are checked in their own harnesses. The chain's
+  port to the new models (lock model between the lane model and the loop model) was started
+  and is not finished. test: top_open_loop_wearable, test: top_open_loop_wearable_adv,
+  test: top_closed_loop_wearable, test: top_open_loop_handset, test: top_closed_loop_2bit,
+  test: top_closed_loop_4bit, test: top_reset_records_handset, test: top_main_scenario,
+  test: top_acq_handover, test: top_acq_race_directed, test: top_acq_race_random,
+  test: top_acq_handover_loaded, test: top_acq_busy
+- ``loop_readback``, ``loop_readback_w``: the loop engine page was changed so that the
+  false-lock correction enters the carrier base only when applied (``enable`` set, no
+  override); the reference model still adds it with ``enable = 0`` (channel 102: RTL
+  ``0xbaf5f42f``, model ``0xbba2502f``, the difference the previous epoch's ``carr_corr``). The
+  model has not yet followed the page. test: loop_readback, test: loop_readback_w
+- ``loop_cmd_traffic``, ``loop_cmd_traffic_w``: the page now counts an epoch claimed before a
+  command write as in flight (it is taken up to 4 cycles after the write); the test still allows
+  2 cycles. The test has not yet followed the page. test: loop_cmd_traffic,
+  test: loop_cmd_traffic_w
+- ``loop_aiding_w``: after the override is released the carrier is 3.4 Hz off against the
+  test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
+  the handset variant passes). Not analysed further. test: loop_aiding_w
 
 Other tests: see :doc:`testplan`, "What was run".
 

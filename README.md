@@ -72,18 +72,34 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   amplitude, complex bypass dumps; top-eight peak list and noise floor kept while streaming;
   correlation maps and job-done records on the DMA's correlation-map ring.
 - Acquisition job queue and handover: a descriptor ring in system memory read through the AXI4
-  read channel, priority then age among the fetched jobs, descriptor checks with a refusal
+  read channel, priority then age among the fetched jobs, three job contexts with the next job
+  started while a handover job's detection is decided, descriptor checks with a refusal
   record, read errors stop the queue with the address logged; confirmation by a second dwell,
   then a hardware START of the lowest free channel of a host pool at a code-period start (no
   long LFSR seek), with a per-channel run generation so that no loop update of an earlier run
   reaches the new owner; the handover-versus-host race decided by the scheduler's command
   order.
+- Lock, C/N0 and bit-sync unit (`doc/units/lock.rst`), between the lanes and the loop engine:
+  optimistic and pessimistic phase lock (k1 = 0.0247, k2 = 0.666, counters 50 and 240, all
+  programmable), C/N0 from narrowband/wideband power ratios over M one-millisecond sums with a
+  table logarithm, code lock, false-frequency-lock detection with a carrier correction applied
+  by the loop engine, energy-search bit synchronization for GPS L1 C/A and code-timed symbol
+  boundaries for E1, L5 and E5a, symbol sign and soft value in the epoch record, lock-change
+  interrupt with per-channel status, enable and clear; per-channel state in one-port RAMs, one
+  epoch every four cycles.
 - Registers over AXI4-Lite with the crossing to the core clock, level interrupts, AMBA
-  Q-Channel device interface (accepts only when the block is idle).
+  Q-Channel device interface (accepts only when the block is idle); the loop engine's, lock
+  unit's, DMA's and acquisition unit's windows forwarded to their units.
+- Clock-domain crossings: each side reset only by its own reset, a one-sided reset reaching
+  the other side through a clear handshake (`doc/common_cells.rst`); a port reset stops its
+  running band with a cause in `BAND_STATUS`; a test-mode pin into every crossing.
+- ASAP7 technology mapping (synthesis): RAM wrappers on the platform's one- and two-port macros,
+  synchronizer flops kept together, the clock gate on the integrated clock-gate cell, and
+  simulation models of the macros for gate-level simulation (not yet run on a netlist).
 
-Not yet built (listed with reasons in `doc/known_issues.rst`): the lock / C/N0 / bit-sync unit,
-snapshot capture, the power-control features (clock-gate enables, duty-cycled idle, draining
-quiesce), and the register header and driver in `sw/`.
+Not yet built (listed with reasons in `doc/known_issues.rst`): snapshot capture, the
+power-control features (clock-gate enables, duty-cycled idle, draining quiesce), and the
+register header and driver in `sw/`.
 
 ## Configurations
 
@@ -114,13 +130,20 @@ in `doc/known_issues.rst`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| epoch close to NCO write-back, 128 channels closing together (time-shared loop engine alone, harness outside the suite) | 1,068 core cycles, first offer to last update | at most 1,500 | not yet a test of the suite |
+| epoch close to NCO write-back, 128 channels closing together (loop-engine harness; also with a record drain of one record per 16 cycles) | 1,072 core cycles, both | at most 1,500 | `make test TESTS='loop_latency*'` |
+| lock unit, 128 channels closing together, last result out (lock-unit harness) | 529 core cycles (wearable, 8 channels: 49) | the page's schedule | `make test TESTS='lock_all_close*'` |
+| C/N0 error after one second (lock-unit harness against the signal's true C/N0), 30 / 35 / 40 / 45 dB-Hz | handset 1.07 / 0.05 / 0.19 / 0.46 dB (30 dB-Hz listed as a known failure), wearable 0.14 / 0.49 / 0.20 / 0.00 dB; 25 dB-Hz: 0.83 / 0.14 dB | within 1 dB | `make test TESTS='lock_cn0*'` |
+| bit sync at 35 dB-Hz (energy search, 20 channels, each edge offset), worst time; symbol errors | 2.44 s handset, 2.92 s wearable; 0 errors | the page's 3.4 s | `make test TESTS='lock_bitsync*'` |
 | epoch-record DMA write-data utilization, coalesced (DMA harness) | 96.3 % handset, 86.7 % wearable | at least 80 % | `make test TESTS='dma_utilization*'` |
-| main scenario: four channels, 76 epoch records, all bit-exact with the model; prompt I/Q power ratio 14 to 99, carrier error within 20 Hz | pass | | `make scenario` |
+| epoch-record DMA write-data utilization at a 256-cycle write-response latency, adversarial memory | 96.3 % handset, 85.6 % wearable | at least 80 % | `make test TESTS='dma_util_latency*'` |
+| DMA random error test: 10,000 injected SLVERR/DECERR on all rings and reads | 0 records lost, 0 indices exposing unacknowledged data, 0 other rings stopped (the error-event count is short: known issue) | | `make test TESTS='dma_random_errors*'` |
+| main scenario: four channels, 76 epoch records, all bit-exact with the model | passed before the loop engine was rebuilt; does not run on this version (its model chain is not yet ported: `doc/known_issues.rst`) | | `make scenario` |
 | acquisition detection against an independent floating-point search (model Monte-Carlo, handset, GPS L1 C/A, 1 ms x 10, eight 500 Hz bins) | 100 % at 45 and 40 dB-Hz, 21.7 % at 35 dB-Hz (float search 33.3 %), 0 % at 30 dB-Hz; false alarms 0 %; implementation loss 0.76 dB | targets in `doc/testplan.rst`, "Acquisition sensitivity" | `make test` (pytest `test_acq_sensitivity`) |
 | acquisition on the RTL: peak 0 against the float search's best at 45 and 35 dB-Hz | within half a chip and one bin, records bit-exact with the model | | `make test TESTS=acq_sens` |
-| acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
-| handover, confirmation to first slot grant, at `acg_top` (lightly loaded lanes) | 21 core cycles | one epoch plus 200 | `make test TESTS=top_acq_handover` |
-| acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 1,013 (522 without RAM macros) over 512 bins; slack +382.7 ps at 409.2 MHz; handset not measured | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
+| acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` before the loop engine was rebuilt (that top-level test does not run on this version) | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
+| acquisition engine busy fraction, short jobs and handover jobs (unit harness) | short 93.7 % handset (80.8 % wearable); handover 88.5 % handset (75.3 % wearable): misses listed in `doc/known_issues.rst` | at least 90 % | `make test TESTS='acq_busy_*'` |
+| handover, confirmation to first slot grant, at `acg_top` | 21 core cycles with lightly loaded lanes, 59 to 61 with 120 channels running, measured before the loop engine was rebuilt (these top-level tests do not run on this version) | one epoch plus 200 | `make test TESTS='top_acq_handover*'` |
+| acquisition engine, handset, post-synthesis: gate equivalents per parallel search bin | 104.68 over 16,384 bins (42.21 without the RAM macros; the 256 KiB of integration memory alone is 62.5); 545,615 cells, 28,834 flops; misses the target, listed in `doc/known_issues.rst` | below 21 | `make synth CONFIG=handset UNIT=acg_acq` |
+| acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 1,013 (522 without RAM macros) over 512 bins; slack +382.7 ps at 409.2 MHz | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
 | post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
-| post-synthesis timing, handset configuration unit by unit, slow corner | every unit of the tracking path, DMA and registers meets timing except the sample buffer as synthesized (-445.6 ps on unbuffered RAM-macro nets, +975.4 ps after pre-placement buffering); acquisition engine not finished; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
+| post-synthesis timing, handset configuration unit by unit, slow corner | every unit of the tracking path, DMA and registers meets timing except the sample buffer as synthesized (-445.6 ps on unbuffered RAM-macro nets, +975.4 ps after pre-placement buffering); acquisition engine -15,134.9 ps as synthesized on unbuffered nets, +544.9 ps after pre-placement buffering; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
