@@ -78,9 +78,11 @@ class TopRegsMapTest(RegsTestBase):
             shadow.written(reg.addr, value)
             got = await self.expect_read(reg.addr, OKAY, reg.name)
             shadow.check(reg.addr, got, f"all ones into {reg.name}")
+        # Distinct read-back values where the register's field allows one not yet used (a
+        # register of a few bits may have none left: it then takes a repeated value).
         seen = set()
         for reg in rw:
-            while True:
+            for _ in range(256):
                 value = self.rng.getrandbits(32) & reg.write_mask
                 if (value & reg.read_mask) not in seen:
                     break
