@@ -194,9 +194,8 @@ Units (``make synth CONFIG=<config> UNIT=<unit>``)
   (``gen_lane[*].u_sched``, lane 0's instance), ``acg_lane`` (``gen_lane[*].u_lane``, with its
   code generator and channel state RAM), ``acg_loop`` (``u_loop``), ``acg_dma`` (``u_dma``),
   ``acg_regs`` (``u_regs``), ``acg_axil_sub`` (``u_axil_sub``), ``acg_qch`` (``u_qch``) and
-  ``acg_acq`` (the acquisition engine, once ``rtl/acq/acg_acq.sv`` exists; until the project
-  file list names its sources its run adds those of ``rtl/acq/``). A unit with type parameters
-  is synthesized through a wrapper ``syn/wrap/acg_syn_<name>.sv``: the types of ``acg_top``
+  ``acg_acq`` (the acquisition engine, synthesized as three parts: below). A unit with type
+  parameters is synthesized through a wrapper ``syn/wrap/acg_syn_<name>.sv``: the types of ``acg_top``
   (``syn/wrap/acg_syn_pkg.sv`` expands the same typedef macros for the configuration of the
   file list) passed to one instance with open ports; ``syn/acg_unit.tcl``, run by the flow
   after reading the sources, makes that instance's elaborated module the design top under the
@@ -258,12 +257,21 @@ RAM mapping (``rtl/tech/asap7/``)
   most 4,096 bits stays a flop array; a larger lane of any size is tiled from platform macros
   (row tiles selected by the upper address bits, column tiles side by side).
 
-  * One-port (``acg_ram_1p``): ``fakeram_256x64`` macros (one-port, no write mask), one set per
-    write lane, rows tiled by 256 words and columns by 64 bits. A read enables the addressed
-    row tile of every lane; a masked write enables only the lanes whose mask bit is set, so
-    each macro sees at most one access per cycle, which is the behavioural model's rule. The
-    read word is held until the next read by a copy taken in the cycle after the read (the
-    macro output after a write is not defined).
+  * One-port (``acg_ram_1p``): one set of macros per write lane, all of one kind among the
+    platform's one-port macros ``fakeram_32x46``, ``fakeram7_64x21``, ``fakeram7_128x64``,
+    ``fakeram_256x64`` and ``fakeram7_256x256`` (no write mask): the kind whose row tiles (of
+    its word count, selected by the upper address bits) and column tiles (of its width, side by
+    side) cover the lane with the smallest footprint by the macros' LEF sizes, of two equal
+    footprints the fewer macros. Every one of these macros has the same Liberty area per bit
+    (0.04199 um^2), so the choice mainly avoids unused rows: a 64-word lane on
+    ``fakeram_256x64`` would leave three quarters of every macro unused. A read enables the
+    addressed row tile of every lane; a masked write enables only the lanes whose mask bit is
+    set, so each macro sees at most one access per cycle, which is the behavioural model's rule.
+    With ``ReadHold = 1`` (the default) the read word is held until the next read by a copy
+    taken in the cycle after the read (the macro output after a write is not defined); with
+    ``ReadHold = 0`` the lane's output is the macros' own, defined until the lane's next write,
+    and there is no copy. The behavioural model then inverts its read word at every write of
+    the lane, so a caller that uses a read word after such a write fails in simulation.
   * One-read one-write (``acg_ram_2p``): ``fakeregfile_32x46`` (up to 32 words),
     ``fakeregfile_64x64`` (up to 64) or ``fakeregfile_128x64`` row tiles. The macros do not
     define a read and a write of one address in one cycle, so a write is held one cycle in a
@@ -288,7 +296,13 @@ RAM mapping (``rtl/tech/asap7/``)
   simulation outside the repository (random reads and writes with frequent same-address
   collisions, 200,000 cycles per shape, macro models that return unknown on a collision; the
   shapes of the wearable RAMs and a two-lane 64 x 192): no mismatch; with the pending-word
-  bypass removed the comparison fails.
+  bypass removed the comparison fails. The one-port mapping with its macro kinds and
+  ``ReadHold`` was compared the same way (macro models that return a random word after a
+  write; 64 x 6,144 and two lanes of 32 x 100 with ``ReadHold = 0``, 512 x 512, 128 x 100 and
+  256 x 64 with ``ReadHold = 1``, four lanes of 1,024 x 80 with either; 20,000 to 100,000
+  cycles each, the read word compared in every cycle in which the model defines it): no
+  mismatch; with the mapping's copy removed under a ``ReadHold = 1`` model the comparison
+  fails.
 
   In the wearable configuration the RAMs over 4,096 bits, now macros, are:
 
@@ -557,24 +571,120 @@ Results, handset (``make synth CONFIG=handset``, unit by unit)
   unit has no design-rule violation left.
   No other path fails, so no RTL was changed for timing.
 
-Acquisition engine (``make synth CONFIG=handset UNIT=acg_acq``)
-  Started on 2026-12-19 on the sources of commit ``bd7d435``, the first with the whole unit
-  (the other units' run was on ``e40b8fe``, before it). The unit elaborated through its wrapper
-  and its Yosys synthesis reached ABC mapping with 486,120 generic gates (the lane's: 146,682)
-  after about 33 minutes; the mapping was stopped unfinished after another 26 minutes, with the
-  machine at a load average of 15 to 47 on its eight cores, so no cell count, area, slack or
-  figure of merit is recorded for it. For this unit the summary adds the figure of merit
-  ``FIGURE acq_ge_per_bin <value> GE target <21``: the unit's synthesized area, macros
-  included, in areas of the two-input NAND ``NAND2x1_ASAP7_75t_R`` (0.08748 um^2, the platform's
-  slow-corner Liberty), divided by the parallel search bins ``gc_sections * gc_taps *
-  doppler_bins`` (16,384 in the handset), with the same figure without the macros on the next
-  line; the target is the group-correlator figure of 0.021 kilo-gates per bin of *Design and
-  silicon area optimization of time-domain GNSS receiver baseband architectures*, section 5.2,
-  Table 14, whose estimates include the memories.
+Acquisition engine, handset (``make synth CONFIG=handset UNIT=acg_acq``)
+  Run on 2026-12-19 on commit ``2c43503``: 29.9 minutes from start to summary on the shared
+  machine (load average 20 to 35 on its eight cores), three runs at a time of one core each
+  (``SYNTH_PARALLEL=3 SYNTH_JOBS=1``; the defaults, two at a time of three cores, run the same
+  steps). The unit is synthesized as three parts, each a flow run of its own with the same
+  sources, ``syn/config.mk`` and ``syn/acg.sdc`` (``ACG_PARTS_acg_acq`` of ``syn/config.mk``,
+  ``syn/acg_unit.tcl``): the front end (``front``, instance ``u_front``: input stage, code load
+  and code RAM, replica generators, group-correlator core), the integrator (``back``,
+  ``u_back``: mixer bank, coherent RAMs and accumulation, dump, non-coherent RAMs, peak list,
+  map records) and the rest of the unit (``rest``: register window, job queue, DMA read
+  arbiter, job sequencer and contexts, handover, record merge), which is the unit's own module
+  with the two instances removed and their ports made ports of the top (Yosys ``expose
+  -evert``, named ``u_front__<port>`` and ``u_back__<port>``, with the SDC's 30 % core-clock
+  delays). Every cell of the unit is in exactly one part. ``syn/acg_parts.tcl`` sums the parts
+  into the unit's summary line and its figure of merit
+  (``build/synth/handset/acg_acq/acg_summary.txt``; each part's reports in
+  ``build/synth/handset/acg_acq/<part>/reports/``). The unit maps with the flow's ABC area
+  script (``ABC_AREA = 1`` for ``acg_acq``): with the speed script, on commit ``6de3deb``, the
+  integrator's mapping had not finished after 65 minutes, and the front end came out larger
+  (16,930.6 um^2) with less slack (+197.1 ps). Yosys check: 0 problems in every part; every port
+  of every part has a delay (``io_delays all``).
 
-  A second handset run with ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` (per-module
-  mapping), on commit ``d68016a``, was still in Yosys's optimization passes when the figures
-  here were written; it gives no figure either.
+  .. list-table::
+     :header-rows: 1
+
+     * - part
+       - cells
+       - area (um^2), macros in brackets
+       - flops
+       - ``clk_core`` slack as synthesized (ps)
+       - after pre-placement buffering (ps)
+       - Yosys, whole run (min)
+     * - ``front``
+       - 119,181
+       - 16,646.7 (1,375.9)
+       - 9,683
+       - +544.9
+       - (no violation)
+       - 17.8, 21.2
+     * - ``back``
+       - 284,833
+       - 116,968.7 (88,156.9)
+       - 7,579
+       - -15,338.7
+       - +689.0
+       - 24.4, 29.9
+     * - ``rest``
+       - 68,294
+       - 9,364.5
+       - 11,572
+       - +721.0
+       - (no violation)
+       - 8.7, 12.2
+     * - unit
+       - 472,308
+       - 142,979.9 (89,532.8)
+       - 28,834
+       - -15,338.7
+       - +544.9
+       - 29.9 in all
+
+  The unit has no other clock than ``clk_core`` and no crossing. The figure of merit printed by
+  the run is ``FIGURE acq_ge_per_bin 99.76 GE target <21`` (37.29 without the macros): the
+  target is missed (:doc:`known_issues`). Worst paths (start -> end, cells between):
+
+  * ``front``: ``u_replica.gen_group[0].wk_q[0]`` -> ``run_wrap_p_o[30]`` (the wrap phase's
+    fraction sum to the port, with its 30 % output delay), 29 cells, arrival 1,165.8 ps; by
+    sub-block the code load +659.6, the input stage +766.4, the replica +1,008.0, the
+    group-correlator core +1,163.2.
+  * ``back``: as synthesized, the accumulation's address register in ``u_coh`` -> the address
+    pins of the 293 macros of a coherent bank, 16 cells, arrival 17,732.5 ps: the address nets
+    reach 293 x 6 macro pins unbuffered (92 max-transition and 32 max-capacitance violations in
+    the part). ``repair_design -pre_placement`` leaves none, and the worst path is then
+    ``u_peaks.list_q[383]`` -> ``res_valid_o``, 27 cells, +689.0 ps. Other end points as
+    synthesized: mixer +886.3, dump +1,329.7, peak list +1,395.6, map records +1,561.1.
+  * ``rest``: ``u_front__dma_rd_req_valid_o`` -> ``dma_rd_req_o[17]`` (input to output through
+    the DMA read arbiter, both with the 30 % delay), 7 cells; the sequencer +1,026.7, the
+    register window +1,050.5.
+
+  Worst hold slack before the clock tree: +67.6 ps (slow corner), +7.5 ps (fast corner). No
+  path fails at 409.2 MHz once the macro nets are buffered, so no pipeline stage was added for
+  timing; the failing paths as synthesized are fanout to the macros, which a register would not
+  shorten (the band buffer's case above). A path from one part into another is timed in each
+  part only up to the port, against the 30 % delay.
+
+  Memories (``back``, ``front``): the four coherent banks of 64 x 6,144 bits each take 293
+  ``fakeram7_64x21`` (1,172 macros, 66,141.8 um^2 by Liberty, 72,326.5 um^2 by LEF), the two
+  non-coherent RAMs of 512 x 512 bits four ``fakeram7_256x256`` each (22,015.1 um^2, LEF
+  22,344.0), the two code-RAM buffers of 256 x 64 bits one ``fakeram_256x64`` each (1,375.9,
+  LEF 1,404.5). The handset's integration memory is 256 KiB, 2,097,152 bits, and every one-port
+  fakeram of the platform has 0.04199 um^2 per bit in its Liberty view (``fakeram_256x64``:
+  687.971 um^2 for 16,384 bits; its LEF, 16.72 x 42.0 um, 0.04286 um^2 per bit), so that memory
+  alone is 88,060 um^2 (89,887 by LEF), 1.007 million NAND2 areas, 61.4 gate equivalents per
+  bin (62.7 by LEF) over the 16,384 bins, three times the target of 21 before any logic. The
+  logic, 53,447.1 um^2 or 37.29 per bin, is the front end's 15,270.8 um^2 (10.65 per bin), the
+  integrator's 28,811.8 (20.10) and the rest's 9,364.5 (6.53). Flops by instance: front end,
+  group-correlator core 4,427 (code holding registers 2,048, data and code shift registers
+  1,024, chunk sums and Z), replica generators 2,831, dwell store 1,012, code load 897, input
+  stage 504; integrator, dump 4,542 (its stages and the non-coherent RAMs' held read words,
+  1,024), peak list and floor tree 1,526, accumulation 1,247, map records 264; rest, sequencer
+  with its job contexts 6,011, queue 2,928, handover 1,221, register window 1,126.
+
+  Earlier runs of the same make target: on commit ``9b572aa`` (the rotation still formed as two
+  shifted terms per value and summed with the old value in a five-operand sum) 545,615 cells,
+  150,034.8 um^2, 28,834 flops, 104.68 gate equivalents per bin (42.21 without the macros),
+  +544.9 ps after buffering, 40.6 minutes. Before the RAM mapping chose the macro kind by
+  footprint, the coherent banks took 96 ``fakeram_256x64`` each with three quarters of their
+  rows unused: 418 macros, 287,572 um^2, 200.6 gate equivalents per bin from the macros alone;
+  the integrator also kept a copy of every coherent read word (24,576 flops, the one-port
+  wrapper's held read words) and the read and write words of the accumulation in registers
+  (12,288 flops). With that design the unit, run whole and flat (commit ``bd7d435``), never
+  completed here: Yosys reached ABC mapping with 486,120 generic gates after 33 minutes and the
+  mapping was stopped after another 26; a hierarchical run (``SYNTH_HIERARCHICAL=1``) did not
+  finish either.
 
 Tracking-loop engine (``make synth CONFIG=<config> UNIT=acg_loop``)
   Wearable, run on commit ``3a9c1bf`` (and on ``9561e36``, before the exact coefficient shifts,
@@ -604,7 +714,9 @@ Acquisition engine, wearable (``make synth CONFIG=wearable UNIT=acg_acq``)
   target by a factor of about 25 (50 with the macros): the wearable has 512 search bins, so the
   unit's fixed parts (job queue and contexts, code RAMs of 2 x 4,096 bits kept as flops by the
   mapping rule, replica generators, input stage, register window, the RAM wrapper's held read
-  words) dominate. The handset figure, the target's configuration, is not measured.
+  words) dominate. That run predates the current RAM mapping (macro kind by footprint, no held
+  read words for the coherent copies) and integrator; the wearable unit was not run again. The
+  handset figure, the target's configuration, is above.
 
 Limits of these figures
   Before placement there are no wire loads and no clock tree, and the reset nets are not

@@ -189,20 +189,24 @@ Limits of the implementation
   the short dwells of ``acq_busy_short_w`` and the four-block handover dwells of
   ``acq_busy_handover_w``, about 150 cycles (four codes) against the nine-block dwells of
   ``acq_busy_handover``.
-- Acquisition, area: the figure of merit (gate equivalents per parallel search bin, target
-  below 21) is measured only in the wearable configuration, where it misses the target by far
-  (``make synth CONFIG=wearable UNIT=acg_acq``: 1,013 GE per bin with the RAM macros, 522
-  without, over 512 bins; 169,076 cells, 26,499 flops; :doc:`integration`, "Synthesis"); the
-  handset's is not measured (see "Targets not yet measured"); a synthesis of
-  the integrator alone outside the make target gave about 30 gate equivalents per bin of
-  logic on the handset, of which most flops are the ASAP7 one-port RAM wrapper's held read
-  words (about 25,600 of 38,600), which the coherent read-modify-write relies on.
-- Acquisition, timing: the unit's post-synthesis slack at 409.2 MHz is measured for the whole
-  unit in the wearable configuration (``make synth CONFIG=wearable UNIT=acg_acq``: +382.7 ps)
-  and, outside the make target, for the handset front end alone (+320 ps); the handset unit is
-  not measured; the paths a reading of the RTL found
-  deepest (the coherent memory's read word into the carry-save sum, the dump's step select and
-  magnitude) were cut by one pipeline stage each, not re-synthesized on the handset.
+- Acquisition, area: the figure of merit misses its target. ``make synth CONFIG=handset
+  UNIT=acg_acq`` (commit ``2c43503``, :doc:`integration`, "Synthesis") gives 99.76 gate
+  equivalents per parallel search bin against a target below 21: 142,979.9 um^2 over 16,384
+  bins, of which 89,532.8 um^2 are RAM macros. The reason is the memory: the specification's
+  integration memory (16 bytes per bin, 2 Mibit on the handset) on the platform's one-port
+  macros, 0.04199 um^2 per bit, is 88,060 um^2 alone, 61.4 gate equivalents per bin (62.7 by
+  the macros' LEF footprint), three times the target before any logic; the thesis's figure
+  comes from a design whose memories were 10 to 120 kilobits. Without the macros the unit is
+  37.29 per bin, also above 21: front end 10.65, integrator 20.10, control 6.53. The wearable
+  figure (1,013 per bin over 512 bins, 522 without the macros) was measured on commit
+  ``454d68a``, before the current RAM mapping and integrator, and not again.
+- Acquisition, timing: the handset unit meets 409.2 MHz before placement only once the macro
+  nets are buffered: as synthesized, the integrator's worst path is -15,338.7 ps, the coherent
+  banks' address nets reaching 293 macros each unbuffered (92 max-transition and 32
+  max-capacitance violations); after the flow's ``repair_design -pre_placement`` it is
+  +689.0 ps, and the front end (+544.9 ps) and the control (+721.0 ps) need no repair. The
+  three parts are timed apart against the SDC's 30 % port delays, so a path from one part into
+  another is not timed whole; there are no wires or clock tree yet.
 - Acquisition, memory-code chips past ``code_len``: a memory code is written to the code RAM
   as whole 128-bit beats, so the chips after ``code_len`` in the last beat are whatever system
   memory holds; they are never used.
@@ -390,10 +394,6 @@ Targets not yet measured
   runs at the top in ``top_open_loop_wearable_adv`` and ``top_regs_irq_dma_wearable_adv`` only
   (no handset top-level run against it).
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
-- Acquisition area, gate equivalents per parallel search bin (target below 21): not measured;
-  ``make synth CONFIG=handset UNIT=acg_acq`` was started and stopped before its ABC mapping
-  (486,120 generic gates) finished, and a hierarchical run (``SYNTH_HIERARCHICAL=1``) did not
-  finish within the time it had either.
 
 Fixed in the sample path
 ------------------------

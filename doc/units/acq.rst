@@ -526,12 +526,24 @@ insertions have left).
 Area
 ----
 
-The figure of merit is gate equivalents per parallel search bin, the synthesized area of the
-unit divided by the area of the two-input NAND of the standard-cell library and by ``S T B``,
-reported by ``make synth CONFIG=handset UNIT=acg_acq`` (the thesis's group-correlator figure is
-0.021 kgates per bin; the target is to be below it). The two-bit data, the popcount form of the
-sections' sums, the shift-only mixer bank and the shared amplitude units keep the logic small;
-the integration memory is counted apart, as macros.
+The figure of merit is gate equivalents per parallel search bin: the synthesized area of the
+unit, RAM macros included, divided by the area of the two-input NAND of the standard-cell
+library (``NAND2x1_ASAP7_75t_R``, 0.08748 um^2) and by ``S T B``, printed by
+``make synth CONFIG=handset UNIT=acg_acq`` as ``FIGURE acq_ge_per_bin`` (the thesis's
+group-correlator figure is 0.021 kgates per bin, its estimates including the memories; the
+target is to be below it). Measured on commit ``2c43503``: 99.76 gate equivalents per bin
+(142,979.9 um^2 over 16,384 bins), 37.29 without the macros: the front end 10.65, the integrator
+20.10, the control 6.53 (:doc:`../integration`, "Synthesis").
+
+The integration memory alone rules the target out on this platform: ``16 S T B`` bytes, 2 Mibit
+in the handset, at the 0.04199 um^2 per bit of every one-port macro of the platform is
+88,060 um^2, 61.4 gate equivalents per bin, three times the target before any logic. The
+macros cost no more than their bits: each coherent bank is tiled from 64-word macros (no unused
+rows), and no RAM keeps a copy of a read word that is used before the RAM's next write. The
+logic is kept small by the two-bit data and the popcount form of the sections' sums, the mixer
+bank's rotation as one of four shift-and-add values per section with one add per
+accumulated value, the accumulation without read-word or write-word registers (L = 1) and the
+shared amplitude units.
 
 Microarchitecture
 -----------------
