@@ -271,7 +271,10 @@ RAM mapping (``rtl/tech/asap7/``)
     taken in the cycle after the read (the macro output after a write is not defined); with
     ``ReadHold = 0`` the lane's output is the macros' own, defined until the lane's next write,
     and there is no copy. The behavioural model then inverts its read word at every write of
-    the lane, so a caller that uses a read word after such a write fails in simulation.
+    the lane, so a caller that uses a read word after such a write fails in simulation (with
+    ``ReadHold = 0`` set on the acquisition dump's non-coherent RAMs, whose read word is used
+    after a write of the same RAM, ``acq_map_lfsr_w`` and ``acq_random_w`` failed; they pass
+    with the hold).
   * One-read one-write (``acg_ram_2p``): ``fakeregfile_32x46`` (up to 32 words),
     ``fakeregfile_64x64`` (up to 64) or ``fakeregfile_128x64`` row tiles. The macros do not
     define a read and a write of one address in one cycle, so a write is held one cycle in a
@@ -706,17 +709,22 @@ Tracking-loop engine (``make synth CONFIG=<config> UNIT=acg_loop``)
   the intake now registers the epoch's fields first.
 
 Acquisition engine, wearable (``make synth CONFIG=wearable UNIT=acg_acq``)
-  Run on 2026-12-19 on commit ``454d68a`` (the unit before the last control, integrator and
-  input-stage changes of that day): 169,076 cells, 45,374.1 um^2 of which 22,015.1 um^2 are RAM
-  macros, 26,499 flops; worst setup slack at the core clock +382.7 ps (+288.3 ps after the
-  pre-placement buffering), 41.5 minutes. The figure of merit printed by the run,
-  ``FIGURE acq_ge_per_bin 1013.05 GE target <21`` (521.53 without the macros), is over the
-  target by a factor of about 25 (50 with the macros): the wearable has 512 search bins, so the
-  unit's fixed parts (job queue and contexts, code RAMs of 2 x 4,096 bits kept as flops by the
-  mapping rule, replica generators, input stage, register window, the RAM wrapper's held read
-  words) dominate. That run predates the current RAM mapping (macro kind by footprint, no held
-  read words for the coherent copies) and integrator; the wearable unit was not run again. The
-  handset figure, the target's configuration, is above.
+  Run on 2026-12-19 on commit ``9b0a051``, the same three parts as the handset: 3.1 minutes.
+  197,749 cells, 29,042.7 um^2 of which 2,966.9 um^2 are RAM macros (48 ``fakeram_32x46``: 9
+  for each coherent bank of 32 x 384 bits, 6 for each non-coherent RAM of 32 x 256), 27,821
+  flops; front end 81,332 cells, 11,270.0 um^2, 12,742 flops, +597.6 ps; integrator 50,462
+  cells, 8,779.3 um^2, 4,100 flops, +984.4 ps (+922.2 ps after the pre-placement buffering of
+  its 76 max-transition violations); rest 65,955 cells, 8,993.4 um^2, 10,979 flops, +729.6 ps.
+  Worst path of the unit: ``u_replica.gen_group[0].wk_q[0]`` -> ``run_wrap_p_o[30]``, 29 cells,
+  as on the handset. The figure of merit printed by the run is ``FIGURE acq_ge_per_bin 648.42 GE
+  target <21`` (582.18 without the macros): the wearable has 512 search bins, so the unit's
+  fixed parts (job queue and contexts, the code RAMs of 2 x 4,096 bits kept as flops by the
+  mapping rule, replica generators, input stage, register window) dominate. An earlier run on
+  commit ``454d68a`` (the first RAM mapping, held read words, the earlier integrator and
+  control, one flat run with the speed script) gave 169,076 cells, 45,374.1 um^2 of which
+  22,015.1 um^2 were macros, 26,499 flops, +382.7 ps, 1,013.05 gate equivalents per bin (521.53
+  without the macros), 41.5 minutes: the macros shrank from 22,015.1 to 2,966.9 um^2, while the
+  logic grew with the control's later changes.
 
 Limits of these figures
   Before placement there are no wire loads and no clock tree, and the reset nets are not

@@ -198,8 +198,9 @@ Limits of the implementation
   the macros' LEF footprint), three times the target before any logic; the thesis's figure
   comes from a design whose memories were 10 to 120 kilobits. Without the macros the unit is
   37.29 per bin, also above 21: front end 10.65, integrator 20.10, control 6.53. The wearable
-  figure (1,013 per bin over 512 bins, 522 without the macros) was measured on commit
-  ``454d68a``, before the current RAM mapping and integrator, and not again.
+  figure (``make synth CONFIG=wearable UNIT=acg_acq``, commit ``9b0a051``) is 648.42 per bin
+  over its 512 bins, 582.18 without the macros: its fixed parts (job queue and contexts, code
+  RAMs as flops, replica generators, input stage) weigh on few bins.
 - Acquisition, timing: the handset unit meets 409.2 MHz before placement only once the macro
   nets are buffered: as synthesized, the integrator's worst path is -15,338.7 ps, the coherent
   banks' address nets reaching 293 macros each unbuffered (92 max-transition and 32

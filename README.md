@@ -144,6 +144,6 @@ in `doc/known_issues.rst`.
 | acquisition engine busy fraction, short jobs and handover jobs (unit harness) | short 93.7 % handset (80.8 % wearable); handover 88.5 % handset (75.3 % wearable): misses listed in `doc/known_issues.rst` | at least 90 % | `make test TESTS='acq_busy_*'` |
 | handover, confirmation to first slot grant, at `acg_top` | 21 core cycles with lightly loaded lanes, 59 to 61 with 120 channels running, measured before the loop engine was rebuilt (these top-level tests do not run on this version) | one epoch plus 200 | `make test TESTS='top_acq_handover*'` |
 | acquisition engine, handset, post-synthesis: gate equivalents per parallel search bin | 99.76 over 16,384 bins (37.29 without the RAM macros; the 256 KiB of integration memory alone is 62.5 as mapped, 61.4 at the macros' area per bit); 142,980 um^2, 472,308 cells, 28,834 flops; slack +544.9 ps at 409.2 MHz after pre-placement buffering; misses the target, listed in `doc/known_issues.rst` | below 21 | `make synth CONFIG=handset UNIT=acg_acq` |
-| acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 1,013 (522 without RAM macros) over 512 bins; slack +382.7 ps at 409.2 MHz (before the current RAM mapping and integrator) | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
+| acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 648.42 (582.18 without RAM macros) over 512 bins; slack +597.6 ps at 409.2 MHz | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
 | post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
 | post-synthesis timing, handset configuration unit by unit, slow corner | every unit of the tracking path, DMA and registers meets timing except the sample buffer as synthesized (-445.6 ps on unbuffered RAM-macro nets, +975.4 ps after pre-placement buffering); acquisition engine -15,338.7 ps as synthesized on unbuffered RAM-macro address nets, +544.9 ps after pre-placement buffering; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
