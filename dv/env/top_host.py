@@ -1,12 +1,14 @@
 """Host-side register sequences of the acg_top tests, typed from the register map
 (registers page: channel commands, finger profiles; interfaces page: ring registers; the
-tracking-loop unit page: the loop window): finger profiles, channel START / STOP / SHADOW
-through the staging registers, loop parameters and coefficients, and the epoch-ring set-up.
-Every access goes through the AXI4-Lite register agent with its response checked."""
+tracking-loop unit page: the loop window; the lock unit page: the lock window): finger
+profiles, channel START / STOP / SHADOW through the staging registers, loop parameters,
+coefficients and set modes, lock parameters and global lock registers, and the epoch-ring
+set-up. Every access goes through the AXI4-Lite register agent with its response checked."""
 
 from __future__ import annotations
 
 import acg_model
+from acg_model import lock as lkm
 from acg_model import loop as lm
 from env import regmap as rm
 
@@ -100,6 +102,31 @@ class TopHost:
 
     async def write_coef(self, s: int, k: int, mant: int, shift: int) -> None:
         await self.regs.write(lm.LOOP_WINDOW + lm.coef_reg(s, k), lm.pack_coef(mant, shift))
+
+    async def write_set_mode(self, s: int, mode: int) -> None:
+        await self.regs.write(lm.LOOP_WINDOW + lm.mode_reg(s), mode)
+
+    # ---- Lock window -----------------------------------------------------------------------
+    async def lock_command(self, word: int) -> int:
+        await self.regs.write(lkm.LOCK_WINDOW + lkm.REG_LOCK_CMD, word)
+        status = await self.regs.poll(lkm.LOCK_WINDOW + lkm.REG_LOCK_CMD_STATUS,
+                                      lkm.STATUS_BUSY, 0, timeout_ns=self.CMD_TIMEOUT_NS,
+                                      interval_ns=20)
+        assert status == lkm.STATUS_DONE, f"LOCK_CMD {word:#x}: LOCK_CMD_STATUS {status:#x}"
+        return status
+
+    async def write_lock_params(self, chan: int, prm: dict) -> None:
+        """WRITE command of the lock window: every staging register, then LOCK_CMD."""
+        for off, word in lkm.encode_staging(prm).items():
+            await self.regs.write(lkm.LOCK_WINDOW + off, word)
+        await self.lock_command((chan & 0xFF) | lkm.CMD_WRITE << 8)
+
+    async def write_lock_reg(self, off: int, word: int) -> None:
+        """A register of the lock window (offset from 0x0B000)."""
+        await self.regs.write(lkm.LOCK_WINDOW + off, word)
+
+    async def read_lock_reg(self, off: int) -> int:
+        return await self.regs.read(lkm.LOCK_WINDOW + off)
 
     # ---- Epoch ring ------------------------------------------------------------------------
     async def enable_epoch_ring(self, base: int, size_code: int, count: int = 0,

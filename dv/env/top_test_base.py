@@ -20,6 +20,8 @@ from env.rf_port_seq import RfBlockSeq
 from env.tb_config import TbConfig
 from env.top_env import TopEnv
 
+TAG_SETTLE_SAMPLES = 32
+
 for _name in ("cocotb.acg_tb_top", "cocotbext.axi"):
     logging.getLogger(_name).setLevel(logging.WARNING)
 
@@ -116,7 +118,7 @@ class TopTestBase(pyuvm.uvm_test):
             await Timer(16 * self.tb_cfg.rf_ps[0], "ps")
         else:
             raise AssertionError(f"band {band}: no start-of-stream word")
-        tag = await self.env.regs.read48(rm.fe_reg(port, rm.START_TAG_LO))
+        tag = await self.read_start_tag(port)
         offset = stream_offset(tag, mp.DECIM_FACTORS[fe["decim"]],
                                self.env.rf[port].driver.played_before)
         model = acg_model.FrontEnd(port_bits=self.cfg["port_sample_bits"],
@@ -126,6 +128,14 @@ class TopTestBase(pyuvm.uvm_test):
         if wait_done:
             await task
         return result, task
+
+    async def read_start_tag(self, port: int) -> int:
+        """START_TAG of the port once the band's stream has begun. The tag reaches the register
+        file with the port's status snapshots, whose crossing the front-end page gives no
+        latency against the band's first word: read it a while (TAG_SETTLE_SAMPLES sample
+        periods, many snapshot crossings) after that word, not at once."""
+        await Timer(TAG_SETTLE_SAMPLES * self.tb_cfg.rf_ps[port], "ps")
+        return await self.env.regs.read48(rm.fe_reg(port, rm.START_TAG_LO))
 
     async def play(self, port: int, i_codes, q_codes, valid=None, wait_done=True) -> None:
         seq = RfBlockSeq(f"rf{port}_block", i_codes, q_codes, valid, wait_done)

@@ -12,7 +12,11 @@ NCO words of its satellite (code phase advanced by the prompt tap's delay), with
 carrier error of the scenario; open loop keeps the host's words, closed loop lets the loop
 engine pull in. The expected records come from the model chain: FrontEnd (band samples of
 the played block from the stream start), LaneModel (epoch outputs, with the loop engine's
-updates applied at e + 2 in closed loop), LoopEngine (record fields), pack_epoch_record.
+updates applied at e + 2 in closed loop), LockUnit (the lock unit's results of each epoch,
+with the per-channel and global lock parameters the test writes through the 0x0B000 window,
+or its reset parameters, which leave a channel disabled, where the test writes none),
+LoopEngine (record fields, its profile chosen by those lock results), pack_epoch_record with
+the lock status, C/N0 and symbol fields the loop engine passes on.
 """
 
 from __future__ import annotations
@@ -26,6 +30,7 @@ from cocotb.triggers import Timer
 
 import acg_model
 import acg_model.params as mp
+from acg_model import lock as lkm
 from acg_model import loop as lm
 from agents.axi_mem.axi_mem_agent import cfg_from_plusargs
 from env import regmap as rm
@@ -63,6 +68,16 @@ class TopTrackTestBase(TopTestBase):
     FREQ_ERR_HZ = 0.0
     SEED = 1
     WATCHDOG_CYCLES = 8_000_000
+    START_MARGIN = 1024      # band samples between the write index and the channels' start
+    BIT_CODES = 20           # code periods per data bit
+    # Loop profiles (noise bandwidths in Hz, PLL order, FLL assist) for the short epochs of
+    # about 250 us. Pull-in is the set a channel stays on while the lock unit reports no phase
+    # lock, as with its reset parameters: with it the closed-loop tests' channels, started 40 Hz
+    # and 0.2 chip off, are within 23 Hz and phase locked after 16 epochs in the model chain.
+    PULL_SET = dict(bp=250.0, third=True, bf=60.0, bc=40.0)
+    TRACK_SET = dict(bp=150.0, third=True, bc=10.0)
+    LONG_SET = dict(bp=40.0, third=True, bc=10.0)
+    LONG_EPOCHS = 20         # epochs per data symbol of the long set (the data bit period)
 
     def build_phase(self):
         super().build_phase()
@@ -96,11 +111,16 @@ class TopTrackTestBase(TopTestBase):
             chips = acg_model.gps_ca_chips(PRNS[k % len(PRNS)])[:self.CODE_LEN]
             sat = acg_model.Satellite(
                 chips=chips, code_phase_chips=float(rng.uniform(0, self.CODE_LEN)),
-                doppler_hz=float(rng.uniform(-3000, 3000)), amplitude=self.AMPLITUDE,
-                data_bits=rng.integers(0, 2, 64, dtype=np.uint8), bit_period_codes=20,
+                doppler_hz=float(rng.uniform(-3000, 3000)), amplitude=self.amplitude(k),
+                data_bits=rng.integers(0, 2, 64, dtype=np.uint8),
+                bit_period_codes=self.BIT_CODES,
                 carrier_phase_cycles=float(rng.uniform(0, 1)))
             tracks.append(Track(chan, sat, self.CODE_ERR_CHIPS, self.FREQ_ERR_HZ))
         return tracks
+
+    def amplitude(self, k: int) -> float:
+        """Amplitude of the k-th satellite of the scenario."""
+        return self.AMPLITUDE
 
     def profile(self) -> list:
         nf = self.cfg["num_fingers"]
@@ -115,20 +135,44 @@ class TopTrackTestBase(TopTestBase):
         return fingers[:nf]
 
     def loop_params(self, track: Track) -> dict:
+        """Every parameter group of the channel's loop (loop unit page, "Per-channel
+        parameters"): enable as loop_closed, early, prompt and late on fingers 0, 1, 2, the
+        pull-in, tracking and long sets 0, 1, 2, the GPS L1 carrier-to-code aiding ratio."""
         prm = lm.default_params()
         prm.update(enable=int(self.CLOSED), override=0, pilot=0, band=0, fe=0, fp=1, fl=2,
-                   set0=0, set1=1, set2=1, n1=10, n2=20, ratio=lm.RATIO_L1)
+                   lock_sel=0, set_pull=0, set_track=1, set_long=2, ratio=lm.RATIO_L1)
         return prm
 
+    @property
+    def epoch_s(self) -> float:
+        return self.CODE_LEN / CHIP_HZ
+
     def coef_sets(self) -> dict:
-        epoch_s = self.CODE_LEN / CHIP_HZ
-        # Wide loops for the short epochs (about 250 us): pull-in with a 300 Hz PLL, a 120 Hz
-        # FLL and a 40 Hz DLL for ten epochs, then a 150 Hz PLL and a 10 Hz DLL.
-        pull = dict(lm.carrier_coefs(300.0, 120.0, epoch_s, self.BAND_HZ))
-        pull.update(lm.code_coefs(40.0, 1.0, epoch_s, self.BAND_HZ))
-        track = dict(lm.carrier_coefs(150.0, 0.0, epoch_s, self.BAND_HZ))
-        track.update(lm.code_coefs(10.0, 1.0, epoch_s, self.BAND_HZ))
-        return {0: lm.coef_set(pull), 1: lm.coef_set(track)}
+        """{set: (ten (M, S) pairs, mode bits)} of sets 0, 1, 2 (pull-in, tracking, long),
+        designed from PULL_SET, TRACK_SET and LONG_SET with the unit page's host formulas
+        ("Coefficient sets and design") for the epoch of the scenario (early and late one chip
+        apart); the long set is coherent over the lock unit's symbols of LONG_EPOCHS epochs."""
+        t, fs, ns = self.epoch_s, self.BAND_HZ, self.epoch_samples
+        sets = {}
+        for s, (design, length, mode) in enumerate(((self.PULL_SET, 1, 0),
+                                                    (self.TRACK_SET, 1, 0),
+                                                    (self.LONG_SET, self.LONG_EPOCHS,
+                                                     lm.MODE_COH_SYM))):
+            values = lm.profile_values(t=t, ns=ns, fs_hz=fs, spacing=1.0, length=length,
+                                       **design)
+            sets[s] = (lm.coef_set(values), mode)
+        return sets
+
+    def lock_params(self, track: Track) -> dict | None:
+        """The channel's lock parameters written through the lock window (lock unit page,
+        "Per-channel parameters"), or None: not written, so that the unit's reset parameters
+        leave the channel disabled (every lock field of its records 0)."""
+        return None
+
+    def lock_globals(self) -> dict:
+        """{offset: word} of the lock window's global registers the test writes (offsets from
+        0x0B000); the others keep their reset values."""
+        return {}
 
     def nco_start(self, track: Track, abs_sample: float, start_idx: int) -> None:
         """chan_cfg_t, chan_start_t and the START shadow of a track for band sample
@@ -161,43 +205,68 @@ class TopTrackTestBase(TopTestBase):
                     n_epochs: int) -> None:
         lane = acg_model.LaneModel(self.cfg_name, loop_present=True)
         profiles = {0: self.profile()}
+        gen = self.host.gen.get(track.chan, 0)
         updates = []
         epochs = []
         records = []
+        locks = []
         while len(epochs) < n_epochs:
             out = lane.run_channel(band_i, band_q, track.cfg, track.start, [(0, track.shadow)],
                                    profiles, n_epochs=len(epochs) + 1, chan=track.chan,
                                    loop_updates=updates)
             if len(out) <= len(epochs):
                 break
-            epoch = out[len(epochs)]
+            # epoch_out_t also carries the run generation and the channel's band.
+            epoch = dict(out[len(epochs)], gen=gen, band=int(track.cfg["band"]))
             epochs.append(epoch)
-            res = engine.process(epoch)
+            info = self.lock_model.process(epoch)
+            locks.append(info)
+            res = engine.process(epoch, info)
             rec = res["record"]
+            lk = rec["lock"]
             records.append(acg_model.pack_epoch_record(
-                dict(epoch, gen=self.host.gen.get(track.chan, 0)), self.cfg["num_fingers"],
-                band=rec["band"], lock_status=rec["lock"],
-                cn0=rec["cn0"], pll_disc=rec["pll_disc"], fll_disc=rec["fll_disc"],
-                dll_disc=rec["dll_disc"]))
+                epoch, self.cfg["num_fingers"], band=rec["band"], lock_status=lk["status"],
+                cn0=lk["cn0"], pll_disc=rec["pll_disc"], fll_disc=rec["fll_disc"],
+                dll_disc=rec["dll_disc"], sym_end=lk["sym_end"], sym_valid=lk["sym_valid"],
+                sym_bit=lk["sym_bit"], sym_soft=lk["sym_soft"], fll_corr=lk["fll_corr"]))
             if res["update"] is not None:
                 upd = res["update"]
                 updates.append((upd["target_epoch"], {"code_rate": upd["code_rate"],
                                                       "carr_rate": upd["carr_rate"]}))
         track.epochs = epochs
         track.records = records
+        track.locks = locks
 
     # ---- Run -----------------------------------------------------------------------------------
     async def set_up_host(self, tracks: list[Track], engine: lm.LoopEngine) -> None:
         host = self.host
         await host.write_profile(0, self.profile())
-        for s, coefs in self.coef_sets().items():
-            for k, (mant, shift) in enumerate(coefs, start=1):
+        for s, (coefs, mode) in self.coef_sets().items():
+            for k, (mant, shift) in enumerate(coefs):
                 await host.write_coef(s, k, mant, shift)
                 engine.set_coef(s, k, mant, shift)
+            await host.write_set_mode(s, mode)
+            engine.set_mode(s, mode)
         for track in tracks:
             prm = self.loop_params(track)
             await host.write_loop_params(track.chan, prm)
-            engine.write_params(track.chan, {f: prm[f] for f in lm.PARAM_FIELDS})
+            engine.write_params(track.chan, {f: prm[f] for f in lm.PARAM_FIELDS},
+                                set(lm.GROUP_FIELDS))
+        # The lock unit's model: reset parameters, then what the test writes (global registers
+        # while no channel is enabled, as the unit page asks).
+        self.lock_model = lkm.LockUnit(self.cfg_name)
+        lock_regs = lkm.LockRegs(self.lock_model)
+        for off, word in self.lock_globals().items():
+            await host.write_lock_reg(off, word)
+            lock_regs.access(off, True, word)
+        for track in tracks:
+            prm = self.lock_params(track)
+            if prm is not None:
+                prm = dict(lkm.default_params(), **prm)
+                errors = lkm.param_errors(prm, self.cfg["num_fingers"])
+                assert not errors, f"channel {track.chan}: lock parameters refused: {errors}"
+                await host.write_lock_params(track.chan, prm)
+                self.lock_model.write_params(track.chan, prm)
         await host.enable_epoch_ring(RING_BASE, RING_SIZE_CODE, count=4, timeout=20_000)
         self.ring_host.attach(RING_BASE, RING_SIZE_CODE)
         await self.env.regs.write(rm.IRQ_ENABLE, rm.IRQ_RING_EPOCH | rm.IRQ_ERROR_MASK)
@@ -212,11 +281,12 @@ class TopTrackTestBase(TopTestBase):
         await self.set_up_host(tracks, engine)
         # Stimulus: the start margin, the epochs, two more for the slots in flight.
         decim = mp.DECIM_FACTORS[self.DECIM_CODE]
-        start_margin = 1024
+        start_margin = self.START_MARGIN
         band_samples = 2 * start_margin + (self.EPOCHS + 2) * self.epoch_samples
         n = band_samples * decim + 256
-        x = acg_model.composite([t.sat for t in tracks], self.BAND_HZ * decim, n,
-                                self.NOISE_SIGMA, self.SEED)
+        # A satellite tracked by several channels enters the composite once.
+        sky = list({id(t.sat): t.sat for t in tracks}.values())
+        x = acg_model.composite(sky, self.BAND_HZ * decim, n, self.NOISE_SIGMA, self.SEED)
         scale = 1.0 if self.CODE_BITS == 2 else 4.0
         i_codes, q_codes = acg_model.quantize_signmag(x, self.CODE_BITS, scale,
                                                       port_bits=self.cfg["port_sample_bits"])
@@ -231,8 +301,9 @@ class TopTrackTestBase(TopTestBase):
             await Timer(16 * self.tb_cfg.rf_ps[0], "ps")
         else:
             raise AssertionError("band 0: no start-of-stream word")
-        tag = await self.env.regs.read48(rm.fe_reg(0, rm.START_TAG_LO))
+        tag = await self.read_start_tag(0)
         offset = stream_offset(tag, decim, self.env.rf[0].driver.played_before)
+        self.played_offset = offset  # band sample k: played sample offset + D k + D - 1
         model = acg_model.FrontEnd(port_bits=self.cfg["port_sample_bits"],
                                    comp_bits=self.cfg["sbuf_comp_bits"], **fe)
         result = model.run(i_codes[offset:], q_codes[offset:])

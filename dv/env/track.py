@@ -20,4 +20,5 @@ class Track:
     shadow: dict = None
     epochs: list = None
     records: list = None
+    locks: list = None       # the lock model's results of each epoch
     required: int = 0

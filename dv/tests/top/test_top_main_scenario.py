@@ -5,7 +5,8 @@ coalescing and four closed-loop channels; the loops pull in and track. Every epo
 memory equals the model's; the epoch-ring interrupt is raised. The test prints a readable
 summary: per channel the satellite, the records written, the carrier error, the phase-lock
 indication (prompt I/Q power) and a C/N0 estimate from the prompt sums, and the lock status
-byte of the records (0 while the lock unit is not present)."""
+byte of the records (0: the scenario leaves the lock unit on its reset parameters, which keep
+every channel disabled)."""
 
 import pyuvm
 
