@@ -445,6 +445,19 @@ TESTS += [
       for cfg in CONFIG_FILES],
 ]
 
+# Lock unit and loop engine through the top: lock, C/N0, bit sync and symbols at the tracking
+# tests' clocks (dv/tests/top/test_top_lock.py, 80 epochs of 249 us: the wearable top only, the
+# handset's would run about three times longer); epoch close to NCO write-back with all 128
+# channels closing their epochs together, at the nominal clocks with port 0 at 61.1 ns per
+# sample (dv/tests/top/test_top_loop_latency.py).
+LATENCY_CLOCKS = ["+rf0_period_ps=61100", *[f"+rf{p}_period_ps=244379" for p in (1, 2, 3)]]
+TESTS += [
+    top_test("top_lock_wearable", "test_top_lock.py", "wearable", plusargs=RF_BAND_RATE,
+             timeout=2400),
+    top_test("top_loop_latency", "test_top_loop_latency.py", "handset", plusargs=LATENCY_CLOCKS,
+             timeout=2400),
+]
+
 # ==== Correlation path: code generator, correlator lane, channel state RAM, scheduler ==========
 # Unit harnesses in dv/tb/codegen/, dv/tb/lane/ and dv/tb/sched/; the harness package
 # dv/tb/lane/acg_tb_lane_pkg.sv expands ACG_TYPEDEF_CORE for the configuration of the file list.
