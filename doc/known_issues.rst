@@ -9,8 +9,9 @@ Features not yet built
 
 - Lock, C/N0 and bit-sync unit: built (``rtl/lock``, :doc:`units/lock`), wired into ``acg_top``
   between the lanes and the loop engine, its window 0x0B000 forwarded by ``acg_regs`` and its
-  lock-change event into IRQ_STATUS bit 24; not yet checked at the top level (no top-level test
-  of it runs on this version: "Failing tests", the top-level tracking tests).
+  lock-change event into IRQ_STATUS bit 24; checked at the top level by ``top_lock_wearable``
+  (the wearable top only: its 80 epochs would take about three times as long on the handset
+  top, whose tracking tests and ``top_loop_latency`` run the unit on its reset parameters).
 - Lock unit area: ``make synth CONFIG=wearable UNIT=acg_lock`` gives 24,314 cells and 1,290
   flops (5,809.2 um^2, of which 2,977.6 in 45 RAM macros; setup slack +501.9 ps at the core
   clock; :doc:`integration`, "Results, lock unit") against the unit's share of about 12,000
@@ -87,19 +88,6 @@ Failing tests
   35 dB-Hz on), and this seed's reading is outside it. The bound stays the page's 1 dB; a reading
   that meets it with a higher probability needs a larger A. test: lock_cn0
 
-- Top-level tracking tests (tests that passed before the loop engine was rebuilt): their
-  expected epoch records come from ``dv/env/top_track_base.py``, whose model chain still calls
-  the earlier loop engine's model (``acg_model.loop.carrier_coefs``, the removed ``STG_PULLIN``
-  register) and has no lock unit in it, so each stops in the testbench with an
-  ``AttributeError`` before its first comparison (``.ci/run`` on commit ``146d66e``). The path
-  lanes -> lock unit -> rebuilt loop engine -> epoch-record DMA is therefore not checked at
-  ``acg_top`` against the model; the units are checked in their own harnesses. The chain's
-  port to the new models (lock model between the lane model and the loop model) was started
-  and is not finished. test: top_open_loop_wearable, test: top_open_loop_wearable_adv,
-  test: top_closed_loop_wearable, test: top_open_loop_handset, test: top_closed_loop_2bit,
-  test: top_closed_loop_4bit, test: top_reset_records_handset, test: top_main_scenario,
-  test: top_acq_handover, test: top_acq_race_directed, test: top_acq_race_random,
-  test: top_acq_handover_loaded, test: top_acq_busy
 - ``loop_readback``, ``loop_readback_w``: the loop engine page was changed so that the
   false-lock correction enters the carrier base only when applied (``enable`` set, no
   override); the reference model still adds it with ``enable = 0`` (channel 102: RTL
@@ -224,7 +212,8 @@ Limits of the implementation
   ``top_open_loop_handset`` 416 to 515 s (180 s before), ``top_reset_records_handset`` 644 to
   823 s of its 900 s timeout (284 s), ``top_closed_loop_4bit`` 832 s of 1,200 s (317 s),
   ``top_main_scenario`` 1,019 s of 1,200 s (312 s); the timeouts and the CI time target are at
-  risk.
+  risk. ``top_lock_wearable`` took 656 s and ``top_loop_latency`` 711 s (with a handset build of
+  about 10 minutes) on a shared machine, each against its 2,400 s limit.
 - RAM mapping on ASAP7 (``rtl/tech/asap7``, :doc:`integration`, "Synthesis"): the eight
   macros it uses have gate-level simulation models (``rtl/tech/asap7/sim/``), compiled in
   Icarus but not yet run on a netlist. They drive the read word unknown after any edge without
@@ -337,19 +326,34 @@ Verification gaps
   ``u_dut.ld_chan``) to place host commits on an epoch boundary; every other check works on
   ports.
 - The end-to-end top-level tests (``top_open_loop_*``, ``top_closed_loop_*``,
-  ``top_reset_records_handset``, ``top_main_scenario``) run the core and bus clocks eight times
-  slower than nominal and port 0 at 4.092 or 8.184 MHz (the record contract is stated in
-  epochs); the sample-path and register tests run at the nominal clocks.
+  ``top_reset_records_handset``, ``top_main_scenario``, ``top_lock_wearable``) run the core and
+  bus clocks eight times slower than nominal and port 0 at 4.092 or 8.184 MHz (the record
+  contract is stated in epochs); the sample-path and register tests and ``top_loop_latency``
+  run at the nominal clocks.
+- START_TAG after a band start: the tag reaches the register file with the port's status
+  snapshots, and the front-end page states no latency for it against the band's first word; on
+  commit ``2c43503`` a read right after that word returned the previous value (0) in
+  ``top_lock_wearable``'s timing, a stream that had begun one sample later (tag 1), so that every
+  band word differed from the model. The top-level tests now read the tag 32 sample periods after
+  the first word (``TopTestBase.read_start_tag``); the page should state when the tag is valid.
+- ``top_lock_wearable`` covers 41 to 45 dB-Hz, not 40: with the test's short epochs (249 us,
+  about 4 dB per epoch at 40 dB-Hz) the model chain's 40 dB-Hz channel missed the pessimistic
+  lock within the 80 epochs or slipped half a cycle in 3 of 12 seeds; its C/N0 tolerances come
+  from the blocks' spread (three standard deviations, a few dB at M = 4) and 2 dB of allowed
+  implementation loss, not from a stated accuracy. Bit sync is decided after two stable rounds
+  (NCONF 2) of four-epoch bits, far from the page's one-second rule; false-lock detection is off
+  (``fl_en`` 0), so neither the correction nor ``fll_corr`` in the records is checked at the top.
+- The lane model's epoch outputs carry neither ``band`` nor ``gen`` of ``epoch_out_t``; the
+  top-level model chain adds the channel configuration's band and the host's run generation
+  before the lock and loop models take the epoch.
 - Not yet covered by a test: a band stop at the top level stopping its running channels, a
   start write racing a quiesce request, QACTIVE rising after a write refused while quiesced,
-  the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle, the
-  lock-change interrupt (unit not built).
+  the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle.
 - The loop engine's unit tests, harness and reference model follow the time-shared engine's page
   (:doc:`testplan`); the register-map tests (``top_regs_*``) take the new loop window from the
   model but were not run since (two wearable ``acg_top`` builds were stopped by a signal from
-  outside the run); the top-level tracking tests that program the loop engine through
-  ``dv/env/top_track_base.py`` still use the earlier model calls (``carrier_coefs``) and fail
-  until that chain follows the new engine.
+  outside the run); the top-level tracking tests program the loop engine's new window through
+  ``dv/env/top_track_base.py`` (:doc:`testplan`, "Top level").
 - The new loop unit tests were run against the earlier engine (commit ``c48d8ca``, behind an
   adapter of the new ports, outside the suite) and all failed there, but at their first write
   of the new coefficient registers (for instance 0x11C, 0x19C, 0x200 answered SLVERR), before
@@ -374,7 +378,12 @@ Targets not yet measured
 - Epoch close to NCO write-back: for the time-shared loop engine measured in its unit harness
   (``loop_latency``, handset, all 128 channels offered together, record assembly one record
   per 8 cycles: ``FIGURE loop_latency 1072 cycles target <=1500``; the lock unit in front not
-  included); not at the top level. The moonshot of 400
+  included); at the top level (``top_loop_latency``, commit ``2c43503``: ``FIGURE
+  loop_latency_top 121 cycles target <=1500``) with all 128 channels ending their epochs on the
+  same sample, but the lanes offer those epochs one every 14 cycles or so (the 128 offers of an
+  epoch spread over 1,749 cycles), slower than the lock unit and the loop engine take them, so
+  the queue in front of the loop engine that the unit harness fills is never built at the top;
+  the lanes' epoch-output ports were not made to offer faster. The moonshot of 400
   cycles is out of reach at one epoch per 8-cycle slot (at least 1,024 for 128 channels).
 - DMA write-data utilization: measured in the DMA's unit harness only, not at the top level:
   with a memory that answers each burst at once (``dma_utilization``: handset 96.3 %, wearable

@@ -545,13 +545,17 @@ Top level (``acg_top``)
   D = 2) or 2-bit codes at D = 1 (wearable) on port 0; four channels on host-set NCO words with a small code and carrier
   error, loops disabled; every band word against the front-end model and every epoch record in
   system memory (read by the host as RING_WR exposes it, released through RING_RD) equal to the
-  model chain's record (``FrontEnd``, ``LaneModel``, ``LoopEngine`` record fields,
-  ``pack_epoch_record``), in epoch order per channel.
+  model chain's record (``FrontEnd``, ``LaneModel``, ``LockUnit``, ``LoopEngine`` record
+  fields, ``pack_epoch_record`` with the lock status, C/N0 and symbol fields), in epoch order
+  per channel. The lock unit is left on its reset parameters, which keep every channel disabled
+  (every lock field of the records 0, the loop engine's profile on its pull-in set).
 * ``top_closed_loop_{2bit,4bit,wearable}``: the same with ``loop_closed``, the loop engine's
-  parameters and two coefficient sets written over AXI4-Lite, a 0.2-chip and 40 Hz start error;
-  16 records per channel equal to the model's (updates from epoch e applied at e + 2); over the
-  last eight epochs the mean carrier within 30 Hz of the satellite and the prompt power in I at
-  least four times Q.
+  parameter groups and three coefficient sets with their mode registers written over
+  AXI4-Lite (pull-in, tracking and long, designed with the loop unit page's host formulas for
+  the 249 us epochs: pull-in a third-order 250 Hz PLL with a 60 Hz FLL assist and a 40 Hz
+  DLL), a 0.2-chip and 40 Hz start error; 16 records per channel equal to the model's (updates
+  from epoch e applied at e + 2); over the last eight epochs the mean carrier within 30 Hz of
+  the satellite and the prompt power in I at least four times Q.
 * ``top_reset_records_handset``: every reset asserted while records are written; the second
   run's records equal the model's from its first epoch.
 * ``top_main_scenario``: four closed-loop channels, 2-bit composite; every record equal to the
@@ -621,6 +625,66 @@ Top level (``acg_top``)
   counters, ACQ_LAST and IRQ_RAW unchanged and no record for 2,000 cycles, QACTIVE raised and
   QACCEPTn held low; ACQ_HO_POOL and a template word are written and read back; after Q_EXIT
   the same ACQ_HEAD write is accepted and the descriptor runs to the model's record.
+* ``top_lock_wearable`` (``dv/tests/top/test_top_lock.py``): the lock unit, the loop engine's
+  lock-driven profiles and the lock-change interrupt end to end. Four GPS L1 C/A satellites
+  with 255-chip codes (249 us epochs) at 41, 42, 44 and 45 dB-Hz with random data bits of four
+  code periods, noise of deviation 2 quantized to 2 bits at a one-deviation threshold; four
+  closed-loop channels started 0.1 chip and 30 Hz off for 80 epochs. The lock unit is
+  programmed through 0x0B000 (per channel: enable, energy search, M = L = 4, the prompt shift
+  the noise asks for, the epoch's cn0_ofs; globally LP 10, A 2, BS 2, CM 3, NCONF 2), LOCK_IEN
+  for channels 0..2, IRQ_ENABLE bit 24; the loop's profile follows the optimistic lock (pull-in,
+  a 250 Hz third-order tracking set, after bit sync a 150 Hz set coherent over the unit's
+  four-epoch symbols). Every record equals the model chain's (lane, lock unit, loop engine)
+  bit for bit; at every rise of ``irq_lock_o`` the host clears IRQ_STATUS bit 24, reads
+  LOCK_CHG (started channels only), writes the enabled bits back and reads LOCK_STAT, whose
+  bytes must be statuses the model gives each channel in non-decreasing epoch order; the
+  interrupt rises at least twice; at the end LOCK_STAT holds each channel's last record's
+  status and a clear leaves only channel 3's (not enabled) LOCK_CHG bit, IRQ_STATUS bit 24
+  and ``irq_lock_o`` low. Each channel reaches the pessimistic lock; its last record has the
+  optimistic and code lock, C/N0 valid and bit sync, no false lock; from the last move of the
+  bit edge on, the symbol ends fall on exactly the epochs that end a transmitted bit (from the
+  satellite's code period count) and every valid symbol's hard decision is the transmitted bit
+  with one sign for the channel (Costas ambiguity), at least six; the last C/N0 reading lies
+  within three standard deviations of the floating-point narrowband-wideband estimate
+  (``acg_indep.lock_float``) over the same prompts and, less up to 2 dB of implementation
+  loss, of the signal's C/N0 after the 2-bit quantization loss (deviations from the blocks'
+  spread of the power ratio). In the model chain alone the scenario passed on 48 channels of
+  twelve other seeds.
+* ``top_loop_latency`` (handset, ``dv/tests/top/test_top_loop_latency.py``): epoch close to
+  NCO write-back with all 128 channels closing their epochs together, at the nominal core and
+  bus clocks, port 0 at 61.1 ns per sample (an epoch of 1,020 samples is about 25,500 core
+  cycles). Eight satellites with one code phase and Doppler, channel c on satellite c mod 8, all
+  started on the same sample with the same words, closed loop, the lock unit on its reset
+  parameters. A passive probe of the lanes' epoch output and loop-update ports
+  (``TopLoopProbe``) stamps each epoch's first offer and the handshake of the update it produced
+  (target epoch + 2, same run generation) at the channel's lane: every epoch of the six
+  required gets its update once, at least half of the channels offer each epoch within 1,500
+  cycles of the first, every record equals the model's (no update came late). Prints ``FIGURE
+  loop_latency_top`` (the worst close-to-write-back time) against 1,500 cycles.
+
+Run for the lock unit and the rebuilt loop engine at the top level, from a clean checkout of
+commit ``2c43503`` (RTL and models as at ``a1b0f66``) with these tests added, two at a time on
+a shared machine, all passed: ``top_open_loop_wearable`` (96 s), ``top_closed_loop_wearable``
+(182 s), ``top_open_loop_wearable_adv`` (84 s), ``top_lock_wearable`` (656 s: 83 records per
+channel equal to the model, bit sync at epochs 11 to 19 with no edge move, 15 to 17 symbols
+per channel equal to the bits, C/N0 42.80, 39.22, 42.09 and 43.12 dB-Hz against the
+floating-point 41.90, 39.28, 43.06 and 42.88 and the signal's 40.45, 41.45, 43.45 and 44.45
+after quantization, ``irq_lock_o`` raised 12 times), ``top_loop_latency`` (711 s;
+``loop_latency_top`` 121 cycles, median 92; the 128 channels' offers of an epoch spread over
+1,749 cycles, one every 14 cycles or so, so the epochs do not queue in front of the loop
+engine as in its unit harness), ``top_open_loop_handset`` (212 s), ``top_closed_loop_2bit``
+(374 s; carrier error -19 to -10 Hz, prompt I/Q power 14 to 25), ``top_closed_loop_4bit``
+(340 s; -11 to -5 Hz, 11 to 30), ``top_reset_records_handset`` (309 s),
+``top_main_scenario`` (374 s), ``top_acq_handover`` (133 s; ``acq_handover_latency`` 21
+cycles), ``top_acq_handover_loaded`` (150 s; ``acq_handover_latency_loaded`` 74 cycles),
+``top_acq_race_directed`` (207 s), ``top_acq_race_random`` (219 s) and ``top_acq_busy``
+(168 s; ``acq_busy`` 97.7 %). The handset tests above but ``top_acq_handover_loaded`` also
+passed on commit ``21073de`` (the lock unit wired, its window not yet forwarded), with an
+earlier revision of these changes. As ``TopTestBase.start_and_play`` now reads START_TAG 32
+sample periods after the band's first word, the wearable tests that use it were run too, all
+passed: ``top_band_words_wearable``, ``top_regs_irq_wearable``, ``top_regs_irq_dma_wearable``,
+``top_reset_traffic_wearable``, ``top_port_reset_wearable`` and ``top_acq_irq_wearable``; their
+handset variants and the other top-level tests were not run for this change.
 
 Code generator (``acg_codegen``)
 --------------------------------

@@ -131,18 +131,20 @@ in `doc/known_issues.rst`.
 | figure | result | target | measured by |
 |---|---|---|---|
 | epoch close to NCO write-back, 128 channels closing together (loop-engine harness; also with a record drain of one record per 16 cycles) | 1,072 core cycles, both | at most 1,500 | `make test TESTS='loop_latency*'` |
+| epoch close to NCO write-back at `acg_top`, 128 channels ending their epochs on the same sample (the lanes offer them over 1,749 cycles) | 121 core cycles, median 92 | at most 1,500 | `make test TESTS=top_loop_latency` |
 | lock unit, 128 channels closing together, last result out (lock-unit harness) | 529 core cycles (wearable, 8 channels: 49) | the page's schedule | `make test TESTS='lock_all_close*'` |
 | C/N0 error after one second (lock-unit harness against the signal's true C/N0), 30 / 35 / 40 / 45 dB-Hz | handset 1.07 / 0.05 / 0.19 / 0.46 dB (30 dB-Hz listed as a known failure), wearable 0.14 / 0.49 / 0.20 / 0.00 dB; 25 dB-Hz: 0.83 / 0.14 dB | within 1 dB | `make test TESTS='lock_cn0*'` |
 | bit sync at 35 dB-Hz (energy search, 20 channels, each edge offset), worst time; symbol errors | 2.44 s handset, 2.92 s wearable; 0 errors | the page's 3.4 s | `make test TESTS='lock_bitsync*'` |
 | epoch-record DMA write-data utilization, coalesced (DMA harness) | 96.3 % handset, 86.7 % wearable | at least 80 % | `make test TESTS='dma_utilization*'` |
 | epoch-record DMA write-data utilization at a 256-cycle write-response latency, adversarial memory | 96.3 % handset, 85.6 % wearable | at least 80 % | `make test TESTS='dma_util_latency*'` |
 | DMA random error test: 10,000 injected SLVERR/DECERR on all rings and reads | 0 records lost, 0 indices exposing unacknowledged data, 0 other rings stopped (the error-event count is short: known issue) | | `make test TESTS='dma_random_errors*'` |
-| main scenario: four channels, 76 epoch records, all bit-exact with the model | passed before the loop engine was rebuilt; does not run on this version (its model chain is not yet ported: `doc/known_issues.rst`) | | `make scenario` |
+| main scenario: four channels, 76 epoch records, all bit-exact with the model (lane, lock unit on its reset parameters, loop engine) | passed | | `make scenario` |
+| lock, C/N0, bit sync and symbols at `acg_top` (wearable, 41 to 45 dB-Hz, 80 epochs of 249 us) | every record bit-exact with the model; bit sync in 11 to 19 epochs, 15 to 17 symbols per channel equal to the bits; C/N0 within 1.0 dB of the floating-point estimate | `doc/testplan.rst`, `top_lock_wearable` | `make test TESTS=top_lock_wearable` |
 | acquisition detection against an independent floating-point search (model Monte-Carlo, handset, GPS L1 C/A, 1 ms x 10, eight 500 Hz bins) | 100 % at 45 and 40 dB-Hz, 21.7 % at 35 dB-Hz (float search 33.3 %), 0 % at 30 dB-Hz; false alarms 0 %; implementation loss 0.76 dB | targets in `doc/testplan.rst`, "Acquisition sensitivity" | `make test` (pytest `test_acq_sensitivity`) |
 | acquisition on the RTL: peak 0 against the float search's best at 45 and 35 dB-Hz | within half a chip and one bin, records bit-exact with the model | | `make test TESTS=acq_sens` |
-| acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` before the loop engine was rebuilt (that top-level test does not run on this version) | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
+| acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
 | acquisition engine busy fraction, short jobs and handover jobs (unit harness) | short 93.7 % handset (80.8 % wearable); handover 88.5 % handset (75.3 % wearable): misses listed in `doc/known_issues.rst` | at least 90 % | `make test TESTS='acq_busy_*'` |
-| handover, confirmation to first slot grant, at `acg_top` | 21 core cycles with lightly loaded lanes, 59 to 61 with 120 channels running, measured before the loop engine was rebuilt (these top-level tests do not run on this version) | one epoch plus 200 | `make test TESTS='top_acq_handover*'` |
+| handover, confirmation to first slot grant, at `acg_top` | 21 core cycles with lightly loaded lanes; 74 to the first prompt accumulation with 120 channels running | one epoch plus 200 | `make test TESTS='top_acq_handover*'` |
 | acquisition engine, handset, post-synthesis: gate equivalents per parallel search bin | 99.76 over 16,384 bins (37.29 without the RAM macros; the 256 KiB of integration memory alone is 62.5 as mapped, 61.4 at the macros' area per bit); 142,980 um^2, 472,308 cells, 28,834 flops; slack +544.9 ps at 409.2 MHz after pre-placement buffering; misses the target, listed in `doc/known_issues.rst` | below 21 | `make synth CONFIG=handset UNIT=acg_acq` |
 | acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 648.42 (582.18 without RAM macros) over 512 bins; slack +597.6 ps at 409.2 MHz | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
 | post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
