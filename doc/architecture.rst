@@ -292,33 +292,63 @@ Correlator lane
 ---------------
 
 The lane is the rearranged correlator: code wipe-off first, pre-integration (decimation), then
-carrier mixing.
+carrier mixing at the decimated rate.
 
-Groups
+Groups and pre-integration windows
    Within an epoch, samples are taken in lane groups of L = ``lane_samples`` consecutive samples
    counted from the epoch's first sample (or from the channel's start sample in a partial first
-   epoch); each group splits into sub-groups of ``PreIntSamples`` = 4. The last group of an
-   epoch may be cut by the boundary: its samples from the boundary on belong to the next epoch,
-   whose groups start at the boundary sample. Slot limits never cut a group.
+   epoch). The same origin divides the epoch into pre-integration windows of
+   N = ``preint_samples`` consecutive samples (W = N / L lane groups; handset N = 16 over two
+   lane groups, wearable N = 16 over four). An epoch of n samples has ``floor(n / N)`` full
+   windows and, when ``n mod N`` is not zero, one last window of ``M = n mod N`` samples that
+   the boundary cuts; the boundary sample opens the next epoch's first window. An epoch ended
+   by an overrun consists of the samples before the first group whose status is not
+   ``SbufOk`` and is divided the same way. Slot limits never cut a window: the lane runs a slot
+   for a whole number of windows (see :doc:`units/lane`, "Slots and context prefetch").
 
 Wipe-off and pre-integration
-   For finger f and sub-group g with samples ``n in G``:
-   ``u_f(g) = sum_{n in G} F_f(n) * s(n)`` (complex, exact; at most 4 samples).
+   For finger f and window w with samples ``n in w``:
+   ``u_f(w) = sum_{n in w} F_f(n) * s(n)`` (complex, exact; at most N samples, so
+   ``|u| <= N * 8 * (2^(B-1) - 1)`` with B = ``sbuf_comp_bits``: 1,920 in 12 signed bits at
+   B = 5, N = 16; 384 in 10 bits at B = 3).
 
 Carrier NCO and mixing
    The carrier phase ``theta`` (32 bits, cycles x 2^32) advances by the signed ``carr_rate``
    per sample, wrapping modulo 2^32; a 32-bit whole-cycle counter ``carr_cycles`` counts the
-   wraps in the direction of the rate (accumulated carrier phase). Sub-group g is mixed with the
-   table value at the phase of its first sample: ``k = theta[31:26]``,
-   ``c = COS[k]``, ``s = SIN[k]`` with ``COS[k] = round(63 * cos(2 pi (k + 0.5) / 64))`` and
+   wraps in the direction of the rate (accumulated carrier phase). Window w, whose first sample
+   is n0 and which holds M samples (M = N but for a cut or overrun window), is mixed with the
+   table value at the phase of its centre, sample ``n0 + (M - 1) / 2``:
+
+   ``theta_c = (theta(n0) + q * carr_rate + r * floor(carr_rate / 2)) mod 2^32`` with
+   ``q = floor((M - 1) / 2)`` and ``r = (M - 1) mod 2``,
+
+   where ``theta(n0)`` is the carrier phase of sample n0, ``carr_rate`` is the signed rate in
+   force in the epoch and ``floor(carr_rate / 2)`` is its arithmetic shift right by one bit
+   (rounding towards minus infinity). This equals
+   ``theta(n0) + floor((M - 1) * carr_rate / 2)`` modulo 2^32. The table index is
+   ``k = theta_c[31:26]``, ``c = COS[k]``, ``s = SIN[k]`` with
+   ``COS[k] = round(63 * cos(2 pi (k + 0.5) / 64))`` and
    ``SIN[k] = round(63 * sin(2 pi (k + 0.5) / 64))`` (round half away from zero; the half-step
    offset makes the table symmetric with no zero entry). The mixed value is
-   ``m_I = u_I c + u_Q s`` and ``m_Q = u_Q c - u_I s`` (multiplication by ``exp(-j theta)``).
+   ``m_I = u_I c + u_Q s`` and ``m_Q = u_Q c - u_I s`` (multiplication by ``exp(-j theta_c)``),
+   exact (19 signed bits at B = 5, N = 16). A window of no sample (M = 0) does not exist: a
+   boundary or an overrun at a window start closes no window.
+
+Residual-carrier limit and pre-integration loss
+   One phase per window costs the window's coherence on the residual carrier
+   x = ``carr_rate`` / 2^32 cycles per sample (intermediate frequency plus Doppler, divided by
+   the band's sample rate): the amplitude of a full window is
+   ``|sin(pi N x) / (N sin(pi x))|`` of the per-sample mixing. The specification's
+   residual-carrier limit is ``|x| <= 1 / (8 N)`` (``|carr_rate| <= 2^32 / (8 N)``, 2^25 at
+   N = 16: 32.0 kHz at 4.092 Msps, 159.8 kHz at 20.46 Msps); within it the pre-integration loss
+   is at most 0.224 dB (0.2235 dB at N = 16), and the 6-bit table adds at most 0.063 dB (its
+   worst phase), 0.29 dB together. The lane does not clamp the carrier rate: above the limit it
+   computes the same formulas and the loss follows the expression above.
 
 Accumulation
-   Per finger, I and Q accumulate in 32-bit signed registers. Per lane cycle the exact sum of
-   the cycle's mixed sub-groups is added with saturation to +-(2^31 - 1); a saturation sets the
-   epoch's ``acc_overflow`` flag.
+   Per finger, I and Q accumulate in 32-bit signed registers, window by window in sample order:
+   ``acc = sat(acc + m)`` with saturation to +-(2^31 - 1), the sum exact before the saturation;
+   a saturation sets the epoch's ``acc_overflow`` flag. Each epoch starts from zero.
 
 Epoch boundary
    An epoch ends at the first sample whose code phase starts a code period that completes
@@ -331,10 +361,10 @@ Epoch boundary
 
 Context
    Everything the lane needs to resume a channel lives in the channel's context (see
-   :doc:`formats`); because slots end only at group boundaries or epoch boundaries there is no
+   :doc:`formats`); because slots end only at window boundaries or epoch boundaries there is no
    pre-integration residue to save. The lane loads the next slot's context while the current slot
    runs, so consecutive slots of different channels follow each other without an idle cycle in
-   the arithmetic stages.
+   the arithmetic stages, but for the pad after a cut window (:doc:`units/lane`).
 
 Channel scheduler
 -----------------

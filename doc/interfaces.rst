@@ -74,7 +74,10 @@ Correlator lane: ``acg_lane`` (one per lane; contains ``acg_codegen`` and ``acg_
 
 The lane serves global channels ``c`` with ``c mod NL`` equal to its index; the channel RAM
 addresses them by ``c / NL``. A grant of ``first`` initializes the context from the start
-values the last ``ChanRamStart`` wrote. ``slot_done_o.next_idx`` is the first sample the
+values the last ``ChanRamStart`` wrote. A slot runs a whole number of pre-integration
+windows: ``floor(max_groups / W) * W`` groups with ``W = preint_samples / lane_samples``
+(``max_groups >= W`` is required; the scheduler's ``SlotGroupsMin`` guarantees it), fewer when
+the epoch boundary or an overrun ends it. ``slot_done_o.next_idx`` is the first sample the
 channel's next slot must read. ``epoch_out_o.gen`` is the channel's run generation (kept by the
 channel state RAM, incremented by every ``ChanRamStart``); a loop update of another generation
 is dropped.

@@ -2,24 +2,35 @@ Correlator lane (``acg_lane``)
 ==============================
 
 The lane is the rearranged correlator of :doc:`../architecture` ("Correlator lane"): code
-wipe-off first, pre-integration over sub-groups of four samples, then carrier mixing and
-per-finger accumulation. It runs one channel at a time for a slot granted by its scheduler,
-processes one lane group of ``L = lane_samples`` samples per cycle, and contains the code
-generator (:doc:`codegen`) and the channel state RAM (:doc:`chanram`).
+wipe-off first, pre-integration over windows of ``N = preint_samples`` samples, then carrier
+mixing at the decimated rate by a mixer bank shared by the fingers, and per-finger
+accumulation. It runs one channel at a time for a slot granted by its scheduler, processes one
+lane group of ``L = lane_samples`` samples per cycle, and contains the code generator
+(:doc:`codegen`) and the channel state RAM (:doc:`chanram`).
 
 Files: ``rtl/lane/acg_lane_pkg.sv`` (context layout and widths), ``rtl/lane/acg_lane.sv``
 (top of the unit), ``rtl/lane/acg_lane_slot.sv`` (slot control, context prefetch, sample
-fetch, carrier NCO: stage F), ``rtl/lane/acg_lane_mac.sv`` (stages W, P, M, A),
-``rtl/lane/acg_lane_wb.sv`` (slot record, context store, epoch output, slot done).
+fetch, carrier NCO and window accounting: stage F), ``rtl/lane/acg_lane_mac.sv`` (stages W and
+P, the window centre phase), ``rtl/lane/acg_lane_mix.sv`` (the shared mixer bank and the
+accumulators: stages M and A), ``rtl/lane/acg_lane_wb.sv`` (slot record, context store, epoch
+output, slot done).
 
 Parameters and ports
 --------------------
 
 The ports are those of :doc:`../interfaces` ("Correlator lane"): ``Cfg`` and the struct types
 of ``ACG_TYPEDEF_CORE(Cfg)`` as type parameters. ``loop_upd_ready_o`` and
-``mcode_wr_ready_o`` are always 1; ``busy_o`` is high in every cycle in which a group is in
-stages F to A. Latency from a group entering stage F to the write-back of its slot: 7 cycles;
-``slot_done`` and the epoch output follow one cycle later.
+``mcode_wr_ready_o`` are always 1; ``busy_o`` is high in every cycle in which a group, a pad
+cycle or a mixer step of a window is in stages F to A. Latency from the last group of a slot
+entering stage F to the write-back of its slot: ``7 + W`` cycles after the end of its window
+frame (below), W = N / L; ``slot_done`` and the epoch output follow one cycle later.
+
+The configuration fields the arithmetic uses: ``lane_samples`` L (4 or 8),
+``preint_samples`` N (``N = L * W`` with W a power of two from 1 to ``num_fingers``; handset
+N = 16, W = 2; wearable N = 16, W = 4), ``num_fingers`` NF, ``sbuf_comp_bits`` B. The mixer
+bank has ``NM = NF / W`` complex mixers (four real products each): handset 4 (16 real
+multipliers, against 64 for a mixer per finger and sub-group of four samples), wearable 1 (4
+real multipliers, against 16).
 
 Block diagram
 -------------
@@ -33,17 +44,35 @@ Block diagram
                    |     (cfg, ctx, host,          F: code NCO | C1: chips, replica
                    |      loop, acc RAMs) <-- ram_cmd          | C2: delay line, F_f(n)
                    |        ^  st_*, acc_*         |
-   rd_rsp -------> F: sample fetch, carrier NCO ---+--> acg_lane_mac: W -> P -> M -> A
-                                                                         |
+   rd_rsp -------> F: sample fetch, carrier NCO, --+--> acg_lane_mac: W -> P (window sums)
+                      window frames                                        |
+                                                    acg_lane_mix: M (NM mixers, W steps) -> A
+                                                                           |
                                    acg_lane_wb: slot records, context and accumulator store,
                                    epoch-output FIFO ---> epoch_out, slot_done
+
+Window frames
+-------------
+
+Stage F streams a slot as a sequence of window frames of exactly W cycles, counted from the
+slot start; every slot starts at a window start (:doc:`../architecture`, "Groups and
+pre-integration windows", and "Slots and context prefetch" below). Frame cycle ``j`` carries
+lane group ``j`` of the window. A window that ends early, at the epoch boundary (the cut group)
+or at a group whose status is not ``SbufOk``, is the slot's last; the rest of its frame is
+padded: stage F takes no group for ``W - 1 - j`` cycles (``j`` the frame cycle of that group),
+and the next slot starts after the pad. A slot whose configuration is refused passes its one
+null group in a frame of its own, padded the same way. The window closes in the frame's last
+cycle. Hence two windows close at least W cycles apart, and the mixer bank, which takes W
+cycles per window, never has two windows to mix at once. The pad costs at most ``W - 1``
+cycles per epoch of a channel (one per millisecond epoch on the handset, three on the
+wearable); slots that end at their group count end on a frame boundary and need none.
 
 Pipeline
 --------
 
-One lane group enters stage F per cycle; every later stage takes one group per cycle and never
-stalls. A group carries a small tag (valid, first and last of its slot, slot record index,
-channel) through all stages.
+One lane group (or pad cycle) enters stage F per cycle; every later stage takes one per cycle
+and never stalls. A group carries a small tag (valid, pad, slot record, channel; first frame,
+frame end and last of its slot) through all stages.
 
 .. list-table::
    :header-rows: 1
@@ -58,65 +87,76 @@ channel) through all stages.
        aborted burst by tag); check its status; code NCO: phase of every sample
        ``frac + k*R`` (one 35-bit add per sample from prepared multiples), chip offsets,
        period end, epoch boundary and cut position, next code state (LFSR jump of up to five
-       steps selected by the chip advance); carrier NCO: ``theta + k*rate`` for the
-       sub-group starts and the cut, whole-cycle count; group index; slot end decision (cut,
-       group count, overrun) and the abort of the read burst
+       steps selected by the chip advance); carrier NCO: ``theta + k*rate`` for the cut and
+       the group end, whole-cycle count; frame cycle, window start phase ``theta(n0)``
+       (the group-start phase at frame cycle 0), samples of the window so far; slot end
+       decision (cut, group count, overrun), the abort of the read burst and the pad count
      - samples, tag, per-sample chip offset, BOC bit and count of period ends before it,
-       secondary-code chips after each period end, LFSR chips of every offset, mask, carrier
-       table indices of the sub-groups, live NCO states
-   * - C1 (chips)
-     - code generator
-     - chip values of the up to six chips of the group (LFSR outputs, or the memory-code word
-       pair read in F plus the head chips after a period end), secondary-code signs, replica
-       bit of every sample
-     - replica bits, mask, samples, tag
+       secondary-code chips after each period end, LFSR chips of every offset, mask, live NCO
+       states; for a window's last group: ``theta(n0)``, the window's sample count M and the
+       carrier rate
+   * - C1 (chips; window centre)
+     - code generator, lane
+     - chip values of the up to six chips of the group, secondary-code signs, replica bit of
+       every sample; in the lane, the window centre phase
+       ``theta_c = theta(n0) + q*rate + r*floor(rate/2)`` (q = (M-1) >> 1 of ``log2(N) - 1``
+       bits, r = (M-1) & 1: a sum of ``theta(n0)`` and up to four shifted copies of the rate
+       at N = 16, 32 bits wide)
+     - replica bits, mask, samples, tag, table index ``theta_c[31:26]``
    * - C2 (delay line, finger functions)
      - code generator
      - the 16 taps of every sample from the replica bits and the 60-bit history; finger
        function of every finger at every sample (16-term balanced adder tree); new history
-     - ``F_f(n)`` (5 bits) per finger and sample, history, samples, tag
+     - ``F_f(n)`` (5 bits) per finger and sample, history, samples, tag, table index
    * - W (code wipe-off)
      - lane
-     - ``F_f(n) * s(n)`` for I and Q, every finger and sample; masked samples give 0
-     - products (``sbuf_comp_bits + 3`` bits)
+     - ``F_f(n) * s(n)`` for I and Q, every finger and sample; masked samples and the groups
+       of a refused slot give 0
+     - products (``B + 3`` bits), tag, table index
    * - P (pre-integration)
      - lane
-     - sum of the four products of each sub-group: ``u_f(g)``; carrier table lookup of each
-       sub-group (``COS``, ``SIN`` of the F-stage phase index); for the first group of a slot
-       that continues an epoch, the read of its accumulators from the channel state RAM
-     - ``u_f(g)`` (``sbuf_comp_bits + 5`` bits), table values
-   * - M (carrier mixing)
+     - window sum ``u_f = (first group of the window ? 0 : u_f) + sum of the group's L
+       products`` for every finger, I and Q; at the frame end the completed sums and the table
+       values ``COS[k]``, ``SIN[k]`` of the window go to the mixer buffer; for the first window
+       of a slot that continues an epoch, the read of its accumulators from the channel state
+       RAM
+     - window sums (``B + 3 + log2(N)`` bits: 12 at B = 5, N = 16), mixer buffer, table
+       values
+   * - M (carrier mixing; W steps)
      - lane
-     - ``m_I = u_I c + u_Q s``, ``m_Q = u_Q c - u_I s``; the accumulator RAM output is
+     - in the j-th cycle after the frame end (j = 0 .. W-1), the NM mixers take fingers
+       ``j*NM .. j*NM + NM - 1`` of the buffer: ``m_I = u_I c + u_Q s``,
+       ``m_Q = u_Q c - u_I s``; the accumulator RAM output of the slot's first window is
        registered
-     - ``m`` per finger and sub-group (17 bits at 5-bit samples), stored accumulators
+     - ``m`` of NM fingers (``B + 3 + log2(N) + 7`` bits: 19), stored accumulators
    * - A (accumulation)
      - lane
-     - ``acc + sum_g m`` per finger, I and Q, computed exactly and saturated to
-       +-(2^31 - 1); sticky overflow. The first group of a slot starts from the accumulators
-       registered in M (or from zero when it opens an epoch)
-     - accumulators, overflow flag
+     - for the NM fingers of the step: ``acc = sat(base + m)`` to +-(2^31 - 1), exact before
+       the saturation; sticky overflow. For the slot's first window the base is the stored
+       accumulators registered in M (zero when the slot opens an epoch), else the finger's
+       accumulator
+     - accumulators, overflow flag; after the last step of the slot's last window, the
+       write-back tag
    * - WB (write-back)
      - lane
-     - after the last group of a slot: store the context and the accumulators, push the epoch
-       output when the slot closed an epoch, report ``slot_done``
+     - after the last step of the slot's last window: store the context and the
+       accumulators, push the epoch output when the slot closed an epoch, report
+       ``slot_done``
      - epoch output FIFO (two entries)
 
 The requirements name five stages (fetch and align, code wipe-off, pre-integration, carrier
 mixing, accumulation): these are F, W, P, M and A. The code generator adds C1 and C2 between F
-and W: at 409.2 MHz the chip generation (an LFSR jump of up to five steps, or the memory-code
-word extraction, followed by the per-sample chip selection) and the 16-tap finger functions
-each fill a cycle after the F-stage phase adders, so the lane has seven arithmetic stages plus
-the write-back. Each stage holds at most one carry-propagate add or one multiply on its
-critical path (stage M's two small products and their sum form one multiplier tree).
+and W: at 409.2 MHz the chip generation and the 16-tap finger functions each fill a cycle after
+the F-stage phase adders. Each stage holds at most one carry-propagate add or one multiply on
+its critical path (a mixer's two small products and their sum form one multiplier tree).
 
 Why each stage meets 409.2 MHz
 ------------------------------
 
 The core period is 2.444 ns. The figures below use the project's planning figures for the ASAP7
 slow corner (a 32-bit add about 1.1 ns, a 16 x 16 multiply about 1.5 ns) plus
-about 0.1 ns per multiplexer or gate level and 0.2 ns of flop overhead; no synthesis has been
-run yet (see "What was run"), so they are design estimates, not measured slack.
+about 0.1 ns per multiplexer or gate level and 0.2 ns of flop overhead; they are design
+estimates, the synthesized slack is in "What was run".
 
 .. list-table::
    :header-rows: 1
@@ -132,15 +172,15 @@ run yet (see "What was run"), so they are design estimates, not measured slack.
        adder), 9:1 AND-OR select of the boundary phase, hold multiplexer. The carrier NCO
        (36-bit add ``theta + k*rate`` from registered multiples, then the same boundary
        select) runs in parallel, and the slot-end decision (``last``) is one gate after the cut.
-       The secondary-code index after up to three period ends (a chain of three 7-bit
-       increments modulo ``sec_len``, from registers) is also in parallel; its 128-to-1 code
-       lookup is left to C1.
+       The window accounting registers the frame cycle, the cut position and the window start
+       phase; the centre phase is left to C1.
      - about 2.1 ns; the critical path of the lane
    * - C1
      - 64-to-1 chip select from the memory-code word pair (or the LFSR chips registered in F),
-       the 6-to-1 chip select per sample and three XORs; in parallel the 128-to-1
-       secondary-code lookups and the per-sample select by the number of period ends
-     - under 1 ns
+       the 6-to-1 chip select per sample and three XORs; in parallel the window centre phase:
+       the 5-bit sample count ``M = j*L + adv`` and ``M - 1``, the selection of the shifted
+       rates, a four-level carry-save tree and one 32-bit add
+     - about 1.9 ns (the centre phase)
    * - C2
      - 4:1 tap-spacing multiplexer, weight negation and a 16-term tree of 5-bit adds (four
        levels of 5-bit adders, each a ripple of 5 bits)
@@ -149,18 +189,17 @@ run yet (see "What was run"), so they are design estimates, not measured slack.
      - 5 x 5-bit signed multiply per finger and sample
      - under 1 ns
    * - P
-     - sum of four 8-bit products (two levels of 10-bit adds); table lookup in parallel
-     - under 1 ns
-   * - M
-     - two 10 x 7-bit products and their 17-bit sum; the products' partial products and the
-       sum form one carry-save tree followed by one 17-bit carry-propagate add, which is less
-       than one 16 x 16 multiply (16 rows and a 32-bit final add)
+     - sum of L 8-bit products and the 12-bit window sum (a carry-save tree of up to nine
+       terms and one 12-bit add); table lookup in parallel
      - about 1.3 ns
+   * - M
+     - the finger select of the step (a W:1 multiplexer), two 12 x 7-bit products and their
+       19-bit sum as one carry-save tree and one 19-bit carry-propagate add
+     - about 1.5 ns
    * - A
-     - base multiplexer (previous value, registered stored value, zero), three-input 34-bit sum
-       (carry-save then one 34-bit add), saturation test on the top bits and the clamp
-       multiplexer; the accumulator RAM's access time is in stage M, not here
-     - about 1.7 ns
+     - the finger's base multiplexer (previous value, registered stored value, zero), a
+       33-bit sum, the saturation test on the top bits and the clamp multiplexer
+     - about 1.6 ns
    * - WB
      - record select, context fields and the epoch-output FIFO write (no arithmetic but the
        epoch index increment, a 32-bit increment)
@@ -233,9 +272,9 @@ Channel context layout
    * - [15:0]
      - flags of the open epoch so far (``epoch_flags_t``)
 
-There is no pre-integration residue: slots end only at group boundaries (slot group count,
-overrun) or at the epoch boundary, where the rest of the cut group belongs to the next epoch and
-is read again as the first group of the next slot.
+There is no pre-integration residue: slots end only at window boundaries (slot group count),
+at an overrun (which stops the channel) or at the epoch boundary, where the rest of the cut
+group belongs to the next epoch and is read again as the first group of the next slot.
 
 
 Slots and context prefetch
@@ -253,9 +292,15 @@ prefetch of the next slot runs while the current one streams, in ``acg_lane_slot
    force are selected, and everything is registered.
 #. Prepare (``PendPrep``): the code generator takes the next slot's set (its prepared constants
    are registered on a separate bank, so the running slot is not disturbed) and the read burst
-   of ``max_groups`` groups is requested on the channel's band; both in any order.
-#. Ready (``PendReady``): the slot starts in the cycle after the running slot's last group (or
-   at once when none runs) when its slot record is free and the epoch-output FIFO has room for
+   is requested on the channel's band; both in any order. The burst, and the slot, has
+   ``G = floor(max_groups / W) * W`` groups: a whole number of windows (``max_groups`` of 17
+   runs 16 groups at W = 2; the rest is read by the channel's next slot, from the
+   ``next_idx`` that ``slot_done`` reports). The lane requires ``max_groups >= W`` (asserted
+   on every grant); the scheduler's ``SlotGroupsMin`` = 16 is at least W in every
+   configuration (checked at elaboration).
+#. Ready (``PendReady``): the slot starts in the cycle after the running slot's last frame
+   cycle (its last group, or the last cycle of the pad after a cut or overrun window), or at
+   once when none runs, when its slot record is free and the epoch-output FIFO has room for
    every slot in flight.
 
 The sample-buffer port accepts a second burst while the first runs and the lane keeps one
@@ -264,15 +309,17 @@ tags (an aborted burst) are dropped. A prepared slot's first group therefore ent
 the cycle after the previous slot's last group, and every stage after F takes one group per
 cycle with no stall: consecutive slots of different channels follow each other without an idle
 arithmetic cycle, as long as each slot is at least as long as the prefetch (four cycles plus
-the read port's start-up latency) and the pipeline (eight groups, because at most two slot
-records are in flight). The scheduler's ``SlotGroupsMin`` = 16 makes that the normal case; a
-slot cut short by an epoch boundary may leave idle cycles.
+the read port's start-up latency) and the pipeline (``7 + W`` cycles, 9 on the handset and 11
+on the wearable, because at most two slot records are in flight). The scheduler's ``SlotGroupsMin`` = 16 makes that the normal case; a
+slot cut short by an epoch boundary may leave idle cycles, and a window ended early leaves its
+pad (stage F idle, the mixer busy; ``busy_o`` stays high).
 
 Slot ends
    The slot ends at the epoch boundary (the group is cut, the rest of the burst is aborted and
    its responses dropped by tag), at a group whose status is not ``SbufOk`` (nothing of that
-   group is used; the channel's epoch is emitted with the ``overrun`` flag), or after
-   ``max_groups`` groups. A slot whose configuration is refused requests no samples, passes
+   group is used; the open window closes with the samples before it, and the channel's epoch
+   is emitted with the ``overrun`` flag), or after its G groups. The first two end the window
+   early and pad its frame (see "Window frames"). A slot whose configuration is refused requests no samples, passes
    one null group through the pipeline (nothing is accumulated or stored) and reports
    ``cfg_error`` with ``next_idx`` equal to its start index.
 
@@ -286,7 +333,8 @@ Configuration check
    keeps a corrupted context from running.
 
 Write-back
-   When the slot's last group leaves stage A, ``acg_lane_wb`` stores the context (for a closed
+   When the last mixer step of the slot's last window leaves stage A, ``acg_lane_wb`` stores
+   the context (for a closed
    epoch: epoch index plus one, the boundary as the new epoch start, cleared flags, the
    epoch-open mark), stores the accumulators of a continued epoch, pushes the epoch output of a
    closed or overrun epoch and reports ``slot_done`` in the next cycle. The next slot of the
