@@ -424,6 +424,14 @@ job-done records to the correlation-map ring, and hands a confirmed signal over 
 tracking channel with a ``ChanCmdHandover`` command to that channel's scheduler, computed so
 that the channel starts at a code-period start and needs no long LFSR seek.
 
+Snapshot capture
+----------------
+
+The snapshot unit (:doc:`units/snap`) copies a window of a band buffer, from an absolute sample
+index or from the time-capture strobe, through the buffer's snapshot read port into the
+snapshot ring, as records of 2,032 samples in signed bytes; a window the writer overtakes ends
+flagged, and its lost samples are never written as samples.
+
 Unit pages
 ----------
 
@@ -437,6 +445,7 @@ Unit pages
    units/chanram
    units/sched
    units/acq
+   units/snap
    units/lock
    units/loop
    units/dma

@@ -366,33 +366,70 @@ One per job on the correlation-map ring, after the job's map records (``acg_acq_
 Snapshot record
 ---------------
 
-A header beat then raw sample words, packed as stored (``sbuf_word_t`` per 80 bits on the
-handset, little-endian bit stream, padded to a whole beat).
+Written by the snapshot unit into the snapshot ring (:doc:`units/snap`): a snapshot of ``N``
+samples from band sample ``n0`` is ``ceil(N / 2032)`` records (at least one); record ``r``
+announces ``A = min(2032, N - 2032 r)`` samples from index ``n0 + 2032 r`` (``A = 0`` for the
+closing record of a snapshot that ended at a record boundary or before its first sample). A
+record is ``A / 8 + 2`` beats: the header, ``A / 8`` data beats, the trailer (the ring input's
+``last``). A full record is 256 beats, one 4 KiB slot.
+
+Header (beat 0, ``acg_snap_pkg::snap_header_t``):
 
 .. list-table::
    :header-rows: 1
 
-   * - beat
-     - bits
+   * - bits
      - field
-   * - 0
-     - [7:0]
+   * - [7:0]
      - record type ``RecSnapshot`` = 0x03
-   * - 0
-     - [15:8]
+   * - [15:8]
      - band
-   * - 0
-     - [31:16]
-     - sample bits per component
-   * - 0
-     - [63:32]
-     - sample count
-   * - 0
-     - [111:64]
-     - first sample index
-   * - 1 ..
-     - 
-     - samples
+   * - [23:16]
+     - snapshot sequence number (``SNAP_STATUS[23:16]`` of its ARM)
+   * - [27:24]
+     - stored bits per component ``b`` (``sbuf_comp_bits``: handset 5, wearable 3)
+   * - [31:28]
+     - sample format: 0 = interleaved signed bytes I, Q, 8 samples per beat
+   * - [63:32]
+     - record index r within the snapshot
+   * - [111:64]
+     - first sample index of the record, ``n0 + 2032 r``
+   * - [127:112]
+     - samples announced ``A`` (0 .. 2032, a multiple of 8)
+
+Data beat ``j`` (beats ``1 .. A / 8``): samples ``n0 + 2032 r + 8 j + k``, ``k = 0 .. 7``,
+sample k at bits ``[16k +: 16]``, I at ``[16k +: 8]`` and Q at ``[16k + 8 +: 8]``, each the
+stored two's-complement component sign-extended to 8 bits. A sample position at or after the
+first lost sample holds the marker I = Q = -128 (0x80), which no stored sample takes.
+
+Trailer (beat ``A / 8 + 1``, ``acg_snap_pkg::snap_trailer_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [3:0]
+     - status of the snapshot at this record's end (``snap_status_e``: 0 ok, 1 overrun,
+       2 band stopped, 3 aborted); 0 in every record but the last
+   * - [7:4]
+     - reserved, 0
+   * - [8]
+     - last record of the snapshot
+   * - [15:9]
+     - reserved, 0
+   * - [31:16]
+     - samples delivered in this record (``A`` unless the snapshot ended in it); positions
+       ``delivered .. A - 1`` hold markers
+   * - [63:32]
+     - samples delivered in the snapshot up to the end of this record
+   * - [111:64]
+     - index after the record's last delivered sample (the first lost index when the snapshot
+       ended in it)
+   * - [119:112]
+     - snapshot sequence number
+   * - [127:120]
+     - reserved, 0
 
 Rings and ring indices
 ----------------------
@@ -418,7 +455,7 @@ read index ``RD``, both counting slots modulo 2^32; the slot of index i is at
        longer record is cut at the slot size
    * - 2 snapshots
      - 256 beats (4 KiB)
-     - as the correlation-map ring
+     - one snapshot record from the slot start; a full record (2,032 samples) fills the slot
 
 A slot's bytes are valid only once ``WR`` has passed its index; the bytes of a slot the host has
 not yet freed are never written. The ring holds ``WR - RD`` unread records; it is full when

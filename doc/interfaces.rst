@@ -366,3 +366,33 @@ The schedulers take host commands (from ``acg_regs``) and handover commands thro
 arbiter per lane (``acg_sched_cmd_arb``): a waiting host command goes first; each command's
 answer is returned to the port that issued it. ``ChanCmdHandover`` is refused like START and also
 when the channel's ``ho_pool_i`` bit is clear at the check.
+
+Snapshot capture: ``acg_snap``
+------------------------------
+
+Core clock. Parameters: ``Cfg`` and the types ``band_status_t``, ``sbuf_rd_req_t``,
+``sbuf_rd_rsp_t``, ``rec_beat_t``, ``reg_req_t``, ``reg_rsp_t``. Behaviour: :doc:`units/snap`.
+
+.. code-block:: text
+
+   clk_i, rst_ni
+   band_status_i[NB] : band_status_t                 write index and run state per band
+   band_port_i[NB]   : logic [1:0]                   source port of each band (BAND_CTRL)
+   band_decim_i[NB]  : logic [5:0]                   decimation factor D of each running band
+   fe_captured_i[NP]                                 the port holds a time capture (level)
+   fe_capture_i[NP]  : port_count_t                  captured port count (TIME_CAPTURE)
+   fe_start_tag_i[NP] : port_count_t                 port count of band sample 0 (START_TAG)
+   rd_req_valid_o[NB], rd_req_ready_i[NB], rd_req_o : sbuf_rd_req_t   snapshot read port of
+   rd_rsp_valid_i[NB], rd_rsp_ready_o[NB], rd_rsp_i[NB] : sbuf_rd_rsp_t  each band buffer
+   snap_valid_o, snap_ready_i, snap_o : rec_beat_t   snapshot ring input of acg_dma
+   reg_req_valid_i, reg_req_i, reg_rsp_valid_o, reg_rsp_o   register window 0x0D000
+                                                     (pulses, answered 2 cycles later)
+   evt_error_o                                       one-cycle event: IRQ_STATUS bit 6
+   idle_o                                            no snapshot armed or running (not busy)
+
+``rd_req_o`` is shared by the bands; only the selected band's valid is raised. The snapshot read
+port's abort input is held low at ``acg_top``: the unit drains every burst it requested. The
+``fe_*`` inputs are the ``captured``, ``time_capture`` and ``start_tag`` fields of the front
+end's ``fe_stat_o``. ``acg_regs`` forwards the window 0x0D000 .. 0x0DFFF unchanged (``snap_req_*``,
+``snap_rsp_*``, answered within two cycles) and takes ``evt_error_o`` as ``evt_snap_error_i``;
+``idle_o`` joins the block idle that the Q-Channel accepts on.

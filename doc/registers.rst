@@ -57,6 +57,9 @@ Address bits [19:12] select a 4 KiB region; a region not listed here answers SLV
    * - 0x0C000
      - acquisition job queue, handover pool and templates, counters
      - acquisition unit (forwarded unchanged)
+   * - 0x0D000
+     - snapshot capture: window, start, status
+     - snapshot unit (forwarded unchanged; :doc:`units/snap`)
 
 The register file refuses a misaligned or partial-strobe access to a forwarded window itself;
 every other access to a window is answered by the unit that decodes it, with the same rules
@@ -69,8 +72,8 @@ Quiesced
    :doc:`integration`, "Q-Channel"), the writes that would give a unit work return SLVERR and
    change nothing (no status bit, not even CHAN_CMD_STATUS or LOOP_CMD_STATUS, moves):
    ``BAND_CTRL`` with [0] = 1, every ``CHAN_CMD``, ``MCODE_DATA``, ``RING_CTRL`` with [0] = 1,
-   every ``LOOP_CMD``, ``ACQ_CTRL`` with [0] = 1 and every ``ACQ_HEAD`` write (it publishes
-   descriptors). Reads and all other writes, disables included, are executed.
+   every ``LOOP_CMD``, ``ACQ_CTRL`` with [0] = 1, every ``ACQ_HEAD`` write (it publishes
+   descriptors) and ``SNAP_CMD`` with [0] = 1. Reads and all other writes, disables included, are executed.
 
 Identification and interrupts (0x00000)
 ---------------------------------------
@@ -108,7 +111,8 @@ Identification and interrupts (0x00000)
      - W1C
      - [0] front-end error (FIFO overflow on any port), [1] channel overrun, [2] channel
        configuration error, [3] DMA error, [4] band configuration refused, [5] acquisition
-       queue stopped on a read error, [8] epoch ring
+       queue stopped on a read error, [6] snapshot error (overrun, band stop or refusal),
+       [8] epoch ring
        threshold, [9] correlation-map ring threshold, [10] snapshot ring threshold,
        [16] job done, [24] lock change
    * - 0x00044
@@ -121,7 +125,7 @@ Identification and interrupts (0x00000)
      - IRQ_STATUS before enabling
 
 Event sources: bits 0 and 4 the front end and bands, bits 1 and 2 the channel schedulers, bit 5
-the acquisition job queue, bit 3 and bits 8..10 the results DMA (a ring stopped on an AXI error
+the acquisition job queue, bit 6 the snapshot unit, bit 3 and bits 8..10 the results DMA (a ring stopped on an AXI error
 or a read burst answered with an error; a ring's threshold or coalescing event), bit 16 the
 acquisition job queue, bit 24 the lock unit.
 
@@ -584,3 +588,62 @@ Decoded by the acquisition unit (:doc:`units/acq`); offsets in ``acg_acq_pkg``.
      - ACQ_CFG
      - RO
      - [7:0] gc_sections, [15:8] log2 gc_taps, [23:16] doppler_bins, [31:24] gc_codes_max
+
+Snapshot capture (0x0D000)
+--------------------------
+
+Decoded by the snapshot unit (:doc:`units/snap`; offsets in ``acg_snap_pkg``), forwarded
+unchanged by the register file; the answer comes two core cycles after the access reaches the
+unit. Offsets not listed answer SLVERR, and so does a write to an RO register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - fields
+   * - 0x0D000
+     - SNAP_CMD
+     - CMD
+     - [0] ARM: start a snapshot with the values of SNAP_CFG, SNAP_LEN, SNAP_START and
+       SNAP_OFFSET (SLVERR and no effect while busy); [1] ABORT: end the running snapshot
+       (no effect while idle). Both bits set: SLVERR, no effect. Reads 0.
+   * - 0x0D004
+     - SNAP_STATUS = 0
+     - RO / W1C
+     - [0] busy (RO: from an accepted ARM to the end of the last record and of the last
+       read burst), [1] waiting (RO: armed, no sample read yet), [2] done, [3] lost (ended
+       with status 1), [4] refused (status 4 to 7), [5] band stopped (status 2), [6] aborted
+       (status 3) (W1C, sticky, set when a snapshot ends), [11:8] status code of the last
+       snapshot that ended (RO), [23:16] sequence number of the last ARM (RO)
+   * - 0x0D008
+     - SNAP_CFG = 0
+     - RW
+     - [0] band, [4] start mode: 0 absolute index (SNAP_START), 1 time-capture strobe of the
+       band's source port plus SNAP_OFFSET
+   * - 0x0D00C
+     - SNAP_LEN = 0
+     - RW
+     - samples, a multiple of 8 from 8 (checked at the ARM)
+   * - 0x0D010, 0x0D014
+     - SNAP_START_LO = 0, SNAP_START_HI = 0
+     - RW
+     - absolute start sample index [31:0], [47:32] in HI [15:0]
+   * - 0x0D018
+     - SNAP_OFFSET = 0
+     - RW
+     - signed sample offset added to the strobe's sample index
+   * - 0x0D020, 0x0D024
+     - SNAP_FIRST_LO, _HI
+     - RO
+     - first sample index of the running or last snapshot once resolved (48 bits, LO then HI)
+   * - 0x0D028
+     - SNAP_DELIVERED = 0
+     - RO
+     - samples of the running or last snapshot written into records (cleared at the ARM)
+   * - 0x0D02C
+     - SNAP_INFO
+     - RO
+     - [15:0] samples per full record (2,032), [23:16] samples per data beat (8),
+       [27:24] stored bits per component
