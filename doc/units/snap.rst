@@ -86,7 +86,8 @@ Sequence of a snapshot
    limit means samples of the window are already overwritten, and the snapshot is refused at
    once with ``SnapRefusedOld``, without a record. This is the same limit the read port applies
    (:doc:`../architecture`, "Sample buffer"), taken a few cycles earlier, so it never refuses a
-   window the port would still deliver.
+   window the port would still deliver. An ABORT before ``Run`` (arm check, strobe wait,
+   division, past check) ends the snapshot with ``SnapAborted`` and no record.
 #. **Run.** From here the snapshot writes records. The unit reads the window in bursts of at
    most ``SnapBurstGroups`` (64) groups of ``L`` samples, each burst requested only once all of
    its samples are below ``wr_idx``: a window that begins or continues in the future waits for
@@ -151,6 +152,27 @@ for ``SnapOk`` or ``SnapAborted``. Completion of a good snapshot reaches the hos
 snapshot ring's threshold or timeout event (``IRQ_STATUS`` bit 10, :doc:`dma`, "Interrupt
 coalescing") and the done bit.
 
+Register behaviour
+------------------
+
+The window's registers are listed in :doc:`../registers`, "Snapshot capture (0x0D000)".
+
+* ``busy`` (``SNAP_STATUS[0]``) rises in the cycle after an ARM answered OKAY and falls when the
+  snapshot's final trailer has been taken by the ring input (or, without a record, when it
+  ended) and every burst requested has returned its ``last`` group; ``idle_o`` is its inverse.
+  The records are exposed later, when the DMA's ``RING_WR`` passes them.
+* ``waiting`` (``[1]``) is set from the ARM until the first group is taken from the read port
+  or the snapshot ends.
+* At the end the unit sets ``done`` and the bit of the status's class (``lost`` for
+  ``SnapOverrun``, ``refused`` for codes 4 to 7, ``band stopped``, ``aborted``; none more for
+  ``SnapOk``), writes the code into ``[11:8]`` and, for codes 1, 2 and 4 to 7, pulses
+  ``evt_error_o``, all in the same cycle as ``busy`` falls.
+* ``SNAP_FIRST`` is loaded with ``SNAP_START`` at an absolute-mode ARM, with 0 at a
+  strobe-mode ARM and with ``n0`` when the strobe mode has resolved it (also when the past
+  check then refuses it).
+* ``SNAP_DELIVERED`` is cleared at the ARM and adds the delivered samples of each data beat as
+  the beat is handed to the ring input (markers are not counted).
+
 What is written for lost samples
 --------------------------------
 
@@ -165,8 +187,9 @@ snapshot ends early for another reason. The unit never writes a lost sample as a
   marker cannot be mistaken for a sample.
 * The trailer follows at its announced place with the status, ``last`` set, the number of
   samples delivered in the record, and the first lost sample index (``n_first + delivered``).
-* No record follows. A snapshot that ends exactly at a record boundary, or before its first
-  sample, ends with a record whose header announces 0 samples: header and trailer only.
+* No record follows. A snapshot that ends early (any status but ``SnapOk``) exactly at a
+  record boundary, or in ``Run`` before its first sample, ends with a record whose header
+  announces 0 samples: header and trailer only.
 
 So software finds every trailer at beat ``1 + announced / 8`` of its slot, and every sample
 that is not a marker, in every record of the snapshot, is the stored sample of its index.
@@ -184,8 +207,9 @@ to a signed byte. In memory (little-endian) a record's data is the interleaved s
 ``I0 Q0 I1 Q1 ...``. Field layouts of the header and trailer: :doc:`../formats`, "Snapshot
 record".
 
-The header of a record is formed when the first group of the record is at the packer's input
-(or when the snapshot has ended, with 0 samples announced); the trailer when the record's
+The header of a record is formed when the first group of the record is at the packer's input,
+announcing ``min(2032, samples left)``; when the snapshot has ended, or that group is not
+``SbufOk`` (the snapshot ends there), it announces 0. The trailer is formed when the record's
 last data beat has left. Both take one output cycle in which no group is taken.
 
 The ring's input (``snap_valid_o``/``snap_ready_i``, ``rec_beat_t`` with ``last`` on the
