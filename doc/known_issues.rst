@@ -353,7 +353,7 @@ Verification gaps
   (:doc:`testplan`); the register-map tests (``top_regs_*``) take the new loop window from the
   model but were not run since (two wearable ``acg_top`` builds were stopped by a signal from
   outside the run); the top-level tracking tests program the loop engine's new window through
-  ``dv/env/top_track_base.py`` (:doc:`testplan`, "Top level").
+  ``dv/env/top/top_track_base.py`` (:doc:`testplan`, "Top level").
 - The new loop unit tests were run against the earlier engine (commit ``c48d8ca``, behind an
   adapter of the new ports, outside the suite) and all failed there, but at their first write
   of the new coefficient registers (for instance 0x11C, 0x19C, 0x200 answered SLVERR), before

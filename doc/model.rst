@@ -367,7 +367,7 @@ model against values that do not come from it:
    * - ``test_loop_float_closed``, ``test_loop_model_closed``
      - the independent floating-point loop (``acg_indep.loop_float``) against loop theory and
        truth, then the model beside it on the same accumulator-level signals
-       (``dv/env/loop_channel.py``): pull-in, the Bp Tm edge, the long integration, aiding
+       (``dv/env/loop/loop_channel.py``): pull-in, the Bp Tm edge, the long integration, aiding
        across re-bases, a data-bit change during the PLL pull-in, an inverted front end, the
        false-lock correction
    * - ``test_lock_model``

@@ -362,7 +362,7 @@ Against the adversarial memory, each test naming its profile (all in both config
   for the wearable), the moonshot 95 % logged, no record dropped, the latency confirmed on every
   burst from the monitor.
 * ``dma_err_reorder``: responses youngest ID first with SLVERR or DECERR on 15 % of the map and
-  snapshot rings' bursts: every stop checked (env/dma_stop.py: stopped on error, RING_WR at the
+  snapshot rings' bursts: every stop checked (env/dma/dma_stop.py: stopped on error, RING_WR at the
   run's first failing burst, that burst logged, RING_DROPPED grown by exactly the run's records
   never exposed, the other rings running), restarted; the epoch ring loses nothing; at least six
   stops and three error responses that overtook another ID's burst.
@@ -561,7 +561,7 @@ Top level (``acg_top``)
 * ``top_main_scenario``: four closed-loop channels, 2-bit composite; every record equal to the
   model's, the epoch-ring interrupt raised; prints per channel the records, carrier error,
   phase-lock indication and a C/N0 estimate from the prompt sums.
-* ``top_acq_handover`` (``dv/env/top_acq_base.py``): four GPS L1 C/A satellites with 127-chip
+* ``top_acq_handover`` (``dv/env/top/top_acq_base.py``): four GPS L1 C/A satellites with 127-chip
   codes (epochs of one period, about 124 us) on port 0 at the tracking tests' clocks; one acquisition job per satellite through the
   descriptor ring in system memory (2x rate; four codes at once, the satellite's and three of
   satellites not in the sky; 8 blocks coherent; eight 500 Hz bins; confirmation and
@@ -695,7 +695,7 @@ logs every step, code state and output group; the test replays each step on the 
 model (``ReplicaGen``) and compares the cut position, mask, replica bits, every finger value,
 the code state (chip, fraction, period, secondary index, register states, A count) and the
 history. Independent values are typed from the interface specifications
-(``dv/env/lane_icd_codes.py``) and computed by a plain register generator written from their
+(``dv/env/lane/lane_icd_codes.py``) and computed by a plain register generator written from their
 register descriptions.
 
 * ``codegen_gps_ca``: all 32 C/A PRNs over a full period against the first 10 chips in octal
@@ -771,7 +771,7 @@ releases, with random gaps before an offer; update sinks per lane and a record s
 back-pressure and a minimum record spacing; the register window driven by the test; every
 handshake logged with its cycle. The lock results are driven directly by the tests (lock
 states, bit sync, symbol ends, false-lock corrections). The scoreboard
-(``dv/env/loop_scoreboard.py``) runs ``acg_model.loop.LoopEngine`` on the epochs in the order
+(``dv/env/loop/loop_scoreboard.py``) runs ``acg_model.loop.LoopEngine`` on the epochs in the order
 the design took them and compares: one record per epoch in the order taken, the epoch unchanged,
 band, PLL, FLL and DLL fields and every ``lock_info_t`` field, and per channel every loop update
 (lane ``c mod num_lanes``, generation, target epoch, code and carrier words); a mismatch names
@@ -782,13 +782,13 @@ and payload stable until ready on every update and the record stream, each updat
 channel's lane, one answer per register request in the next cycle, and known valids.
 
 Closed-loop tests form each epoch's accumulators at the accumulator level
-(``dv/env/loop_channel.py``: a GPS L1 C/A signal of given C/N0, Doppler and rate, data bits and
+(``dv/env/loop/loop_channel.py``: a GPS L1 C/A signal of given C/N0, Doppler and rate, data bits and
 code Doppler, correlated in closed form with the replica the design's NCO words give, the words
 applied two boundaries after their epoch, a loop update of another run generation dropped and,
 as the channel state RAM does, none applied at the boundary after a host commit) and drive the
 lock fields with the thesis's phase lock detectors on the prompts, with the lock unit page's
 counting convention (``LockSource``). Coefficient sets come from the unit page's design formulas
-(``dv/env/loop_profiles.py``: the recommended pull-in, tracking and long profiles).
+(``dv/env/loop/loop_profiles.py``: the recommended pull-in, tracking and long profiles).
 
 * ``loop_random``: 24 channels, random coefficient sets and modes and parameters (Costas and
   pilot, finger maps, the three profile sets and the lock selection, signed ratios, aiding,
@@ -1113,7 +1113,7 @@ exact peak of a noise-free signal, the floor against the Rayleigh mean, the best
 noisy signals with pre-sums 1, 2 and 4, BOC(1,1) and two codes, a signal between bins with a
 data-bit edge, signal and noise ratios apart).
 
-Scenario (``dv/env/acq_sens.py``, handset configuration): band rate 4.092 Msps; GPS L1 C/A,
+Scenario (``dv/env/acq/acq_sens.py``, handset configuration): band rate 4.092 Msps; GPS L1 C/A,
 rate code 1 (2x, A = 2), one code (H = 2,048 hypotheses at half-chip spacing: the whole code),
 ``ncoh`` = 16 blocks (1.001 ms coherent), ``ncnc`` = 10, eight 500 Hz bins from -2,000 to
 +1,500 Hz, ``qthr`` at one standard deviation of a mixed correlator-sample component. Each

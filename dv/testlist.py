@@ -397,7 +397,7 @@ TESTS += [
              expect_log="assertion rfport_i_code_legal failed"),
 ]
 
-# End to end through the record path (dv/env/top_track_base.py): port 0 runs at the band rate
+# End to end through the record path (dv/env/top/top_track_base.py): port 0 runs at the band rate
 # of 4.092 Msps (D = 1) or twice that (D = 2), so that short epochs of 255-chip codes take
 # about 250 us of simulated time; core and bus clocks run eight times slower than nominal
 # (the record contract is stated in epochs, and the bus models cost a wake-up per bus cycle).
@@ -423,7 +423,7 @@ TESTS += [
              plusargs=[*RF_BAND_RATE, "+code_bits=2"], timeout=1200),
 ]
 
-# Acquisition through the top (dv/env/top_acq_base.py): descriptor ring and map ring in system
+# Acquisition through the top (dv/env/top/top_acq_base.py): descriptor ring and map ring in system
 # memory, handover to tracking channels; the handover and race tests at the tracking tests'
 # clocks, the busy-fraction test at the nominal clocks with the port at 3 ns per sample (its
 # jobs' samples written before they start).
@@ -589,7 +589,7 @@ TESTS += [
 # ==== Tracking-loop engine (acg_loop) in its unit harness dv/tb/loop/acg_tb_loop.sv =============
 # Expected values from the reference model's loop part (dv/model/acg_model/loop.py); the input
 # stream is lock_epoch_t with the lock results driven by the test; closed-loop tests form the
-# epochs at the accumulator level (dv/env/loop_channel.py) from the design's NCO words.
+# epochs at the accumulator level (dv/env/loop/loop_channel.py) from the design's NCO words.
 LOOP_TB = rtl_group("rtl/loop/") + [CLK_GEN, "dv/tb/lane/acg_tb_lane_pkg.sv",
                                     "dv/tb/loop/acg_tb_loop_checker.sv",
                                     "dv/tb/loop/acg_tb_loop.sv"]

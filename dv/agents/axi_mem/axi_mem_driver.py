@@ -15,7 +15,7 @@ from cocotbext.axi.memory import Memory
 from agents.axi_mem.axi_adversary import AxiAdversary
 from agents.axi_mem.axi_ram_responder import AxiRamResponder
 from agents.axi_mem.error_plan import ErrorPlan
-from env.signal_view import PortView
+from env.common.signal_view import PortView
 
 
 class AxiMemDriver(pyuvm.uvm_driver):

@@ -11,7 +11,7 @@ from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (AxiARMonitor, AxiAWMonitor, AxiBMonitor, AxiRMonitor,
                                         AxiWMonitor)
 
-from env.signal_view import PortView
+from env.common.signal_view import PortView
 
 # cocotbext-axi payload names of each channel -> AxiXferItem fields.
 _FIELDS = {

@@ -6,7 +6,7 @@ from __future__ import annotations
 
 import random
 
-from env.given_error import GivenError
+from env.common.given_error import GivenError
 
 
 class ErrorPlan:

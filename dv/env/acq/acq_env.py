@@ -12,7 +12,7 @@ from env.acq.acq_mem_agent import AcqMemAgent
 from env.acq.acq_player import AcqPlayer
 from env.acq.acq_reg_agent import AcqRegAgent
 from env.acq.acq_scoreboard import AcqScoreboard
-from env.watchdog import CycleWatchdog
+from env.common.watchdog import CycleWatchdog
 
 
 class AcqEnv(pyuvm.uvm_env):

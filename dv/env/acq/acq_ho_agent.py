@@ -10,7 +10,7 @@ import pyuvm
 from cocotb.triggers import First, ValueChange
 
 from env.acq.acq_ho_item import AcqHoItem
-from env.core_types import CoreTypes
+from env.common.core_types import CoreTypes
 
 import acg_model.params as mp
 

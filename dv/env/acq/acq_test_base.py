@@ -27,7 +27,7 @@ from env.acq import acq_stim as st
 from env.acq.acq_env import AcqEnv
 from env.acq.acq_mem import AcqMem
 from env.acq.acq_predictor import AcqPredictor
-from env.reset_edge import assert_resets
+from env.common.reset_edge import assert_resets
 
 MEM_SIZE = 1 << 20
 RING_BASE = 0x3C_A501_0000

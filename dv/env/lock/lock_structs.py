@@ -4,9 +4,9 @@ register bus."""
 
 from __future__ import annotations
 
-from env.lane_structs import EPOCH_FLAGS
-from env.loop_structs import REG_REQ, REG_RSP, LoopTypes  # noqa: F401
-from env.packed_struct import PackedStruct
+from env.lane.lane_structs import EPOCH_FLAGS
+from env.loop.loop_structs import REG_REQ, REG_RSP, LoopTypes  # noqa: F401
+from env.common.packed_struct import PackedStruct
 
 LOCK_STATUS = PackedStruct("lock_status_t", [
     ("reserved", 2), ("false_lock", 1), ("bit_sync", 1), ("cn0_valid", 1), ("code_lock", 1),

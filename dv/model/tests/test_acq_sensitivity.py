@@ -1,7 +1,7 @@
 """Acquisition sensitivity of the bit-exact model against the independent floating-point
 search (doc/testplan.rst, "Acquisition sensitivity").
 
-The same composite signals (dv/env/acq_sens.py: the target GPS L1 C/A satellite at 45, 40,
+The same composite signals (dv/env/acq/acq_sens.py: the target GPS L1 C/A satellite at 45, 40,
 35 and 30 dB-Hz with three other satellites, data bits and noise, in the band buffer's 5-bit
 format) go through the model's dwell (acg_model.acq.run_dwell, the handset configuration,
 2x rate, 16 blocks of 128 correlator samples coherent x 10 non-coherent, eight 500 Hz bins)
@@ -42,7 +42,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))  # dv/: the scenario helper
 
-from env import acq_sens as sc  # noqa: E402
+from env.acq import acq_sens as sc  # noqa: E402
 
 CFG = "handset"
 THR_MODEL = sc.THR_MODEL

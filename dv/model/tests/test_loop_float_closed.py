@@ -1,5 +1,5 @@
 """The independent floating-point loop (acg_indep.loop_float) against physical truth, on the
-accumulator-level channel of dv/env/loop_channel.py: the reference the bit-exact model is
+accumulator-level channel of dv/env/loop/loop_channel.py: the reference the bit-exact model is
 compared with must itself do what loop theory says.
 
 * Thermal phase jitter of the PLL alone (third order, 15 Hz, 1 ms) against the textbook
@@ -27,7 +27,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from acg_indep.corr_float import CA_CHIP_HZ  # noqa: E402
 from acg_indep.loop_float import TRACK, FloatLoop, LoopBands  # noqa: E402
-from env.loop_channel import CA_RATIO, Channel, ca_signal, nominal_chip_hz, run_float  # noqa: E402
+from env.loop.loop_channel import CA_RATIO, Channel, ca_signal, nominal_chip_hz, run_float  # noqa: E402
 
 DOPPLER = 2500.0
 

@@ -1,9 +1,9 @@
 """Closed loop of the bit-exact loop-engine model beside the independent floating-point loop, on
-the same signals, against physical truth (the accumulator-level channel of dv/env/loop_channel.py;
+the same signals, against physical truth (the accumulator-level channel of dv/env/loop/loop_channel.py;
 GPS L1 C/A at 4.092 Msps with 1 ms epochs unless said, random data bits, code Doppler, noise
 of the C/N0 given; the lock results come from the channel's stand-in for the lock unit).
 
-The model runs the unit page's recommended profiles (dv/env/loop_profiles.py); the float loop
+The model runs the unit page's recommended profiles (dv/env/loop/loop_profiles.py); the float loop
 (acg_indep.loop_float) its own design from the thesis and loop theory. Both drive a replica that
 applies each update two boundaries after its epoch. Where the model and the design agree bit
 for bit, these runs show whether the algorithm itself does what the requirement asks.
@@ -43,8 +43,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from acg_indep.corr_float import CA_CHIP_HZ  # noqa: E402
 from acg_indep.loop_float import TRACK, FloatLoop, LoopBands  # noqa: E402
 from acg_model import loop  # noqa: E402
-from env import loop_profiles as lp  # noqa: E402
-from env.loop_channel import (CA_RATIO, LOCK_PESS, Channel, LockSource, ca_signal,  # noqa: E402
+from env.loop import loop_profiles as lp  # noqa: E402
+from env.loop.loop_channel import (CA_RATIO, LOCK_PESS, Channel, LockSource, ca_signal,  # noqa: E402
                               hz_word, nominal_chip_hz, run_float, run_model, word_hz)
 
 DOPPLER = 2500.0

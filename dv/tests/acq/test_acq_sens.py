@@ -1,5 +1,5 @@
 """Acquisition sensitivity on the RTL (handset configuration): composite GPS L1 C/A signals at
-45 and 35 dB-Hz (dv/env/acq_sens.py: the target satellite, three others, data bits, noise,
+45 and 35 dB-Hz (dv/env/acq/acq_sens.py: the target satellite, three others, data bits, noise,
 5-bit band samples) through the unit with the sensitivity dwell (2x rate, 16 x 128 correlator
 samples coherent, 10 non-coherent, eight 500 Hz bins, thr 2.0 times the floor). The unit's
 peak 0 must lie within half a chip and one bin of the independent floating-point search's best
@@ -18,7 +18,7 @@ import pyuvm
 
 from acg_model import acq_records as mrec
 
-from env import acq_sens as sc
+from env.acq import acq_sens as sc
 from env.acq.acq_test_base import AcqTestBase
 
 SEG = -(-sc.dwell_band_samples() // 8) * 8

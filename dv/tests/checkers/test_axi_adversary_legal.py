@@ -25,7 +25,7 @@ from agents.axi_mem.axi_mem_cfg import profile
 from agents.axi_mem.error_plan import ErrorPlan
 from axi_violations import SIGNALS
 from checker_drive import reset, start_watchdog, zero_inputs
-from env.signal_view import PortView
+from env.common.signal_view import PortView
 
 MEM_BYTES = 2**16
 

@@ -13,7 +13,7 @@ from cocotbext.axi import AxiBus, AxiMaster, AxiRam
 
 from axi_violations import SIGNALS
 from checker_drive import reset, start_watchdog, zero_inputs
-from env.signal_view import PortView
+from env.common.signal_view import PortView
 
 MEM_BYTES = 2**16
 

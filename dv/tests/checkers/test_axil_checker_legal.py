@@ -12,7 +12,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteRam
 
 from axil_violations import SIGNALS
 from checker_drive import reset, start_watchdog, zero_inputs
-from env.signal_view import PortView
+from env.common.signal_view import PortView
 
 
 def pause_pattern(rng, busy):

@@ -1,7 +1,7 @@
 """Random channel configurations of the code-generator tests (legal per the specification and
 within the generator's documented limits: code_len and a nonzero lfsr_a_short at least 6)."""
 
-from env.lane_cfg import CODE_RATE_MAX
+from env.lane.lane_cfg import CODE_RATE_MAX
 
 
 def random_lfsr_cfg(rng, code_len):

@@ -8,10 +8,10 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 from pyuvm import uvm_test
 
-from env.lane_cfg import CORE_PERIOD_PS, WEIGHT_CODE, config_of
-from env.lane_codegen_channel import CODE_NCO, CgChannel
-from env.lane_codegen_log import CodegenLog
-from env.lane_structs import CHAN_CFG, MCODE_WR, check_widths
+from env.lane.lane_cfg import CORE_PERIOD_PS, WEIGHT_CODE, config_of
+from env.lane.lane_codegen_channel import CODE_NCO, CgChannel
+from env.lane.lane_codegen_log import CodegenLog
+from env.lane.lane_structs import CHAN_CFG, MCODE_WR, check_widths
 
 
 def prompt_fingers(num_fingers: int, rng: random.Random | None = None) -> list[list[int]]:

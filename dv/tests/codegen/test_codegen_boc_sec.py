@@ -2,7 +2,7 @@
 
 C/A and E5a primary codes with the secondary codes of the interface specifications (NH10 and
 NH20 of IS-GPS-705 section 3.3.2.2, the E5a-I CS20 of the Galileo OS SIS ICD, typed in
-dv/env/lane_icd_codes.py) and random secondary codes of up to 128 chips, with BOC off and on,
+dv/env/lane/lane_icd_codes.py) and random secondary codes of up to 128 chips, with BOC off and on,
 starting at any secondary-code index, at rates from 0.1 to 0.625 chip per sample over many
 code periods (epoch_periods 255, no cut). Expected values: the model for every step and,
 independently, r(n) = c(n) xor boc(n) xor sec(n) recomputed per sample from the code phase
@@ -13,8 +13,8 @@ BOC is on, sec bit sec_idx of the secondary code, sec_idx stepping at every peri
 import pyuvm
 
 from codegen_test_base import CodegenTestBase, prompt_fingers
-from env.lane_codegen_channel import CgChannel
-from env.lane_icd_codes import NH10, NH20, E5A_I_SECONDARY_HEX, E5A_I_START_OCTAL, ca_chips, \
+from env.lane.lane_codegen_channel import CgChannel
+from env.lane.lane_icd_codes import NH10, NH20, E5A_I_SECONDARY_HEX, E5A_I_START_OCTAL, ca_chips, \
     ca_gen_cfg, e5a_chips, e5a_gen_cfg, hex_chips
 
 

@@ -14,8 +14,8 @@ the channel start.
 import pyuvm
 
 from codegen_test_base import CodegenTestBase
-from env.lane_codegen_channel import CgChannel
-from env.lane_icd_codes import ca_gen_cfg
+from env.lane.lane_codegen_channel import CgChannel
+from env.lane.lane_icd_codes import ca_gen_cfg
 
 SHAPES = {
     "tap": {0: 1},

@@ -2,7 +2,7 @@
 
 PRNs 1 to 5 of E5a-I and E5a-Q run one slot each over a whole 10,230-chip period at 0.5 chip
 per sample: register A is the ICD's register 1 (all ones), register B its register 2 with the
-octal start value of the PRN, both 14 stages, typed in dv/env/lane_icd_codes.py. Expected
+octal start value of the PRN, both 14 stages, typed in dv/env/lane/lane_icd_codes.py. Expected
 values: the first 24 chips of E5a-I PRN 1 as the ICD's code listing gives them in hexadecimal
 (3CEA9D), the chips of a plain two-register generator written from the ICD's register
 description for every code, and every step against the reference model.
@@ -11,8 +11,8 @@ description for every code, and every step against the reference model.
 import pyuvm
 
 from codegen_test_base import CodegenTestBase, prompt_fingers
-from env.lane_codegen_channel import CgChannel
-from env.lane_icd_codes import E5A_I_START_OCTAL, E5A_Q_START_OCTAL, e5a_chips, e5a_gen_cfg, \
+from env.lane.lane_codegen_channel import CgChannel
+from env.lane.lane_icd_codes import E5A_I_START_OCTAL, E5A_Q_START_OCTAL, e5a_chips, e5a_gen_cfg, \
     hex_chips
 
 HALF_CHIP_RATE = 0x8000_0000

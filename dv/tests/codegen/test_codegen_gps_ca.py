@@ -2,7 +2,7 @@
 
 Each PRN runs one slot of a full code period at 0.5 chip per sample (two samples per chip),
 the slots back to back. Expected values: the first 10 chips of every PRN from the octal column
-of IS-GPS-200 table 3-Ia, typed in dv/env/lane_icd_codes.py; the whole period from a plain
+of IS-GPS-200 table 3-Ia, typed in dv/env/lane/lane_icd_codes.py; the whole period from a plain
 G1/G2 generator written from the same table's G2 delays; and every replica bit, finger value,
 code state and history against the reference model. Four more slots start PRNs in the middle
 of the code (chip and fraction nonzero) from the register states the specification gives at
@@ -12,8 +12,8 @@ that chip.
 import pyuvm
 
 from codegen_test_base import CodegenTestBase, prompt_fingers
-from env.lane_codegen_channel import CgChannel
-from env.lane_icd_codes import ca_chips, ca_first10, ca_gen_cfg
+from env.lane.lane_codegen_channel import CgChannel
+from env.lane.lane_icd_codes import ca_chips, ca_first10, ca_gen_cfg
 
 HALF_CHIP_RATE = 0x8000_0000
 

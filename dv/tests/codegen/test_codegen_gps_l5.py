@@ -2,7 +2,7 @@
 
 PRNs 1 to 3 of I5 and Q5 run one slot each over a whole 10,230-chip period at 0.5 chip per
 sample: register A is XA (reloaded after 8,190 chips, lfsr_a_short), register B starts at the
-initial XB state of IS-GPS-705 tables 3-Ia and 3-Ib typed in dv/env/lane_icd_codes.py. Expected
+initial XB state of IS-GPS-705 tables 3-Ia and 3-Ib typed in dv/env/lane/lane_icd_codes.py. Expected
 values: the chips of a plain XA/XB generator written from IS-GPS-705 section 3.3.2.2 with the
 typed initial states (which the same file checks against the typed XB code advances), and every
 step against the reference model. One more slot starts I5 PRN 1 just before the XA reload.
@@ -11,8 +11,8 @@ step against the reference model. One more slot starts I5 PRN 1 just before the 
 import pyuvm
 
 from codegen_test_base import CodegenTestBase, prompt_fingers
-from env.lane_codegen_channel import CgChannel
-from env.lane_icd_codes import L5_I5_XB_INIT, L5_Q5_XB_INIT, L5_XA_SHORT, l5_chips, l5_gen_cfg, \
+from env.lane.lane_codegen_channel import CgChannel
+from env.lane.lane_icd_codes import L5_I5_XB_INIT, L5_Q5_XB_INIT, L5_XA_SHORT, l5_chips, l5_gen_cfg, \
     stage_mask
 
 HALF_CHIP_RATE = 0x8000_0000

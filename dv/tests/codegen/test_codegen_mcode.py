@@ -13,8 +13,8 @@ import pyuvm
 
 from codegen_random_cfg import random_fingers
 from codegen_test_base import CodegenTestBase, prompt_fingers
-from env.lane_cfg import CODE_RATE_MAX
-from env.lane_codegen_channel import CgChannel
+from env.lane.lane_cfg import CODE_RATE_MAX
+from env.lane.lane_codegen_channel import CgChannel
 
 
 @pyuvm.test()

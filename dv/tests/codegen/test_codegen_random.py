@@ -17,7 +17,7 @@ import pyuvm
 
 from codegen_random_cfg import random_channel_fields, random_fingers, random_rate
 from codegen_test_base import CodegenTestBase
-from env.lane_codegen_channel import CgChannel
+from env.lane.lane_codegen_channel import CgChannel
 
 
 @pyuvm.test()

@@ -6,8 +6,8 @@ shown to have run on all of them."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DESC_OFFSET, DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DESC_OFFSET, DmaTestBase
 
 
 @pyuvm.test()

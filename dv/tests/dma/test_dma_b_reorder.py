@@ -8,8 +8,8 @@ of another ID."""
 
 import pyuvm
 
-from env.dma_order_case import busy_rings
-from env.dma_test_base import DmaTestBase
+from env.dma.dma_order_case import busy_rings
+from env.dma.dma_test_base import DmaTestBase
 
 
 def overtakes(sb) -> int:

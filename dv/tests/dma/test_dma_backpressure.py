@@ -8,9 +8,9 @@ import random
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_mem import pause_bursty, pause_random
-from env.dma_test_base import DESC_OFFSET, DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_mem import pause_bursty, pause_random
+from env.dma.dma_test_base import DESC_OFFSET, DmaTestBase
 
 
 @pyuvm.test()

@@ -8,8 +8,8 @@ every burst but the last as long as the 16-beat, 4 KiB and ring-end limits allow
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 
 @pyuvm.test()

@@ -10,8 +10,8 @@ is idle, fewer than N records may be left without an event."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 EVENT_LATENCY = 64  # core cycles from the poll that saw the index to the event, at most
 

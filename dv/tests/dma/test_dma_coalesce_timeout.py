@@ -7,8 +7,8 @@ for the same records."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 TIMEOUT = 600
 # The exposure happens at most a poll round trip before the poll that sees it, and the event

@@ -1,14 +1,14 @@
 """Results DMA, DECERR: the correlation-map ring's third write burst answers DECERR while the
-epoch and snapshot rings carry traffic (see env/dma_error_case.py for every check), and a
+epoch and snapshot rings carry traffic (see env/dma/dma_error_case.py for every check), and a
 read-client request answers DECERR on every beat, which the client must receive with that
 response while the rings are unaffected."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_error_case import error_stop
-from env.dma_test_base import DESC_OFFSET, DmaTestBase
-from env.planned_error import PlannedError
+from env.regs import regmap as rm
+from env.dma.dma_error_case import error_stop
+from env.dma.dma_test_base import DESC_OFFSET, DmaTestBase
+from env.dma.planned_error import PlannedError
 
 
 @pyuvm.test()

@@ -8,8 +8,8 @@ the Q queued records are written next, in input order; nothing else is."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 OFFERED = 30
 SLOTS = 4

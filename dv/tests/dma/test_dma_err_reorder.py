@@ -2,7 +2,7 @@
 stop", "Write index and ordering"): the memory returns responses the most recently completed ID
 first with latencies up to 320 bus cycles and answers SLVERR or DECERR on a random 15 % of the
 correlation-map and snapshot rings' bursts, while the epoch ring runs clean. Each stop is
-checked as the host sees it (env/dma_stop.py): stopped on error, RING_WR at the run's first
+checked as the host sees it (env/dma/dma_stop.py): stopped on error, RING_WR at the run's first
 failing burst in its own ring's order, the log naming that burst, RING_DROPPED grown by exactly
 the records the run took and never exposed; the other rings still run; the ring is enabled
 again. Every exposed record is matched bit for bit, the epoch ring loses nothing, and the error
@@ -12,9 +12,9 @@ responses must have overtaken an older burst of another ID."""
 import pyuvm
 
 from agents.axi_mem.axi_mem_cfg import profile
-from env import regmap as rm
-from env.dma_stop import RunTally, handle_stop, other_rings_running
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_stop import RunTally, handle_stop, other_rings_running
+from env.dma.dma_test_base import DmaTestBase
 
 SIZES = {rm.RING_EPOCH: 5, rm.RING_MAP: 3, rm.RING_SNAP: 3}
 ERROR_RINGS = (rm.RING_MAP, rm.RING_SNAP)

@@ -7,8 +7,8 @@ split into bursts that do not."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DESC_OFFSET, DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DESC_OFFSET, DmaTestBase
 
 
 @pyuvm.test()

@@ -12,8 +12,8 @@ import pyuvm
 
 from agents.axi_mem.axi_mem_cfg import profile
 from agents.axi_mem.latency import Latency
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 
 @pyuvm.test()

@@ -9,8 +9,8 @@ all; read bursts between AR and RLAST never exceed four (unit page, "Read path")
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DESC_OFFSET, DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DESC_OFFSET, DmaTestBase
 
 RING_BURSTS = 24
 READS_IN_FLIGHT = 4

@@ -10,9 +10,9 @@ import random
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_mem import pause_bursty
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_mem import pause_bursty
+from env.dma.dma_test_base import DmaTestBase
 
 
 @pyuvm.test()

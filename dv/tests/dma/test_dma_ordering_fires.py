@@ -8,8 +8,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Timer
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 
 @pyuvm.test(expect_fail=True)

@@ -9,7 +9,7 @@ beats, so many bursts per cycle) and short reads.
 Checked all along: every RING_WR value (the harness's poller and every register read) exposes
 only records whose beats all came back OKAY, and each newly exposed record is read at once and
 matched bit for bit (the scoreboard); every read beat reaches the client with the memory's
-response and, when OKAY, its data. Per stop (env/dma_stop.py): the ring is stopped on error at
+response and, when OKAY, its data. Per stop (env/dma/dma_stop.py): the ring is stopped on error at
 its run's first failing burst, logs that burst, the other rings still run, and RING_DROPPED grew
 by exactly the records the run took and never exposed. At the end: every record is exposed or
 counted (taken = exposed + RING_DROPPED growth, per ring), error events = stopped runs + failing
@@ -26,9 +26,9 @@ import pyuvm
 
 from agents.axi_mem.axi_mem_cfg import profile
 from agents.axi_mem.latency import Latency
-from env import regmap as rm
-from env.dma_stop import RunTally, handle_stop, other_rings_running
-from env.dma_test_base import DESC_OFFSET, DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_stop import RunTally, handle_stop, other_rings_running
+from env.dma.dma_test_base import DESC_OFFSET, DmaTestBase
 
 TARGET_ERRORS = 10_000
 SIZES = {rm.RING_EPOCH: 4, rm.RING_MAP: 4, rm.RING_SNAP: 4}

@@ -9,8 +9,8 @@ While the ring is idle any value is taken, and the next enable sets RING_RD to 0
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 SIZE_CODE = 3
 SLOTS = 1 << SIZE_CODE

@@ -11,9 +11,9 @@ address. The rings keep running with every record matched."""
 import pyuvm
 
 from agents.axi_mem.axi_mem_cfg import profile
-from env import regmap as rm
-from env.dma_test_base import DESC_OFFSET, DmaTestBase
-from env.planned_error import PlannedError
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DESC_OFFSET, DmaTestBase
+from env.dma.planned_error import PlannedError
 
 # Address bits above the memory size, so that RD_ERR_ADDR_HI is checked too.
 DESC = 0x5A_0000_0000 + DESC_OFFSET

@@ -6,8 +6,8 @@ every record. After the clear, a correct enable of the same ring works."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 # (what, low base bits set, BASE_HI bits set, size code, whole base or None for the ring's own)
 BAD_SETUPS = (

@@ -1,13 +1,13 @@
 """Results DMA, core reset alone under traffic: the bus domain keeps running (the AXI4
 interconnect is not reset), so the manager port must finish every burst it had started, with
 all its beats and its B accepted, and start none until a new enable (see
-env/dma_reset_case.py); the ring registers read their reset values and the next round matches
+env/dma/dma_reset_case.py); the ring registers read their reset values and the next round matches
 the model."""
 
 import pyuvm
 
-from env.dma_reset_case import reset_under_traffic
-from env.dma_test_base import DmaTestBase
+from env.dma.dma_reset_case import reset_under_traffic
+from env.dma.dma_test_base import DmaTestBase
 
 
 @pyuvm.test()

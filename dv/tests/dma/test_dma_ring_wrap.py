@@ -6,8 +6,8 @@ every slot holds the last record matched in it and RING_WR equals the number of 
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_test_base import DmaTestBase
 
 
 @pyuvm.test()

@@ -14,10 +14,10 @@ import pyuvm
 
 from agents.axi_mem.axi_mem_cfg import profile
 from agents.axi_mem.latency import Latency
-from env import regmap as rm
-from env.dma_stop import RunTally, check_stopped, close_run, quiesce, restart
-from env.dma_test_base import DmaTestBase
-from env.planned_error import PlannedError
+from env.regs import regmap as rm
+from env.dma.dma_stop import RunTally, check_stopped, close_run, quiesce, restart
+from env.dma.dma_test_base import DmaTestBase
+from env.dma.planned_error import PlannedError
 
 SIZES = {rm.RING_EPOCH: 5, rm.RING_MAP: 3, rm.RING_SNAP: 3}
 PAIR = {rm.RING_EPOCH: rm.RESP_SLVERR, rm.RING_MAP: rm.RESP_DECERR}

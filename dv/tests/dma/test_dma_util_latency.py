@@ -11,10 +11,10 @@ no record may be dropped (the ring always has a free slot)."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_order_case import write_bursts
-from env.dma_stream_case import coalesced_stream
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_order_case import write_bursts
+from env.dma.dma_stream_case import coalesced_stream
+from env.dma.dma_test_base import DmaTestBase
 
 LATENCY = 256
 TARGET = 80.0

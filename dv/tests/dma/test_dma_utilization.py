@@ -1,15 +1,15 @@
 """Results DMA, write-data utilization (requirements target: at least 80 % when coalesced):
 epoch records offered a little faster than the bus can take them, with interrupt coalescing
 (count 16), a large ring and a host that releases records promptly, no memory back-pressure
-(env/dma_stream_case.py). Utilization is the fraction of bus cycles with a W handshake between
+(env/dma/dma_stream_case.py). Utilization is the fraction of bus cycles with a W handshake between
 the first and the last W beat of the measured stream; it is printed and must reach the target.
 Records the queue drops when the input outruns the bus are counted exactly in RING_DROPPED."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.dma_stream_case import coalesced_stream
-from env.dma_test_base import DmaTestBase
+from env.regs import regmap as rm
+from env.dma.dma_stream_case import coalesced_stream
+from env.dma.dma_test_base import DmaTestBase
 
 TARGET = 0.80
 RECORDS = 240

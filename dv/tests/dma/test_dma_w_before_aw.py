@@ -7,8 +7,8 @@ accepted before its AW."""
 
 import pyuvm
 
-from env.dma_order_case import busy_rings, write_bursts
-from env.dma_test_base import DmaTestBase
+from env.dma.dma_order_case import busy_rings, write_bursts
+from env.dma.dma_test_base import DmaTestBase
 
 
 @pyuvm.test()

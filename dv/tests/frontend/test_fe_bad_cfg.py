@@ -8,9 +8,9 @@ A configuration written to a running port takes effect only at the next enable.
 import pyuvm
 from cocotb.triggers import Timer
 
-from env import regmap as rm
-from env.fe_test_base import FeTestBase, fe_args
-from env.rf_stimulus import composite_codes
+from env.regs import regmap as rm
+from env.fe.fe_test_base import FeTestBase, fe_args
+from env.rf.rf_stimulus import composite_codes
 
 BAD_DECIM = 7
 

@@ -10,8 +10,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Timer
 
-from env.fe_test_base import FeTestBase, fe_args
-from env.rf_stimulus import uniform_codes
+from env.fe.fe_test_base import FeTestBase, fe_args
+from env.rf.rf_stimulus import uniform_codes
 
 
 @pyuvm.test()

@@ -8,8 +8,8 @@ new stream in the new block, and its words match the model.
 import pyuvm
 from cocotb.triggers import Timer
 
-from env.fe_test_base import FeTestBase, fe_args
-from env.rf_stimulus import composite_codes
+from env.fe.fe_test_base import FeTestBase, fe_args
+from env.rf.rf_stimulus import composite_codes
 
 FIFO_WORDS = 16
 

@@ -17,10 +17,10 @@ never appear after it (the scoreboard compares in order against the new run's mo
 import pyuvm
 from cocotb.triggers import Timer
 
-from env import regmap as rm
-from env.band_align import MAX_START_OFFSET
-from env.fe_test_base import FeTestBase, decim_factor, fe_args
-from env.rf_stimulus import composite_codes
+from env.regs import regmap as rm
+from env.fe.band_align import MAX_START_OFFSET
+from env.fe.fe_test_base import FeTestBase, decim_factor, fe_args
+from env.rf.rf_stimulus import composite_codes
 
 BLOCK = 60000
 WORDS_PER_ROUND = 120

@@ -3,8 +3,8 @@ on its way to the scoreboard, which must report that word (the runner checks the
 
 import pyuvm
 
-from env.fe_test_base import FeTestBase, fe_args
-from env.rf_stimulus import composite_codes
+from env.fe.fe_test_base import FeTestBase, fe_args
+from env.rf.rf_stimulus import composite_codes
 
 PLANTED_WORD = 10
 

@@ -12,8 +12,8 @@ import cocotb
 import numpy as np
 import pyuvm
 
-from env.fe_test_base import FeTestBase, decim_factor, fe_args
-from env.rf_stimulus import codes_of
+from env.fe.fe_test_base import FeTestBase, decim_factor, fe_args
+from env.rf.rf_stimulus import codes_of
 
 
 def arg(name, default):

@@ -10,8 +10,8 @@ import pyuvm
 from cocotb.triggers import Timer
 from cocotb.utils import get_sim_time
 
-from env.fe_test_base import FeTestBase, fe_args
-from env.rf_stimulus import uniform_codes
+from env.fe.fe_test_base import FeTestBase, fe_args
+from env.rf.rf_stimulus import uniform_codes
 
 # The front end's unit page (time capture): if sample-clock edge k is the first to see the strobe
 # high, the capture is the number of valid pin samples presented at edges up to and including k;

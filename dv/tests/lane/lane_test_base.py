@@ -9,14 +9,14 @@ import numpy as np
 from cocotb.triggers import FallingEdge, Timer
 from pyuvm import ConfigDB, uvm_test
 
-from env.core_types import CoreTypes
-from env.lane_cfg import CODE_RATE_MAX, CORE_PERIOD_PS, RAM_SHADOW, RAM_START, \
+from env.common.core_types import CoreTypes
+from env.lane.lane_cfg import CODE_RATE_MAX, CORE_PERIOD_PS, RAM_SHADOW, RAM_START, \
     SBUF_WORD_SAMPLES, WEIGHT_CODE, buffer_window, config_of
-from env.lane_monitor import LaneMonitor
-from env.lane_ram_driver import LaneRamDriver
-from env.lane_channel import LaneChannel
-from env.lane_scoreboard import LaneScoreboard
-from env.lane_structs import MCODE_WR, check_widths
+from env.lane.lane_monitor import LaneMonitor
+from env.lane.lane_ram_driver import LaneRamDriver
+from env.lane.lane_channel import LaneChannel
+from env.lane.lane_scoreboard import LaneScoreboard
+from env.lane.lane_structs import MCODE_WR, check_widths
 
 STIM_SAMPLES = 1 << 17
 

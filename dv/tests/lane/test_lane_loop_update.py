@@ -15,7 +15,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, Lock, ReadOnly
 
-from env.lane_scoreboard import LaneScoreboard
+from env.lane.lane_scoreboard import LaneScoreboard
 from epoch_tap import EpochTap
 from lane_test_base import LaneTestBase
 

@@ -13,7 +13,7 @@ channel runs on, bit-exact.
 
 import pyuvm
 
-from env.lane_cfg import SBUF_WORD_SAMPLES
+from env.lane.lane_cfg import SBUF_WORD_SAMPLES
 from lane_test_base import LaneTestBase
 
 

@@ -13,10 +13,10 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-import env.lane_model_path  # noqa: F401
+import env.lane.lane_model_path  # noqa: F401
 from acg_model.codegen import ReplicaGen
-from env.lane_cfg import ACC_MAX
-from env.lane_channel import LaneChannel
+from env.lane.lane_cfg import ACC_MAX
+from env.lane.lane_channel import LaneChannel
 from lane_test_base import STIM_SAMPLES, LaneTestBase
 
 

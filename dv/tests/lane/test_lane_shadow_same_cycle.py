@@ -16,7 +16,7 @@ R - 1, R and R + 1 all actually occurred.
 
 import pyuvm
 
-from env.lane_scoreboard import LaneScoreboard
+from env.lane.lane_scoreboard import LaneScoreboard
 from lane_test_base import LaneTestBase
 
 OFFSETS = (-2, -1, 0, 1, 2)

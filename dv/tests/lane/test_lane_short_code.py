@@ -8,7 +8,7 @@ model like any other channel.
 
 import pyuvm
 
-from env.lane_cfg import CODE_RATE_MAX
+from env.lane.lane_cfg import CODE_RATE_MAX
 from lane_test_base import LaneTestBase
 
 

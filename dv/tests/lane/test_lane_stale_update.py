@@ -31,9 +31,9 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, Lock, ReadOnly
 
-from env.lane_cfg import RAM_START, SBUF_WORD_SAMPLES
-from env.lane_channel import LaneChannel
-from env.lane_scoreboard import LaneScoreboard
+from env.lane.lane_cfg import RAM_START, SBUF_WORD_SAMPLES
+from env.lane.lane_channel import LaneChannel
+from env.lane.lane_scoreboard import LaneScoreboard
 from test_lane_loop_update import LaneLoopUpdateTest
 
 RATE_LO = 0x3000_0000

@@ -12,8 +12,8 @@ import pyuvm
 from cocotb.triggers import FallingEdge, Timer
 
 from acg_model import lock
-from env.lane_cfg import CORE_PERIOD_PS, config_of
-from env.lane_structs import check_widths
+from env.lane.lane_cfg import CORE_PERIOD_PS, config_of
+from env.lane.lane_structs import check_widths
 from env.lock.lock_env import LockEnv
 from env.lock.lock_epoch_seq import LockEpochSeq, interleave
 from env.lock.lock_signal import LockSignal, fingers_for

@@ -9,13 +9,13 @@ from cocotb.triggers import FallingEdge, Timer
 from pyuvm import uvm_test
 
 from acg_model import loop, params
-from env import loop_channel
-from env.lane_cfg import CODE_RATE_MAX, CORE_PERIOD_PS, config_of
-from env.lane_structs import check_widths
-from env.loop_log import LoopLog
-from env.loop_reg_port import LoopRegPort
-from env.loop_scoreboard import LoopScoreboard
-from env.loop_structs import REG_REQ, REG_RSP, LoopTypes
+from env.loop import loop_channel
+from env.lane.lane_cfg import CODE_RATE_MAX, CORE_PERIOD_PS, config_of
+from env.lane.lane_structs import check_widths
+from env.loop.loop_log import LoopLog
+from env.loop.loop_reg_port import LoopRegPort
+from env.loop.loop_scoreboard import LoopScoreboard
+from env.loop.loop_structs import REG_REQ, REG_RSP, LoopTypes
 
 MASK32 = (1 << 32) - 1
 
@@ -191,7 +191,7 @@ class LoopTestBase(uvm_test):
     # ---- closed loop ---------------------------------------------------------------------------
     async def closed_loop(self, runs, epochs, events=None):
         """Run the design in closed loop on channels: runs is a list of (Channel, LockSource)
-        (env.loop_channel), one epoch of each per step, pushed with its lock results; every
+        (env.loop.loop_channel), one epoch of each per step, pushed with its lock results; every
         record and update is awaited and checked against the model, and the design's update
         applied to its channel's replica for the boundary it targets. events maps a step to an
         async function called before the step's epochs are formed (host actions)."""
@@ -221,7 +221,7 @@ class LoopTestBase(uvm_test):
 
     def sky_channel(self, chan, *, cn0, doppler, carr_hz, seed, chip_doppler=None, tau0=0.5,
                     bits=True, inverted=False, rate=0.0, spacing=1.0, periods=1):
-        """A closed-loop channel (env.loop_channel.Channel) of this configuration's fingers on a
+        """A closed-loop channel (env.loop.loop_channel.Channel) of this configuration's fingers on a
         GPS L1 C/A signal; the first words at carr_hz and the chip rate of chip_doppler (the
         signal's Doppler when not given)."""
         sig = loop_channel.ca_signal(cn0=cn0, doppler=doppler, seed=seed, tau0=tau0, bits=bits,

@@ -20,8 +20,8 @@ import numpy as np
 import pyuvm
 
 from acg_model import loop
-from env import loop_profiles as lp
-from env.loop_channel import LockSource, hz_word
+from env.loop import loop_profiles as lp
+from env.loop.loop_channel import LockSource, hz_word
 from loop_test_base import LoopTestBase
 
 EPOCHS = 2100

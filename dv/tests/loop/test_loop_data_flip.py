@@ -14,8 +14,8 @@ import numpy as np
 import pyuvm
 
 from acg_model import loop
-from env import loop_profiles as lp
-from env.loop_channel import LockSource, run_model
+from env.loop import loop_profiles as lp
+from env.loop.loop_channel import LockSource, run_model
 from loop_test_base import LoopTestBase
 
 EPOCHS = 900

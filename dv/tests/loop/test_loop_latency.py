@@ -15,7 +15,7 @@ model as well. Three rounds. A subclass slows the record drain (REC_SPACING).
 import pyuvm
 
 from acg_model import loop
-from env.lane_cfg import CODE_RATE_MAX
+from env.lane.lane_cfg import CODE_RATE_MAX
 from loop_random import random_pair
 from loop_test_base import LoopTestBase
 

@@ -5,7 +5,7 @@ Two channels on GPS L1 C/A signals at 40 dB-Hz with random data bits and code Do
 +400 Hz and -400 Hz off a 2,500 Hz Doppler and half a chip off (the requirement's pull-in range
 of at least +-400 Hz at 1 ms epochs as the unit page states it, beyond the data-safe FLL's
 +-250 Hz), run in closed loop through the design: each epoch's accumulators are formed at the
-accumulator level (dv/env/loop_channel.py) with the NCO words the design wrote, applied two
+accumulator level (dv/env/loop/loop_channel.py) with the NCO words the design wrote, applied two
 boundaries after their epoch. The lock results are driven directly: the phase lock detectors
 of the thesis on the prompts (pull-in until the pessimistic lock, then tracking), bit
 synchronization from epoch 1300 with the symbol ends at the true bit edges (then the long
@@ -20,8 +20,8 @@ import numpy as np
 import pyuvm
 
 from acg_model import loop
-from env import loop_profiles as lp
-from env.loop_channel import LockSource
+from env.loop import loop_profiles as lp
+from env.loop.loop_channel import LockSource
 from loop_test_base import LoopTestBase
 
 EPOCHS = 1800

@@ -14,8 +14,8 @@ import pyuvm
 from cocotb.triggers import FallingEdge, Timer
 
 from acg_model import loop
-from env.lane_cfg import CORE_PERIOD_PS
-from env.loop_scoreboard import LoopScoreboard
+from env.lane.lane_cfg import CORE_PERIOD_PS
+from env.loop.loop_scoreboard import LoopScoreboard
 from loop_random import random_params, random_sets
 from loop_test_base import LoopTestBase
 

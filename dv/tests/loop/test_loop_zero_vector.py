@@ -14,8 +14,8 @@ about 277 Hz).
 import pyuvm
 
 from acg_model import loop
-from env import loop_profiles as lp
-from env.loop_channel import hz_word
+from env.loop import loop_profiles as lp
+from env.loop.loop_channel import hz_word
 from loop_test_base import LoopTestBase
 
 ZEROS = range(6, 16)

@@ -5,8 +5,8 @@ correct on the same port."""
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from env.sbuf_test_base import SbufTestBase
-from env.sbuf_driver import ABORT_TAIL_MAX
+from env.sbuf.sbuf_test_base import SbufTestBase
+from env.sbuf.sbuf_driver import ABORT_TAIL_MAX
 
 
 @pyuvm.test()

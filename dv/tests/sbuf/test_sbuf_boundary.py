@@ -11,7 +11,7 @@ import acg_model.params as mp
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from env.sbuf_test_base import SbufTestBase
+from env.sbuf.sbuf_test_base import SbufTestBase
 
 ROW_WORDS = 4
 NOT_WRITTEN = mp.SBUF_NOT_WRITTEN

@@ -4,7 +4,7 @@ be reported as a mismatch (the runner checks the message)."""
 
 import pyuvm
 
-from env.sbuf_test_base import SbufTestBase
+from env.sbuf.sbuf_test_base import SbufTestBase
 
 PLANTED_SAMPLE = 1000
 

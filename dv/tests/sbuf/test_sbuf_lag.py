@@ -6,7 +6,7 @@ model gives for the write indices the read can have seen."""
 import acg_model.params as mp
 import pyuvm
 
-from env.sbuf_test_base import SbufTestBase
+from env.sbuf.sbuf_test_base import SbufTestBase
 
 
 @pyuvm.test()

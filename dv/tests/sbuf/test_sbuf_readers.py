@@ -4,7 +4,7 @@ buffer three times (wraparound). Every group is checked against the samples writ
 
 import pyuvm
 
-from env.sbuf_test_base import SbufTestBase
+from env.sbuf.sbuf_test_base import SbufTestBase
 
 
 @pyuvm.test()

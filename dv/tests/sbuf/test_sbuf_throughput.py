@@ -5,7 +5,7 @@ cycles are printed."""
 
 import pyuvm
 
-from env.sbuf_test_base import SbufTestBase
+from env.sbuf.sbuf_test_base import SbufTestBase
 
 BURSTS = 4
 GROUPS = 256

@@ -9,13 +9,13 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 from pyuvm import ConfigDB, uvm_test
 
-from env.core_types import CoreTypes
-from env.lane_cfg import CMD_START, CORE_PERIOD_PS, SBUF_WORD_SAMPLES, buffer_window, config_of
-from env.lane_structs import check_widths
-from env.sched_cmd_item import SchedCmdItem
-from env.sched_cmd_seq import SchedCmdSeq
-from env.sched_edf_checker import SchedEdfChecker
-from env.sched_env import SchedEnv
+from env.common.core_types import CoreTypes
+from env.lane.lane_cfg import CMD_START, CORE_PERIOD_PS, SBUF_WORD_SAMPLES, buffer_window, config_of
+from env.lane.lane_structs import check_widths
+from env.sched.sched_cmd_item import SchedCmdItem
+from env.sched.sched_cmd_seq import SchedCmdSeq
+from env.sched.sched_edf_checker import SchedEdfChecker
+from env.sched.sched_env import SchedEnv
 
 # Decision latency of the scheduler stated by its unit page, plus the registered band inputs.
 EDF_WINDOW = 12

@@ -16,7 +16,7 @@ ChanCfgError with an event.
 
 import pyuvm
 
-from env.lane_cfg import CHAN_CFG_ERROR, CHAN_RUNNING, CODE_RATE_MAX
+from env.lane.lane_cfg import CHAN_CFG_ERROR, CHAN_RUNNING, CODE_RATE_MAX
 from sched_test_base import SchedTestBase, legal_cfg, legal_shadow
 
 

@@ -13,7 +13,7 @@ a refused command issues no RAM command. Commands are also sent under RAM back-p
 
 import pyuvm
 
-from env.lane_cfg import CHAN_CFG_ERROR, CHAN_IDLE, CHAN_OVERRUN, CHAN_RUNNING, CHAN_STARTING, \
+from env.lane.lane_cfg import CHAN_CFG_ERROR, CHAN_IDLE, CHAN_OVERRUN, CHAN_RUNNING, CHAN_STARTING, \
     CMD_READ, CMD_SHADOW, CMD_START, CMD_STOP, RAM_READ, RAM_SHADOW, RAM_START
 from sched_test_base import SchedTestBase, legal_cfg, legal_shadow
 

@@ -10,7 +10,7 @@ slots in flight. The channels keep up (no overrun) since the load stays near hal
 
 import pyuvm
 
-from env.lane_cfg import CHAN_RUNNING
+from env.lane.lane_cfg import CHAN_RUNNING
 from sched_test_base import SchedTestBase, legal_cfg
 
 

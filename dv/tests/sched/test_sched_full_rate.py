@@ -14,7 +14,7 @@ target's lane budget), measured and logged.
 
 import pyuvm
 
-from env.lane_cfg import CHAN_RUNNING
+from env.lane.lane_cfg import CHAN_RUNNING
 from sched_test_base import SchedTestBase, legal_cfg
 
 CORE_HZ = 409_200_000

@@ -22,7 +22,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-from env.lane_cfg import CHAN_IDLE, CMD_READ, CMD_STOP, SLOT_GROUPS_MAX
+from env.lane.lane_cfg import CHAN_IDLE, CMD_READ, CMD_STOP, SLOT_GROUPS_MAX
 from sched_test_base import SchedTestBase, legal_cfg
 
 PROMPT, SLOW, NONE, OPEN = range(4)

@@ -14,7 +14,7 @@ the new start index, and it then runs without overrun at a writer rate the lane 
 
 import pyuvm
 
-from env.lane_cfg import CHAN_OVERRUN, CHAN_RUNNING, SBUF_WORD_SAMPLES
+from env.lane.lane_cfg import CHAN_OVERRUN, CHAN_RUNNING, SBUF_WORD_SAMPLES
 from sched_test_base import SchedTestBase, legal_cfg
 
 

@@ -18,8 +18,8 @@ import acg_model
 from acg_model import acq as macq
 from acg_model import acq_records as mrec
 
-from env.top_acq_base import TopAcqTestBase
-from env.top_track_base import PRNS
+from env.top.top_acq_base import TopAcqTestBase
+from env.top.top_track_base import PRNS
 
 JOB_N0 = 256
 TAPS = 128

@@ -22,11 +22,11 @@ from acg_indep import gps_ca_code
 from acg_indep import search as float_search
 from acg_model import acq as macq
 
-from env import regmap as rm
+from env.regs import regmap as rm
 from env.acq import acq_regmap as arm
-from env.top_acq_base import (ABSENT_PRNS, ACQ_A, BIN_HZ, CHAN_STARTING, NCNC, NCOH, T_TAPS,
+from env.top.top_acq_base import (ABSENT_PRNS, ACQ_A, BIN_HZ, CHAN_STARTING, NCNC, NCOH, T_TAPS,
                               TopAcqTestBase)
-from env.top_track_base import PRNS
+from env.top.top_track_base import PRNS
 
 CHAN_RUNNING = 2
 

@@ -21,10 +21,10 @@ import acg_model
 import numpy as np
 import pyuvm
 
-from env import regmap as rm
-from env.top_acq_base import ABSENT_PRNS
-from env.top_slot_probe import TopSlotProbe
-from env.top_track_base import PRNS
+from env.regs import regmap as rm
+from env.top.top_acq_base import ABSENT_PRNS
+from env.top.top_slot_probe import TopSlotProbe
+from env.top.top_track_base import PRNS
 from test_top_acq_handover import TopAcqHandoverTest
 
 NOISE_CHANNELS = range(8, 128)

@@ -29,13 +29,13 @@ from acg_model import acq as macq
 from acg_model import acq_records as mrec
 from acg_model.acq_desc import encode_descriptor
 
-from env import regmap as rm
+from env.regs import regmap as rm
 from env.acq import acq_regmap as arm
-from env.error_window import ErrorWindow
-from env.map_ring_host import MapRingHost
-from env.regs_bus import OKAY, SLVERR
-from env.regs_test_base import RegsTestBase
-from env.top_acq_host import TopAcqHost
+from env.top.error_window import ErrorWindow
+from env.top.map_ring_host import MapRingHost
+from env.regs.regs_bus import OKAY, SLVERR
+from env.regs.regs_test_base import RegsTestBase
+from env.top.top_acq_host import TopAcqHost
 
 DESC_BASE = 0x0010_0000
 DESC_LOG2 = 3

@@ -39,12 +39,12 @@ from cocotb.triggers import Timer
 import acg_model
 from acg_model import acq as macq
 
-from env import regmap as rm
-from env.top_acq_base import CHAN_STARTING, TopAcqTestBase
-from env.top_cmd_probe import OP_HANDOVER, OP_START, TopCmdProbe
-from env.top_host import stg_cfg_words, stg_shadow_words, stg_start_words
-from env.top_track_base import PRNS
-from env.track import Track
+from env.regs import regmap as rm
+from env.top.top_acq_base import CHAN_STARTING, TopAcqTestBase
+from env.top.top_cmd_probe import OP_HANDOVER, OP_START, TopCmdProbe
+from env.top.top_host import stg_cfg_words, stg_shadow_words, stg_start_words
+from env.top.top_track_base import PRNS
+from env.top.track import Track
 
 RACE_WINDOW = 40
 RANDOM_PER_KIND = 3

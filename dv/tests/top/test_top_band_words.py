@@ -14,9 +14,9 @@ import cocotb
 import pyuvm
 
 import acg_model.params as mp
-from env import regmap as rm
-from env.top_test_base import TopTestBase, fe_model_args
-from env.rf_stimulus import composite_codes
+from env.regs import regmap as rm
+from env.top.top_test_base import TopTestBase, fe_model_args
+from env.rf.rf_stimulus import composite_codes
 
 
 @pyuvm.test()

@@ -21,10 +21,10 @@ import pyuvm
 from cocotb.regression import SimFailure
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from env.reset_edge import assert_top_resets
-from env.rf_player_ctrl import RfPlayerCtrl
-from env.tb_config import TbConfig
-from env.watchdog import CycleWatchdog
+from env.common.reset_edge import assert_top_resets
+from env.rf.rf_player_ctrl import RfPlayerCtrl
+from env.common.tb_config import TbConfig
+from env.common.watchdog import CycleWatchdog
 
 
 class CheckerFiresTest(pyuvm.uvm_test):

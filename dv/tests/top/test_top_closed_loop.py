@@ -10,7 +10,7 @@ four times the power in Q."""
 import cocotb
 import pyuvm
 
-from env.top_track_base import TopTrackTestBase
+from env.top.top_track_base import TopTrackTestBase
 
 
 @pyuvm.test()

@@ -21,13 +21,13 @@ documented bits.
 import pyuvm
 from cocotb.triggers import Timer
 
-from env import regmap as rm
-from env import regs_chan as rc
-from env import regs_spec as rs
-from env.regs_bus import OKAY, SLVERR
-from env.regs_test_base import RegsTestBase
-from env.rf_stimulus import composite_codes
-from env.top_test_base import fe_model_args
+from env.regs import regmap as rm
+from env.regs import regs_chan as rc
+from env.regs import regs_spec as rs
+from env.regs.regs_bus import OKAY, SLVERR
+from env.regs.regs_test_base import RegsTestBase
+from env.rf.rf_stimulus import composite_codes
+from env.top.top_test_base import fe_model_args
 
 UNSUPPORTED_DECIM = 7
 CHAN_CFG_ERROR = 4

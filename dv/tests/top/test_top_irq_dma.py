@@ -20,14 +20,14 @@ import pyuvm
 from cocotb.triggers import Timer
 
 from acg_model import loop as lm
-from env import dma_regmap as dr
-from env import regmap as rm
-from env import regs_chan as rc
-from env.error_window import ErrorWindow
-from env.regs_bus import OKAY
-from env.regs_test_base import RegsTestBase
-from env.rf_stimulus import composite_codes
-from env.top_test_base import fe_model_args
+from env.regs import dma_regmap as dr
+from env.regs import regmap as rm
+from env.regs import regs_chan as rc
+from env.top.error_window import ErrorWindow
+from env.regs.regs_bus import OKAY
+from env.regs.regs_test_base import RegsTestBase
+from env.rf.rf_stimulus import composite_codes
+from env.top.top_test_base import fe_model_args
 
 RING_BASE = 0x0010_0000
 RING_SIZE = 4

@@ -1,7 +1,7 @@
 """acg_top lock, C/N0 and bit synchronization end to end (lock unit page; interfaces page,
 "Lock, C/N0 and bit-sync unit"; registers page, IRQ_STATUS bit 24).
 
-Scenario (dv/env/top_track_base.py): four GPS L1 C/A satellites with 255-chip codes (epochs
+Scenario (dv/env/top/top_track_base.py): four GPS L1 C/A satellites with 255-chip codes (epochs
 of one code period, about 249 us) at 41, 42, 44 and 45 dB-Hz, each with random data bits of
 BIT_CODES = 4 code periods (a shortened bit, so that a round of the energy search is four
 epochs), complex Gaussian noise of deviation 2 quantized to 2 bits (the magnitude threshold at
@@ -55,8 +55,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 import acg_model
 from acg_indep import lock_float as lf
 from acg_model import lock as lkm
-from env import regmap as rm
-from env.top_track_base import TopTrackTestBase
+from env.regs import regmap as rm
+from env.top.top_track_base import TopTrackTestBase
 
 CN0_SIGMAS = 3.0       # tolerances in standard deviations of the estimates
 IMPL_LOSS_DB = 2.0     # losses below the quantized signal's C/N0 allowed for (code tracking,

@@ -2,7 +2,7 @@
 (requirements, "Targets at the main configuration": at most 1,500 core cycles per channel;
 interfaces page, "Lock, C/N0 and bit-sync unit" and "Tracking-loop engine").
 
-Scenario (dv/env/top_track_base.py) at the nominal core and bus clocks: eight GPS L1 C/A
+Scenario (dv/env/top/top_track_base.py) at the nominal core and bus clocks: eight GPS L1 C/A
 satellites with 255-chip codes, all with the same code phase and Doppler, noise, on port 0,
 played at 61.1 ns per sample (16.4 Msps, so that an epoch of 1,020 samples lasts about 25,500
 core cycles and the lanes are busy well below half of the cycles), the band at D = 1. Every
@@ -27,9 +27,9 @@ import acg_model
 import numpy as np
 import pyuvm
 
-from env.top_loop_probe import TopLoopProbe
-from env.top_track_base import PRNS, TopTrackTestBase
-from env.track import Track
+from env.top.top_loop_probe import TopLoopProbe
+from env.top.top_track_base import PRNS, TopTrackTestBase
+from env.top.track import Track
 
 TARGET_CYCLES = 1500
 SATS = 8

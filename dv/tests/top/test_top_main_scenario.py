@@ -11,7 +11,7 @@ every channel disabled)."""
 import pyuvm
 
 import acg_model
-from env.top_track_base import TopTrackTestBase
+from env.top.top_track_base import TopTrackTestBase
 
 
 @pyuvm.test()

@@ -8,7 +8,7 @@ model, loop-engine record fields, record packing), in epoch order per channel.""
 import cocotb
 import pyuvm
 
-from env.top_track_base import TopTrackTestBase
+from env.top.top_track_base import TopTrackTestBase
 
 
 @pyuvm.test()

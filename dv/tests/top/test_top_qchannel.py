@@ -18,10 +18,10 @@
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from env import regmap as rm
-from env import regs_chan as rc
-from env.regs_bus import OKAY
-from env.regs_test_base import RegsTestBase
+from env.regs import regmap as rm
+from env.regs import regs_chan as rc
+from env.regs.regs_bus import OKAY
+from env.regs.regs_test_base import RegsTestBase
 
 # "answers every change of QREQn about 3 core cycles later": two synchronizer stages and the
 # state register; the request is driven between core clock edges.

@@ -18,11 +18,11 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from acg_model import loop as lm
-from env import dma_regmap as dr
-from env import regmap as rm
-from env import regs_chan as rc
-from env.regs_bus import OKAY, SLVERR
-from env.regs_test_base import RegsTestBase
+from env.regs import dma_regmap as dr
+from env.regs import regmap as rm
+from env.regs import regs_chan as rc
+from env.regs.regs_bus import OKAY, SLVERR
+from env.regs.regs_test_base import RegsTestBase
 
 RING_BASE = 0x0020_0000
 SETTLE_CYCLES = 16

@@ -5,8 +5,8 @@ which may change a register."""
 
 import pyuvm
 
-from env import regmap as rm
-from env.top_test_base import TopTestBase
+from env.regs import regmap as rm
+from env.top.top_test_base import TopTestBase
 
 
 @pyuvm.test()

@@ -17,9 +17,9 @@ from cocotb.utils import get_sim_time
 
 import acg_model
 import acg_model.params as mp
-from env import regmap as rm
-from env.regs_bus import OKAY, SLVERR
-from env.regs_test_base import RegsTestBase
+from env.regs import regmap as rm
+from env.regs.regs_bus import OKAY, SLVERR
+from env.regs.regs_test_base import RegsTestBase
 
 LEGAL_NONZERO = (0b001, 0b010, 0b110, 0b111)
 ILLEGAL_CODES = (0b011, 0b100, 0b101)

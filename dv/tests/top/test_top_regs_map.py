@@ -17,10 +17,10 @@
 import pyuvm
 
 from acg_model import loop as lm
-from env import regmap as rm
-from env import regs_spec as rs
-from env.regs_bus import OKAY, SLVERR
-from env.regs_test_base import RegsTestBase
+from env.regs import regmap as rm
+from env.regs import regs_spec as rs
+from env.regs.regs_bus import OKAY, SLVERR
+from env.regs.regs_test_base import RegsTestBase
 
 # One RW register per region, for the strobe and alignment refusals.
 RW_PROBES = {

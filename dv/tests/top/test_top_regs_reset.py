@@ -29,12 +29,12 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, SimTimeoutError, with_timeout
 from cocotb.utils import get_sim_time
 
-from env import dma_regmap as dr
-from env import regmap as rm
-from env import regs_spec as rs
-from env.regs_bus import OKAY, SLVERR
-from env.regs_test_base import RegsTestBase
-from env.reset_edge import assert_resets
+from env.regs import dma_regmap as dr
+from env.regs import regmap as rm
+from env.regs import regs_spec as rs
+from env.regs.regs_bus import OKAY, SLVERR
+from env.regs.regs_test_base import RegsTestBase
+from env.common.reset_edge import assert_resets
 from uncertain import Uncertain
 
 TRAFFIC_REGS = 10

@@ -16,10 +16,10 @@ import random
 import cocotb
 import pyuvm
 
-from env import regs_spec as rs
-from env.regs_bus import OKAY, SLVERR
-from env.regs_test_base import RegsTestBase
-from env.sys_mem import pause_pattern
+from env.regs import regs_spec as rs
+from env.regs.regs_bus import OKAY, SLVERR
+from env.regs.regs_test_base import RegsTestBase
+from env.top.sys_mem import pause_pattern
 
 THREADS = 3
 GAP_MAX = 20

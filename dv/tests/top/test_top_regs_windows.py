@@ -20,11 +20,11 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from acg_model import loop as lm
-from env import dma_regmap as dr
-from env import regmap as rm
-from env import regs_spec as rs
-from env.regs_bus import OKAY
-from env.regs_test_base import RegsTestBase
+from env.regs import dma_regmap as dr
+from env.regs import regmap as rm
+from env.regs import regs_spec as rs
+from env.regs.regs_bus import OKAY
+from env.regs.regs_test_base import RegsTestBase
 
 TOP = 1 << dr.ADDR_BITS
 

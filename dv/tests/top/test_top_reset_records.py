@@ -6,8 +6,8 @@ its first epoch, with no record of the first run in the ring."""
 import pyuvm
 from cocotb.triggers import Timer
 
-from env.reset_edge import assert_resets
-from env.top_track_base import TopTrackTestBase
+from env.common.reset_edge import assert_resets
+from env.top.top_track_base import TopTrackTestBase
 
 
 @pyuvm.test()

@@ -6,10 +6,10 @@ first word carries sos, WR_IDX restarts)."""
 import pyuvm
 from cocotb.triggers import Timer
 
-from env import regmap as rm
-from env.reset_edge import assert_resets
-from env.top_test_base import TopTestBase, fe_model_args
-from env.rf_stimulus import composite_codes
+from env.regs import regmap as rm
+from env.common.reset_edge import assert_resets
+from env.top.top_test_base import TopTestBase, fe_model_args
+from env.rf.rf_stimulus import composite_codes
 
 
 @pyuvm.test()

@@ -4,7 +4,7 @@ value against them (or against the register shadow when none is pending)."""
 
 from __future__ import annotations
 
-from env.reg_shadow import RegShadow
+from env.regs.reg_shadow import RegShadow
 
 
 class Uncertain:

@@ -1,0 +1,114 @@
+"""Read-only probe of the channel commands at the top level: for every lane, each command the
+command arbiter (u_dut.gen_lane[l].u_cmd_arb) hands to the scheduler (host or handover START,
+STOP, ...) and the scheduler's answer to it, and every change of the acquisition unit's
+handover-pool bits at the schedulers (u_dut.ho_pool). Values are sampled at the falling
+core-clock edge, so that an event is stamped with the cycle it took place in. It drives
+nothing; tests use it to learn which of two racing commands the scheduler took first.
+
+events: CmdEvent(cycle, lane, op, chan, answer, answer_cycle) in transfer order per lane;
+pool: (cycle, pool bits with bit l * NLoc + k = channel k NL + l)."""
+
+from __future__ import annotations
+
+import dataclasses
+
+import cocotb
+import pyuvm
+from cocotb.triggers import FallingEdge, First, RisingEdge, ValueChange
+from cocotb.utils import get_sim_time
+
+from env.common.core_types import CoreTypes
+
+OP_START = 1
+OP_STOP = 2
+OP_HANDOVER = 5
+
+
+@dataclasses.dataclass
+class CmdEvent:
+    cycle: int
+    lane: int
+    op: int
+    chan: int
+    answer: str | None = None      # "done" or "refused"
+    answer_cycle: int | None = None
+
+
+class TopCmdProbe(pyuvm.uvm_component):
+    """ConfigDB: "dut", "tb_cfg"."""
+
+    def build_phase(self):
+        cdb = pyuvm.ConfigDB()
+        self.dut = cdb.get(self, "", "dut")
+        self.tb_cfg = cdb.get(self, "", "tb_cfg")
+        cfg = self.tb_cfg.cfg
+        self.nl = cfg["num_lanes"]
+        self.nloc = cfg["num_channels"] // self.nl
+        self.cmd_type = CoreTypes(cfg).host_cmd
+        self.events: list[CmdEvent] = []
+        self.pool: list[tuple[int, int]] = []
+
+    def cycle(self) -> int:
+        return int(get_sim_time("ps")) // self.tb_cfg.core_ps
+
+    async def run_phase(self):
+        for lane in range(self.nl):
+            cocotb.start_soon(self._lane(lane))
+        cocotb.start_soon(self._pool())
+
+    async def _lane(self, lane: int) -> None:
+        arb = self.dut.u_dut.gen_lane[lane].u_cmd_arb
+        clk = self.dut.clk_core_o
+        open_events: list[CmdEvent] = []
+        cocotb.start_soon(self._answers(lane, arb, open_events))
+        while True:
+            await RisingEdge(arb.cmd_valid_o)
+            while True:
+                await FallingEdge(clk)
+                if int(arb.cmd_valid_o.value) and int(arb.cmd_ready_i.value):
+                    cmd = self.cmd_type.unpack(int(arb.cmd_o.value))
+                    # host_cmd_t carries the global channel index.
+                    event = CmdEvent(self.cycle(), lane, int(cmd["op"]), int(cmd["chan"]))
+                    self.events.append(event)
+                    open_events.append(event)
+                    break
+                if not int(arb.cmd_valid_o.value):
+                    break
+
+    async def _answers(self, lane: int, arb, open_events: list) -> None:
+        clk = self.dut.clk_core_o
+        while True:
+            # One command is in flight per lane, so answers never come in adjacent cycles.
+            await First(RisingEdge(arb.cmd_done_i), RisingEdge(arb.cmd_refused_i))
+            await FallingEdge(clk)
+            done = int(arb.cmd_done_i.value)
+            refused = int(arb.cmd_refused_i.value)
+            if (done or refused) and open_events:
+                event = open_events.pop(0)
+                event.answer = "done" if done else "refused"
+                event.answer_cycle = self.cycle()
+
+    async def _pool(self) -> None:
+        pool = self.dut.u_dut.ho_pool
+        self.pool.append((self.cycle(), int(pool.value)))
+        while True:
+            await ValueChange(pool)
+            await FallingEdge(self.dut.clk_core_o)
+            self.pool.append((self.cycle(), int(pool.value)))
+
+    # ---- Queries ---------------------------------------------------------------------------
+    def pool_bit(self, chan: int) -> int:
+        """Bit of channel chan in the pool vector."""
+        return (chan % self.nl) * self.nloc + chan // self.nl
+
+    def pool_fall(self, chan: int, after: int = 0) -> int | None:
+        """First cycle at or after `after` in which the channel's pool bit reads 0."""
+        bit = self.pool_bit(chan)
+        for cycle, value in self.pool:
+            if cycle >= after and not (value >> bit) & 1:
+                return cycle
+        return None
+
+    def commands(self, chan: int, after: int = 0, op: int | None = None) -> list[CmdEvent]:
+        return [e for e in self.events if e.chan == chan and e.cycle >= after and
+                (op is None or e.op == op)]

@@ -1,0 +1,64 @@
+"""Environment of the acg_top tests: the register agent, system memory, interrupt monitor,
+Q-Channel agent, one RF-port agent per port, one band write monitor and scoreboard per band,
+and the cycle watchdog. The system memory is SysMem (cocotbext-axi's AxiRam), or with
++axi_mem=<profile> other than "plain" the memory agent with the adversarial subordinate
+(dv/agents/axi_mem/), whose monitor's port `ap` the tests may connect."""
+
+import pyuvm
+
+from env.top.irq_monitor import IrqMonitor
+from env.top.qchannel_agent import QChannelAgent
+from env.regs.reg_agent import RegAgent
+from env.rf.rf_port_agent import RfPortAgent
+from env.rf.rf_port_config import RfPortConfig
+from env.sbuf.sbuf_scoreboard import SbufScoreboard
+from env.sbuf.sbuf_wr_monitor import SbufWrMonitor
+from agents.axi_mem.axi_mem_agent import AxiMemAgent, cfg_from_plusargs
+from env.top.sys_mem import SysMem
+from env.common.watchdog import CycleWatchdog
+
+MEM_BYTES = 1 << 24
+
+
+class TopEnv(pyuvm.uvm_env):
+    """ConfigDB (set by the test for "*"): "dut", "tb_cfg" (TbConfig), "rf_ctrl",
+    "watchdog_cycles"; the RF code width per port defaults to the port width."""
+
+    def build_phase(self):
+        cdb = pyuvm.ConfigDB()
+        self.dut = cdb.get(self, "", "dut")
+        self.tb_cfg = cdb.get(self, "", "tb_cfg")
+        cfg = self.tb_cfg.cfg
+        cdb.set(self, "*", "bus_period_ps", self.tb_cfg.bus_ps)
+        cdb.set(self, "*", "watchdog_period_ps", self.tb_cfg.core_ps)
+        cdb.set(self, "*", "mem_size", MEM_BYTES)
+        self.watchdog = CycleWatchdog("watchdog", self)
+        self.regs = RegAgent("regs", self)
+        mem_cfg = cfg_from_plusargs()
+        if mem_cfg.adversarial:
+            cdb.set(self, "mem*", "axi_mem_cfg", mem_cfg)
+            self.mem = AxiMemAgent("mem", self)
+        else:
+            self.mem = SysMem("mem", self)
+        self.irq = IrqMonitor("irq", self)
+        self.qchan = QChannelAgent("qchan", self)
+        self.rf = []
+        for p in range(cfg["num_ports"]):
+            name = f"rf{p}"
+            bits = cfg["port_sample_bits"]
+            cdb.set(self, name, "rf_cfg", RfPortConfig(port=p, port_bits=bits, code_bits=bits))
+            self.rf.append(RfPortAgent(name, self))
+        self.wr_mon = []
+        self.sb = []
+        for b in range(cfg["num_bands"]):
+            sbuf = self.dut.u_dut.gen_band[b].u_sbuf
+            cdb.set(self, f"wr_mon{b}", "band", b)
+            cdb.set(self, f"wr_mon{b}", "wr_handles",
+                    (sbuf.clk_i, sbuf.wr_valid_i, sbuf.wr_sos_i, sbuf.wr_word_i))
+            cdb.set(self, f"wr_mon{b}", "wr_reset", self.dut.rst_core_ni)
+            self.wr_mon.append(SbufWrMonitor(f"wr_mon{b}", self))
+            self.sb.append(SbufScoreboard(f"sb{b}", self))
+
+    def connect_phase(self):
+        for mon, sb in zip(self.wr_mon, self.sb):
+            mon.ap.connect(sb.analysis_export)
