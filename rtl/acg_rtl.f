@@ -61,8 +61,10 @@ rtl/codegen/acg_codegen.sv
 // Correlator lane and channel state RAM
 rtl/lane/acg_lane_pkg.sv
 rtl/chanram/acg_chanram.sv
+rtl/lane/acg_lane_carrier.sv
 rtl/lane/acg_lane_slot.sv
 rtl/lane/acg_lane_mac.sv
+rtl/lane/acg_lane_mix.sv
 rtl/lane/acg_lane_wb.sv
 rtl/lane/acg_lane.sv
 

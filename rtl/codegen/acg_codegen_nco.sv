@@ -94,11 +94,11 @@ module acg_codegen_nco #(
   logic                                                       cut_pending_q;
 
   // Selected inputs of this step.
-  acg_codegen_pkg::code_nco_t                                 st;
+  acg_codegen_pkg::code_nco_t                                 cur_state;
   // Waiver: the secondary-code chips of the selected slot are not read here; stage C1 reads
   // them from slot_q, which holds the same slot in that cycle.
   // verilator lint_off UNUSEDSIGNAL
-  acg_codegen_pkg::code_slot_t                                sl;
+  acg_codegen_pkg::code_slot_t                                cur_set;
   // verilator lint_on UNUSEDSIGNAL
   phase_t                      [        L-1:0]                mult;
   lfsr_t                       [   AdvMax-1:0]                init_a;
@@ -108,8 +108,8 @@ module acg_codegen_nco #(
   // Period position: up to Ends period starts within a group (codes shorter than CodeLenMin).
   chip_t                                                      rem;
   chip_t                                                      rem_a;
-  end_t                        [     Ends-1:0]                pstart;
-  end_t                                                       ja;
+  end_t                        [     Ends-1:0]                period_start;
+  end_t                                                       reload_a_at;
   logic                        [     Ends-1:0]                last_at;
   sec_idx_t                    [       Ends:0]                sec_seq;
 
@@ -132,10 +132,10 @@ module acg_codegen_nco #(
   lfsr_t                       [     AdvMax:0]                jump_a;
   lfsr_t                       [     AdvMax:0]                jump_b;
   logic                        [     Span-1:0]                lchip;
-  logic                        [     AdvMax:1]                a_org;
-  logic                        [     AdvMax:1]                b_org;
+  logic                        [     AdvMax:1]                a_restart_at;
+  logic                        [     AdvMax:1]                b_restart_at;
   logic                        [     Span-1:0]                use_head;
-  logic                        [     Span-1:0]                mhead;
+  logic                        [     Span-1:0]                head_chip_sel;
   acg_codegen_pkg::code_nco_t                                 nxt;
 
   // Stage F registers.
@@ -147,51 +147,51 @@ module acg_codegen_nco #(
   // Inputs of this step: the prepared slot on its first group, else the running slot.
   // ---------------------------------------------------------------------------------------------
   always_comb begin : select_inputs
-    st     = step_first_i ? nx_state_i : live_q;
-    sl     = step_first_i ? nx_slot_i : slot_q;
-    mult   = step_first_i ? nx_mult_i : mult_q;
-    init_a = step_first_i ? nx_init_a_i : init_a_q;
-    init_b = step_first_i ? nx_init_b_i : init_b_q;
-    head   = step_first_i ? nx_head_i : head_q;
+    cur_state = step_first_i ? nx_state_i : live_q;
+    cur_set   = step_first_i ? nx_slot_i : slot_q;
+    mult      = step_first_i ? nx_mult_i : mult_q;
+    init_a    = step_first_i ? nx_init_a_i : init_a_q;
+    init_b    = step_first_i ? nx_init_b_i : init_b_q;
+    head      = step_first_i ? nx_head_i : head_q;
   end
 
   // ---------------------------------------------------------------------------------------------
   // Period position: chip offsets of the chip 0 of the periods that start within the group
-  // (pstart[0] the next one; later ones only for a code shorter than CodeLenMin, every
-  // short_len offsets) and of the next register-A reload (ja), EndNone when beyond the group;
-  // last_at[m]: the m-th period end completes the epoch. All from the registered state, in
+  // (period_start[0] the next one; later ones only for a code shorter than CodeLenMin, every
+  // short_len offsets) and of the next register-A reload (reload_a_at), EndNone when beyond the
+  // group; last_at[m]: the m-th period end completes the epoch. All from the registered state, in
   // parallel with the phase adds (a 14-bit subtract, then 3-bit adds of the prepared
   // multiples m * short_len, all in parallel).
   // ---------------------------------------------------------------------------------------------
   always_comb begin : period_position
     end_sum_t next_start;
-    rem       = sl.last_chip - st.chip;
-    rem_a     = sl.a_short - st.lfsr_a_count - chip_t'(1);
-    pstart[0] = (rem < chip_t'(AdvMax)) ? end_t'(rem) + end_t'(1) : EndNone;
+    rem             = cur_set.last_chip - cur_state.chip;
+    rem_a           = cur_set.a_short - cur_state.lfsr_a_count - chip_t'(1);
+    period_start[0] = (rem < chip_t'(AdvMax)) ? end_t'(rem) + end_t'(1) : EndNone;
     for (int unsigned m = 1; m < Ends; m++) begin
-      next_start = end_sum_t'(pstart[0]) + end_sum_t'(sl.short_mult[m]);
-      pstart[m]  = EndNone;
-      if ((sl.short_len != '0) && (next_start <= end_sum_t'(AdvMax))) begin
-        pstart[m] = end_t'(next_start);
+      next_start = end_sum_t'(period_start[0]) + end_sum_t'(cur_set.short_mult[m]);
+      period_start[m] = EndNone;
+      if ((cur_set.short_len != '0) && (next_start <= end_sum_t'(AdvMax))) begin
+        period_start[m] = end_t'(next_start);
       end
     end
-    ja = EndNone;
-    if ((sl.a_short != '0) && (rem_a < chip_t'(AdvMax))) begin
-      ja = end_t'(rem_a) + end_t'(1);
+    reload_a_at = EndNone;
+    if ((cur_set.a_short != '0) && (rem_a < chip_t'(AdvMax))) begin
+      reload_a_at = end_t'(rem_a) + end_t'(1);
     end
     for (int unsigned m = 0; m < Ends; m++) begin
-      last_at[m] = (period_sum_t'(st.period_idx) + period_sum_t'(m))
-                == period_sum_t'(sl.last_period);
+      last_at[m] = (period_sum_t'(cur_state.period_idx) + period_sum_t'(m))
+                == period_sum_t'(cur_set.last_period);
     end
   end
 
   // Secondary-code chip after m period ends (m = 0: the current one). The code bit itself is
   // looked up in stage C1, off this chain of increments.
   always_comb begin : secondary_code
-    sec_seq[0] = st.sec_idx;
+    sec_seq[0] = cur_state.sec_idx;
     for (int unsigned m = 1; m <= Ends; m++) begin
       sec_seq[m] = '0;
-      if (sl.sec_on && (sec_seq[m-1] != sl.sec_last)) begin
+      if (cur_set.sec_on && (sec_seq[m-1] != cur_set.sec_last)) begin
         sec_seq[m] = sec_seq[m-1] + 1'b1;
       end
     end
@@ -199,26 +199,26 @@ module acg_codegen_nco #(
 
   // ---------------------------------------------------------------------------------------------
   // Sample phases: one add per sample from the prepared multiples; the integer part is the chip
-  // offset from the group's first chip. Critical path: this add, the compare with pstart, the cut
-  // decision and the next-state multiplexers.
+  // offset from the group's first chip. Critical path: this add, the compare with period_start,
+  // the cut decision and the next-state multiplexers.
   // ---------------------------------------------------------------------------------------------
   always_comb begin : sample_phases
-    phase[0] = phase_t'(st.frac);
+    phase[0] = phase_t'(cur_state.frac);
     for (int unsigned k = 1; k <= L; k++) begin
-      phase[k] = phase_t'(st.frac) + mult[k-1];
+      phase[k] = phase_t'(cur_state.frac) + mult[k-1];
     end
     for (int unsigned k = 0; k <= L; k++) begin
       off[k] = phase[k][PhaseWidth-1:FracWidth];
     end
     for (int unsigned k = 0; k < L; k++) begin
       for (int unsigned m = 0; m < Ends; m++) begin
-        after_m[k][m] = (end_t'(off[k]) >= pstart[m]);
+        after_m[k][m] = (end_t'(off[k]) >= period_start[m]);
       end
-      boc[k] = sl.boc_en && phase[k][FracWidth-1];
+      boc[k] = cur_set.boc_en && phase[k][FracWidth-1];
     end
     adv = off[L];
     for (int unsigned m = 0; m < Ends; m++) begin
-      pend_m[m] = (end_t'(adv) >= pstart[m]);
+      pend_m[m] = (end_t'(adv) >= period_start[m]);
     end
     pend = pend_m[0];
   end
@@ -262,46 +262,48 @@ module acg_codegen_nco #(
   always_comb begin : lfsr_jump
     lfsr_t a;
     lfsr_t b;
-    a = st.lfsr_a;
-    b = st.lfsr_b;
+    a = cur_state.lfsr_a;
+    b = cur_state.lfsr_b;
     for (int unsigned m = 0; m <= AdvMax; m++) begin
       jump_a[m] = a;
       jump_b[m] = b;
-      a         = acg_codegen_pkg::lfsr_step(a, sl.lfsr_a.taps, sl.lfsr_a.mask);
-      b         = acg_codegen_pkg::lfsr_step(b, sl.lfsr_b.taps, sl.lfsr_b.mask);
+      a         = acg_codegen_pkg::lfsr_step(a, cur_set.lfsr_a.taps, cur_set.lfsr_a.mask);
+      b         = acg_codegen_pkg::lfsr_step(b, cur_set.lfsr_b.taps, cur_set.lfsr_b.mask);
     end
   end
 
   // Restart points at the chip offsets 1..AdvMax of the group: both registers restart at a
-  // period start (b_org); register A also restarts every a_short chips counted from the period
-  // start (a_org): in the current period from its next reload ja on, in a later period from
-  // its start. Only a reload interval below CodeLenMin (a_short_small) can fall more than once
-  // within a group. All from registered values, in parallel with the phase adds.
+  // period start (b_restart_at); register A also restarts every a_short chips counted from the
+  // period start (a_restart_at): in the current period from its next reload reload_a_at on, in a
+  // later period from its start. Only a reload interval below CodeLenMin (a_short_small) can fall
+  // more than once within a group. All from registered values, in parallel with the phase adds.
   always_comb begin : restart_points
     logic [EndWidth:0] offset_gap;
     logic              in_period;
     logic              multiple;
-    a_org = '0;
-    b_org = '0;
+    a_restart_at = '0;
+    b_restart_at = '0;
     for (int unsigned o = 1; o <= AdvMax; o++) begin
       for (int unsigned e = 0; e < Ends; e++) begin
-        b_org[o] = b_org[o] || (32'(pstart[e]) == o);
+        b_restart_at[o] = b_restart_at[o] || (32'(period_start[e]) == o);
       end
       // Reloads of the current period (before its end).
-      offset_gap = (EndWidth + 1)'(o) - (EndWidth + 1)'(ja);
-      multiple   = (32'(ja) == o);
+      offset_gap = (EndWidth + 1)'(o) - (EndWidth + 1)'(reload_a_at);
+      multiple   = (32'(reload_a_at) == o);
       for (int unsigned m = 1; m < AdvMax; m++) begin
-        multiple = multiple || ((sl.a_short_small != '0) && (32'(ja) < o)
-                              && (32'(offset_gap) == 32'(sl.a_mult[m])));
+        multiple = multiple || ((cur_set.a_short_small != '0) && (32'(reload_a_at) < o)
+                              && (32'(offset_gap) == 32'(cur_set.a_mult[m])));
       end
-      a_org[o] = b_org[o] || ((32'(pstart[0]) > o) && multiple);
+      a_restart_at[o] = b_restart_at[o] || ((32'(period_start[0]) > o) && multiple);
       // Reloads of the periods that start within the group.
       for (int unsigned e = 0; e < Ends; e++) begin
-        in_period  = (32'(pstart[e]) < o) && ((e + 1 == Ends) || (32'(pstart[(e+1)%Ends]) > o));
-        offset_gap = (EndWidth + 1)'(o) - (EndWidth + 1)'(pstart[e]);
+        in_period  = (32'(period_start[e]) < o)
+                  && ((e + 1 == Ends) || (32'(period_start[(e+1)%Ends]) > o));
+        offset_gap = (EndWidth + 1)'(o) - (EndWidth + 1)'(period_start[e]);
         for (int unsigned m = 1; m < AdvMax; m++) begin
-          if (in_period && (sl.a_short_small != '0) && (32'(offset_gap) == 32'(sl.a_mult[m]))) begin
-            a_org[o] = 1'b1;
+          if (in_period && (cur_set.a_short_small != '0)
+              && (32'(offset_gap) == 32'(cur_set.a_mult[m]))) begin
+            a_restart_at[o] = 1'b1;
           end
         end
       end
@@ -315,18 +317,18 @@ module acg_codegen_nco #(
     logic a_bit;
     logic b_bit;
     for (int unsigned j = 0; j < Span; j++) begin
-      a_bit       = acg_codegen_pkg::lfsr_out(jump_a[j], sl.lfsr_a.outsel);
-      b_bit       = acg_codegen_pkg::lfsr_out(jump_b[j], sl.lfsr_b.outsel);
-      use_head[j] = 1'b0;
-      mhead[j]    = 1'b0;
+      a_bit            = acg_codegen_pkg::lfsr_out(jump_a[j], cur_set.lfsr_a.outsel);
+      b_bit            = acg_codegen_pkg::lfsr_out(jump_b[j], cur_set.lfsr_b.outsel);
+      use_head[j]      = 1'b0;
+      head_chip_sel[j] = 1'b0;
       for (int unsigned o = 1; o <= j; o++) begin
-        if (a_org[o]) begin
-          a_bit = acg_codegen_pkg::lfsr_out(init_a[j-o], sl.lfsr_a.outsel);
+        if (a_restart_at[o]) begin
+          a_bit = acg_codegen_pkg::lfsr_out(init_a[j-o], cur_set.lfsr_a.outsel);
         end
-        if (b_org[o]) begin
-          b_bit       = acg_codegen_pkg::lfsr_out(init_b[j-o], sl.lfsr_b.outsel);
-          use_head[j] = 1'b1;
-          mhead[j]    = head[j-o];
+        if (b_restart_at[o]) begin
+          b_bit            = acg_codegen_pkg::lfsr_out(init_b[j-o], cur_set.lfsr_b.outsel);
+          use_head[j]      = 1'b1;
+          head_chip_sel[j] = head[j-o];
         end
       end
       lchip[j] = a_bit ^ b_bit;
@@ -340,14 +342,14 @@ module acg_codegen_nco #(
     end_t                                      last_start;
     logic     [acg_pkg::EpochPeriodsWidth-1:0] ends;
     sec_idx_t                                  sec_after;
-    nxt        = st;
+    nxt        = cur_state;
     // The latest period start at or before the next group's first sample.
-    last_start = pstart[0];
+    last_start = period_start[0];
     ends       = 8'd1;
     sec_after  = sec_seq[1];
     for (int unsigned m = 1; m < Ends; m++) begin
       if (pend_m[m]) begin
-        last_start = pstart[m];
+        last_start = period_start[m];
         ends       = 8'(m + 1);
         sec_after  = sec_seq[m+1];
       end
@@ -369,18 +371,18 @@ module acg_codegen_nco #(
       // The registers at the next group's first chip (offset adv): from the latest restart
       // point at or before it, else the jump of adv steps.
       nxt.frac         = phase[L][FracWidth-1:0];
-      nxt.chip         = st.chip + chip_t'(adv);
+      nxt.chip         = cur_state.chip + chip_t'(adv);
       nxt.lfsr_a       = jump_a[adv];
       nxt.lfsr_b       = jump_b[adv];
-      nxt.lfsr_a_count = st.lfsr_a_count + chip_t'(adv);
+      nxt.lfsr_a_count = cur_state.lfsr_a_count + chip_t'(adv);
       for (int unsigned o = 1; o <= AdvMax; o++) begin
         for (int unsigned m = 0; o + m <= AdvMax; m++) begin
           if (32'(adv) == o + m) begin
-            if (a_org[o]) begin
+            if (a_restart_at[o]) begin
               nxt.lfsr_a       = init_a[m];
               nxt.lfsr_a_count = chip_t'(m);
             end
-            if (b_org[o]) begin
+            if (b_restart_at[o]) begin
               nxt.lfsr_b = init_b[m];
             end
           end
@@ -389,7 +391,7 @@ module acg_codegen_nco #(
       if (pend) begin
         nxt.chip       = chip_t'(adv) - chip_t'(last_start);
         nxt.sec_idx    = sec_after;
-        nxt.period_idx = st.period_idx + ends;
+        nxt.period_idx = cur_state.period_idx + ends;
       end
     end
   end
@@ -399,7 +401,7 @@ module acg_codegen_nco #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin : live_update
     live_load     = step_valid_i;
-    live_d        = step_null_i ? st : nxt;
+    live_d        = step_null_i ? cur_state : nxt;
     cut_pending_d = cut_pending_q;
     if (step_valid_i) begin
       cut_pending_d = cut;
@@ -420,9 +422,9 @@ module acg_codegen_nco #(
   // Memory-code read: the word pair of the group's first chip, in the step cycle.
   // ---------------------------------------------------------------------------------------------
   always_comb begin : mcode_read
-    mc_rd_req_o  = step_valid_i && !step_null_i && (sl.code_src == acg_pkg::CodeSrcMemory);
-    mc_rd_slot_o = sl.mcode_slot;
-    mc_rd_word_o = st.chip[5+:acg_codegen_pkg::McodeWordIdxWidth];
+    mc_rd_req_o  = step_valid_i && !step_null_i && (cur_set.code_src == acg_pkg::CodeSrcMemory);
+    mc_rd_slot_o = cur_set.mcode_slot;
+    mc_rd_word_o = cur_state.chip[5+:acg_codegen_pkg::McodeWordIdxWidth];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -456,9 +458,9 @@ module acg_codegen_nco #(
   assign slot_sec_code_o = slot_q.sec_code;
   `ACG_FFLNR(f_lchip_o, lchip, step_valid_i, clk_i)
   `ACG_FFLNR(f_use_head_o, use_head, step_valid_i, clk_i)
-  `ACG_FFLNR(f_head_o, mhead, step_valid_i, clk_i)
-  `ACG_FFLNR(f_src_o, sl.code_src, step_valid_i, clk_i)
-  `ACG_FFLNR(f_chip_lo_o, st.chip[5:0], step_valid_i, clk_i)
+  `ACG_FFLNR(f_head_o, head_chip_sel, step_valid_i, clk_i)
+  `ACG_FFLNR(f_src_o, cur_set.code_src, step_valid_i, clk_i)
+  `ACG_FFLNR(f_chip_lo_o, cur_state.chip[5:0], step_valid_i, clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
@@ -484,8 +486,8 @@ module acg_codegen_nco #(
   `ACG_COVER(cover_two_period_ends, step_valid_i && !step_null_i && pend_m[1], clk_i, rst_ni)
   // The boundary select relies on after[] being a thermometer code.
   `ACG_ASSERT(cut_select_onehot, step_valid_i |-> $onehot(cut_onehot), clk_i, rst_ni)
-  `ACG_ASSERT(chip_in_period, step_valid_i && !step_null_i |-> st.chip <= sl.last_chip, clk_i,
-              rst_ni)
+  `ACG_ASSERT(chip_in_period, step_valid_i && !step_null_i |-> cur_state.chip <= cur_set.last_chip,
+              clk_i, rst_ni)
 `endif
 
 endmodule

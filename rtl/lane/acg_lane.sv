@@ -1,13 +1,15 @@
 // Correlator lane: the rearranged correlator for the channels c with c mod num_lanes equal to
-// the lane's index (doc/units/lane.rst). Slot control and stage F (acg_lane_slot), code
-// generator (acg_codegen: F, C1, C2), wipe-off, pre-integration, mixing and accumulation
-// (acg_lane_mac: W, P, M, A), write-back (acg_lane_wb) and the channel state RAM
-// (acg_chanram).
+// the lane's index (doc/units/lane.rst). Slot control and stage F (acg_lane_slot, with the
+// carrier NCO acg_lane_carrier), code generator (acg_codegen: F, C1, C2), wipe-off and
+// pre-integration over windows of preint_samples samples (acg_lane_mac: W, P), the mixer bank
+// shared by the fingers and the accumulators (acg_lane_mix: M, A), write-back (acg_lane_wb) and
+// the channel state RAM (acg_chanram).
 //
-// One lane group of lane_samples samples per cycle; a slot of another channel follows the
-// previous slot's last group in the next cycle when its context has been prefetched and its
-// first samples are buffered. Latency from a group entering stage F to the write-back of its
-// slot: 7 cycles; slot_done and the epoch output follow one cycle later.
+// One lane group of lane_samples samples per cycle, in window frames of W = preint_samples /
+// lane_samples cycles; a slot of another channel follows the previous slot's last frame in the
+// next cycle when its context has been prefetched and its first samples are buffered. Latency
+// from the end of a slot's last frame in stage F to its write-back: 6 + W cycles; slot_done
+// and the epoch output follow one cycle later.
 // Handshakes: slot grants, read requests and responses, channel-RAM commands, loop updates,
 // memory-code writes and epoch outputs are valid/ready; slot_done_valid_o, ram_rdback_valid_o
 // and loop_upd_stored_o (a loop update of the channel's current run stored) are pulses.
@@ -73,12 +75,12 @@ module acg_lane #(
   localparam int unsigned NCL = Cfg.num_channels / Cfg.num_lanes;
   localparam int unsigned LocalWidth = $clog2(NCL);
   localparam int unsigned FW = acg_codegen_pkg::FingerWidth;
-  localparam int unsigned SubGroups = L / acg_pkg::PreIntSamples;
+  localparam int unsigned PreWidth = Cfg.sbuf_comp_bits + 3 + $clog2(Cfg.preint_samples);
+  localparam int unsigned AmpWidth = acg_pkg::CarrAmpWidth;
   localparam int unsigned SampleWidth = 2 * Cfg.sbuf_comp_bits;
   localparam int unsigned CutWidth = $clog2(L + 1);
   localparam int unsigned AccWordWidth = acg_lane_pkg::acc_word_width(NF);
   localparam int unsigned AW = acg_pkg::AccWidth;
-  localparam int unsigned TableIdxWidth = acg_pkg::CarrTableIdxWidth;
   localparam int unsigned Records = acg_lane_pkg::SlotRecords;
 
   // Slot load and stores.
@@ -127,6 +129,7 @@ module acg_lane #(
 
   // Records and pipeline.
   logic [Records-1:0] rec_free;
+  logic [Records-1:0][LocalWidth-1:0] rec_lchan;
   logic credit;
   logic start_valid;
   logic start_rec;
@@ -136,9 +139,16 @@ module acg_lane #(
   acg_lane_pkg::slot_end_t end_info;
   acg_lane_pkg::lane_tok_t f_tok;
   logic [L-1:0][SampleWidth-1:0] f_samples;
-  logic [SubGroups-1:0][TableIdxWidth-1:0] f_carr_idx;
+  acg_lane_pkg::win_phase_t f_win;
   logic f_busy;
   acg_lane_pkg::lane_tok_t w_tok;
+  logic win_valid;
+  acg_lane_pkg::lane_tok_t win_tok;
+  logic signed [NF-1:0][PreWidth-1:0] win_sum_i;
+  logic signed [NF-1:0][PreWidth-1:0] win_sum_q;
+  logic signed [AmpWidth-1:0] win_cos;
+  logic signed [AmpWidth-1:0] win_sin;
+  logic mix_busy;
   acg_lane_pkg::lane_tok_t a_tok;
   logic signed [NF-1:0][AW-1:0] acc_i;
   logic signed [NF-1:0][AW-1:0] acc_q;
@@ -202,7 +212,7 @@ module acg_lane #(
     .end_info_o           (end_info),
     .f_tok_o              (f_tok),
     .f_samples_o          (f_samples),
-    .f_carr_idx_o         (f_carr_idx),
+    .f_win_o              (f_win),
     .f_busy_o             (f_busy)
   );
 
@@ -245,7 +255,7 @@ module acg_lane #(
   assign unused_codegen = {cg_out_replica, cg_out_mask};
 
   // ---------------------------------------------------------------------------------------------
-  // Wipe-off, pre-integration, mixing, accumulation
+  // Wipe-off and pre-integration; the mixer bank and the accumulators
   // ---------------------------------------------------------------------------------------------
   acg_lane_mac #(
     .Cfg(Cfg)
@@ -254,18 +264,38 @@ module acg_lane #(
     .rst_ni       (rst_ni),
     .f_tok_i      (f_tok),
     .f_samples_i  (f_samples),
-    .f_carr_idx_i (f_carr_idx),
+    .f_win_i      (f_win),
     .cg_valid_i   (cg_out_valid),
     .cg_finger_i  (cg_out_finger),
     .acc_rd_req_o (acc_rd_req),
     .acc_rd_chan_o(acc_rd_chan),
-    .acc_rd_data_i(acc_rd_data),
     .w_tok_o      (w_tok),
+    .win_valid_o  (win_valid),
+    .win_tok_o    (win_tok),
+    .win_sum_i_o  (win_sum_i),
+    .win_sum_q_o  (win_sum_q),
+    .win_cos_o    (win_cos),
+    .win_sin_o    (win_sin),
+    .busy_o       (mac_busy)
+  );
+
+  acg_lane_mix #(
+    .Cfg(Cfg)
+  ) u_mix (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .win_valid_i  (win_valid),
+    .win_tok_i    (win_tok),
+    .win_sum_i_i  (win_sum_i),
+    .win_sum_q_i  (win_sum_q),
+    .win_cos_i    (win_cos),
+    .win_sin_i    (win_sin),
+    .acc_rd_data_i(acc_rd_data),
     .a_tok_o      (a_tok),
     .acc_i_o      (acc_i),
     .acc_q_o      (acc_q),
     .acc_ovf_o    (acc_ovf),
-    .busy_o       (mac_busy)
+    .busy_o       (mix_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -292,6 +322,7 @@ module acg_lane #(
     .acc_q_i          (acc_q),
     .acc_ovf_i        (acc_ovf),
     .rec_free_o       (rec_free),
+    .rec_lchan_o      (rec_lchan),
     .credit_o         (credit),
     .st_req_o         (st_req),
     .st_chan_o        (st_chan),
@@ -349,7 +380,7 @@ module acg_lane #(
     .acc_wr_data_i    (acc_wr_data)
   );
 
-  assign busy_o = f_busy || mac_busy;
+  assign busy_o = f_busy || mac_busy || mix_busy;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
@@ -397,6 +428,16 @@ module acg_lane #(
   `ACG_ASSERT(epoch_out_valid_known, !$isunknown({epoch_out_valid_o, slot_done_valid_o,
                                                   slot_grant_ready_o, rd_req_valid_o, rd_abort_o}),
               clk_i, rst_ni)
+  // A slot load reads only a channel that no busy slot record holds: the channel's previous
+  // slot has been written back, so the load sees its stored context and accumulators.
+  logic load_in_flight;
+  always_comb begin : load_check
+    load_in_flight = 1'b0;
+    for (int unsigned r = 0; r < Records; r++) begin
+      load_in_flight = load_in_flight || (!rec_free[r] && (rec_lchan[r] == ld_chan));
+    end
+  end
+  `ACG_ASSERT(load_not_in_flight, ld_req |-> !load_in_flight, clk_i, rst_ni)
   // Two slots in consecutive cycles of stage F.
   `ACG_COVER(cover_back_to_back, f_tok.valid && f_tok.first && $past(f_tok.valid && f_tok.last),
              clk_i, rst_ni)

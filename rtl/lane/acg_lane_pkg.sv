@@ -24,9 +24,15 @@ package acg_lane_pkg;
     acg_pkg::epoch_flags_t              flags;        // flags of the open epoch so far
   } lane_ctx_t;
 
-  // Loop shadow entry: NCO words for the boundary that opens epoch target_epoch.
+  // Low bits of a loop update's target epoch kept in the loop shadow. An entry is cleared when
+  // the boundary of its parity opens, so an entry seen at boundary k was written after boundary
+  // k - 2 opened: it targets k, or it is late; a late one matches k only when it arrives 2^8 or
+  // more boundaries after its target (doc/units/chanram.rst, "Loop shadow").
+  localparam int unsigned LoopTargetWidth = 8;
+
+  // Loop shadow entry: NCO words for the boundary that opens the epoch of target_epoch's low bits.
   typedef struct packed {
-    logic [acg_pkg::EpochIdxWidth-1:0] target_epoch;
+    logic [LoopTargetWidth-1:0]        target_epoch;
     logic [acg_pkg::CodeRateWidth-1:0] code_rate;
     logic [acg_pkg::CarrRateWidth-1:0] carr_rate;
   } loop_shadow_t;
@@ -34,15 +40,30 @@ package acg_lane_pkg;
   // Channel index widths large enough for every configuration (global, and local to a lane).
   localparam int unsigned ChanMaxWidth = $clog2(acg_pkg::MaxChannels);
 
-  // A lane group on its way through the pipeline.
+  // A lane group, or a pad cycle of a window frame, on its way through the pipeline.
   typedef struct packed {
-    logic                    valid;  // a group (possibly fully masked) is in the stage
-    logic                    first;  // first group of its slot
-    logic                    last;   // last group of its slot
-    logic                    rec;    // slot record of its slot
-    logic [ChanMaxWidth-1:0] lchan;  // local channel
-    logic                    fresh;  // its slot opened an epoch: accumulators start at zero
+    logic                    valid;       // a group (possibly fully masked) is in the stage
+    logic                    pad;         // a pad cycle after a window that ended early
+    logic                    first;       // in the first window frame of its slot
+    logic                    win_first;   // first group of its window
+    logic                    frame_last;  // last cycle of its window frame: the window closes
+    logic                    last;        // last group of its slot
+    logic                    slot_end;    // last cycle of the slot's last window frame
+    logic                    rec;         // slot record of its slot
+    logic [ChanMaxWidth-1:0] lchan;       // local channel
+    logic                    fresh;       // its slot opened an epoch: accumulators start at zero
   } lane_tok_t;
+
+  // Widest pre-integration window (its lane groups divide num_fingers) and its sample count.
+  localparam int unsigned WinSamplesMax = acg_pkg::MaxFingers * 8;
+  localparam int unsigned WinCountWidth = $clog2(WinSamplesMax) + 1;
+
+  // What stage F passes on for the window centre phase, held from the window's last group.
+  typedef struct packed {
+    logic [acg_pkg::CarrPhaseWidth-1:0] theta;  // carrier phase of the window's first sample
+    logic [acg_pkg::CarrRateWidth-1:0]  rate;   // carrier rate in force
+    logic [WinCountWidth-1:0]           count;  // samples in the window, 0..preint_samples
+  } win_phase_t;
 
   // What the write-back keeps of a slot from its start.
   typedef struct packed {

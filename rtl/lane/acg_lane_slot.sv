@@ -1,4 +1,4 @@
-// Slot control, context prefetch, sample fetch and carrier NCO of a lane: stage F.
+// Slot control, context prefetch, sample fetch and window frames of a lane: stage F.
 //
 // A grant is taken while no slot waits. The next cycle loads the channel's entries from the
 // channel state RAM; the cycle after applies the shadows at an epoch start (host commit, else a
@@ -9,7 +9,8 @@
 // Stage F takes one response of the running slot per cycle from the band's skid buffer (stale
 // responses of other bursts are dropped by tag), steps the code generator and the carrier NCO,
 // and ends the slot at the epoch boundary (cut; the burst is aborted), at a group that is not
-// SbufOk (the channel stops with overrun), or after max_groups groups.
+// SbufOk (the channel stops with overrun), or after its groups: max_groups rounded down to whole
+// windows. A slot runs in window frames of W cycles; a window ended early pads its frame.
 // Latency: F-stage outputs (f_*) registered, 1 cycle; end_* one cycle after the last group.
 // Handshakes: grant and read requests valid/ready; responses valid/ready through skid buffers.
 `include "acg/registers.svh"
@@ -24,11 +25,10 @@ module acg_lane_slot #(
   localparam int unsigned       NR            = Cfg.num_profiles,
   localparam int unsigned       NF            = Cfg.num_fingers,
   localparam int unsigned       L             = Cfg.lane_samples,
-  localparam int unsigned       SubGroups     = L / acg_pkg::PreIntSamples,
+  localparam int unsigned       W             = Cfg.preint_samples / Cfg.lane_samples,
   localparam int unsigned       SampleWidth   = 2 * Cfg.sbuf_comp_bits,
   localparam int unsigned       LocalWidth    = $clog2(Cfg.num_channels / Cfg.num_lanes),
-  localparam int unsigned       CutWidth      = $clog2(L + 1),
-  localparam int unsigned       TableIdxWidth = acg_pkg::CarrTableIdxWidth
+  localparam int unsigned       CutWidth      = $clog2(L + 1)
 ) (
   input logic clk_i,  // core clock
   input logic rst_ni,  // async reset
@@ -84,7 +84,7 @@ module acg_lane_slot #(
   // Stage F outputs (registered)
   output acg_lane_pkg::lane_tok_t f_tok_o,  // group tag
   output logic [L-1:0][SampleWidth-1:0] f_samples_o,  // samples
-  output logic [SubGroups-1:0][TableIdxWidth-1:0] f_carr_idx_o,  // phases
+  output acg_lane_pkg::win_phase_t f_win_o,  // centre-phase inputs of the last window
   output logic f_busy_o  // F takes a group
 );
 
@@ -94,13 +94,12 @@ module acg_lane_slot #(
   localparam int unsigned ChanMaxWidth = acg_lane_pkg::ChanMaxWidth;
   localparam int unsigned PhaseWidth = acg_pkg::CarrPhaseWidth;
   localparam int unsigned CycleWidth = acg_pkg::CarrCycleWidth;
-  localparam int unsigned CarrSumWidth = PhaseWidth + 4;  // theta + k*rate, k <= 8
-  localparam int unsigned WrapWidth = CarrSumWidth - PhaseWidth;
   localparam int unsigned GroupsWidth = acg_pkg::SlotGroupsWidth;
+  localparam int unsigned FrameWidth = (W > 1) ? $clog2(W) : 1;
+  localparam logic [FrameWidth-1:0] FrameLast = FrameWidth'(W - 1);
   localparam int unsigned TagWidth = acg_pkg::SbufTagWidth;
   localparam int unsigned BandWidth = 1;
 
-  typedef logic signed [CarrSumWidth-1:0] carr_sum_t;
   typedef logic [TagWidth-1:0] tag_t;
 
   // Prefetch of the next slot.
@@ -112,110 +111,94 @@ module acg_lane_slot #(
     PendReady = 3'd4   // waiting for stage F
   } pend_state_e;
 
-  pend_state_e                                                  pend_state_d;
-  pend_state_e                                                  pend_state_q;
-  slot_grant_t                                                  pend_grant_q;
-  logic                                                         grant_take;
-  acg_lane_pkg::lane_ctx_t                                      applied_ctx;
-  logic                                                         applied_error;
-  acg_pkg::finger_func_t   [         NF-1:0]                    applied_fingers;
-  acg_pkg::chan_cfg_t                                           pend_cfg_q;
-  acg_lane_pkg::lane_ctx_t                                      pend_ctx_q;
-  acg_pkg::finger_func_t   [         NF-1:0]                    pend_fingers_q;
-  logic                                                         pend_error_q;
-  logic                                                         pend_fresh_q;
-  logic                                                         pend_apply;
-  logic                                                         prep_done_d;
-  logic                                                         prep_done_q;
-  logic                                                         req_done_d;
-  logic                                                         req_done_q;
-  logic                                                         req_take;
-  tag_t                                                         pend_tag_q;
-  logic                    [  BandWidth-1:0]                    pend_band;
-  tag_t                    [         NB-1:0]                    tag_cnt_d;
-  tag_t                    [         NB-1:0]                    tag_cnt_q;
+  pend_state_e                               pend_state_d;
+  pend_state_e                               pend_state_q;
+  slot_grant_t                               pend_grant_q;
+  logic                                      grant_take;
+  acg_lane_pkg::lane_ctx_t                   applied_ctx;
+  logic                                      applied_error;
+  acg_pkg::finger_func_t   [         NF-1:0] applied_fingers;
+  acg_pkg::chan_cfg_t                        pend_cfg_q;
+  acg_lane_pkg::lane_ctx_t                   pend_ctx_q;
+  acg_pkg::finger_func_t   [         NF-1:0] pend_fingers_q;
+  logic                                      pend_error_q;
+  logic                                      pend_fresh_q;
+  logic                                      pend_apply;
+  logic                                      prep_done_d;
+  logic                                      prep_done_q;
+  logic                                      req_done_d;
+  logic                                      req_done_q;
+  logic                                      req_take;
+  tag_t                                      pend_tag_q;
+  logic                    [  BandWidth-1:0] pend_band;
+  tag_t                    [         NB-1:0] tag_cnt_d;
+  tag_t                    [         NB-1:0] tag_cnt_q;
 
   // Running slot (stage F).
-  logic                                                         start;
-  logic                                                         alloc_rec_q;
-  logic                                                         act_valid_d;
-  logic                                                         act_valid_q;
-  logic                                                         act_first_q;
-  logic                                                         act_rec_q;
-  logic                    [ LocalWidth-1:0]                    act_lchan_q;
-  logic                    [  BandWidth-1:0]                    act_band_q;
-  tag_t                                                         act_tag_q;
-  logic                    [GroupsWidth-1:0]                    act_left_q;
-  acg_pkg::sample_idx_t                                         act_grp_q;
-  logic                                                         act_error_q;
-  logic                                                         act_fresh_q;
-  carr_sum_t               [          L-1:0]                    act_cmult_q;
-  carr_sum_t               [          L-1:0]                    pend_cmult;
-  logic                                                         act_load;
-  logic                    [GroupsWidth-1:0]                    act_left_d;
-  acg_pkg::sample_idx_t                                         act_grp_d;
-  logic                                                         act_first_d;
+  logic                                      start;
+  logic                                      alloc_rec_q;
+  logic                                      act_valid_d;
+  logic                                      act_valid_q;
+  logic                                      act_first_q;
+  logic                                      act_rec_q;
+  logic                    [ LocalWidth-1:0] act_lchan_q;
+  logic                    [  BandWidth-1:0] act_band_q;
+  tag_t                                      act_tag_q;
+  logic                    [GroupsWidth-1:0] act_left_q;
+  acg_pkg::sample_idx_t                      act_grp_q;
+  logic                                      act_error_q;
+  logic                                      act_fresh_q;
+  logic                                      act_load;
+  logic                    [GroupsWidth-1:0] act_left_d;
+  acg_pkg::sample_idx_t                      act_grp_d;
+  logic                                      act_first_d;
+  logic                    [GroupsWidth-1:0] pend_groups;
+
+  // Window frames of the running slot.
+  logic                    [ FrameWidth-1:0] frame_pos_d;
+  logic                    [ FrameWidth-1:0] frame_pos_q;
+  logic                    [ FrameWidth-1:0] pad_left_d;
+  logic                    [ FrameWidth-1:0] pad_left_q;
+  logic                                      first_frame_d;
+  logic                                      first_frame_q;
+  logic                                      pad;
+  logic                                      frame_end;
+  logic                                      slot_end;
+  logic                                      slot_free;
+  logic                                      win_close;
+  logic                    [ PhaseWidth-1:0] end_phase;
+  logic                    [ CycleWidth-1:0] end_cycles;
 
   // Stage F datapath.
-  sbuf_rd_rsp_t                                                 head;
-  logic                                                         head_valid;
-  logic                                                         head_match;
-  logic                                                         take;
-  logic                                                         take_null;
-  logic                                                         status_bad;
-  logic                                                         last;
-  logic                    [         NB-1:0]                    drop;
-  logic                    [         NB-1:0]                    skid_valid;
-  logic                    [         NB-1:0]                    skid_ready;
-  sbuf_rd_rsp_t            [         NB-1:0]                    skid_data;
-  logic                    [         NB-1:0]                    abort_d;
-  logic                                                         act_last_hs;
-  logic                                                         pend_last_hs;
-  logic                                                         act_last_seen_d;
-  logic                                                         act_last_seen_q;
-  logic                                                         pend_last_seen_d;
-  logic                                                         pend_last_seen_q;
-  logic                    [ PhaseWidth-1:0]                    theta_d;
-  logic                    [ PhaseWidth-1:0]                    theta_q;
-  logic                    [ CycleWidth-1:0]                    cycles_d;
-  logic                    [ CycleWidth-1:0]                    cycles_q;
-  logic signed             [  WrapWidth-1:0]                    wrap_d;
-  logic signed             [  WrapWidth-1:0]                    wrap_q;
-  carr_sum_t               [            L:0]                    carr;
-  logic                    [ PhaseWidth-1:0]                    theta_sel;
-  logic signed             [  WrapWidth-1:0]                    wrap_sel;
-  logic                    [  SubGroups-1:0][TableIdxWidth-1:0] carr_idx;
-  acg_lane_pkg::lane_tok_t                                      tok;
-  logic                                                         unused_grant_first;
+  sbuf_rd_rsp_t                              head;
+  logic                                      head_valid;
+  logic                                      head_match;
+  logic                                      take;
+  logic                                      take_null;
+  logic                                      status_bad;
+  logic                                      last;
+  logic                    [         NB-1:0] drop;
+  logic                    [         NB-1:0] skid_valid;
+  logic                    [         NB-1:0] skid_ready;
+  sbuf_rd_rsp_t            [         NB-1:0] skid_data;
+  logic                    [         NB-1:0] abort_d;
+  logic                                      act_last_hs;
+  logic                                      pend_last_hs;
+  logic                                      act_last_seen_d;
+  logic                                      act_last_seen_q;
+  logic                                      pend_last_seen_d;
+  logic                                      pend_last_seen_q;
+  acg_lane_pkg::lane_tok_t                   tok;
+  logic                                      unused_grant_first;
 
   // End of a slot, captured at its last group.
-  logic                                                         end_valid_q;
-  logic                                                         end_rec_q;
-  logic                                                         end_closed_q;
-  logic                                                         end_overrun_q;
-  acg_pkg::sample_idx_t                                         end_grp_q;
-  logic                    [   CutWidth-1:0]                    end_adv_q;
-  logic                    [   CutWidth-1:0]                    end_adv_d;
-  logic                    [ PhaseWidth-1:0]                    end_theta_q;
-  logic                    [ CycleWidth-1:0]                    end_cycles_q;
-  logic signed             [  WrapWidth-1:0]                    end_wrap_q;
-
-  // k*rate (signed) with one add or subtract at most (k <= 8).
-  function automatic carr_sum_t carr_multiple(int unsigned k,
-                                              logic [acg_pkg::CarrRateWidth-1:0] rate);
-    carr_sum_t r1;
-    r1 = carr_sum_t'(signed'(rate));
-    case (k)
-      1:       return r1;
-      2:       return r1 <<< 1;
-      3:       return (r1 <<< 1) + r1;
-      4:       return r1 <<< 2;
-      5:       return (r1 <<< 2) + r1;
-      6:       return (r1 <<< 2) + (r1 <<< 1);
-      7:       return (r1 <<< 3) - r1;
-      default: return r1 <<< 3;
-    endcase
-  endfunction
+  logic                                      end_valid_q;
+  logic                                      end_rec_q;
+  logic                                      end_closed_q;
+  logic                                      end_overrun_q;
+  acg_pkg::sample_idx_t                      end_grp_q;
+  logic                    [   CutWidth-1:0] end_adv_q;
+  logic                    [   CutWidth-1:0] end_adv_d;
 
   // ---------------------------------------------------------------------------------------------
   // Prefetch: grant, load, apply, prepare
@@ -263,7 +246,9 @@ module acg_lane_slot #(
         applied_ctx.flags.shadow_host = 1'b1;
       end else if (ld_host_prev_i) begin
         applied_ctx.flags.shadow_loop = 1'b0;
-      end else if (ld_loop_valid_i && (ld_loop_i.target_epoch == ld_ctx_i.epoch_idx)) begin
+      end else if (ld_loop_valid_i && (ld_loop_i.target_epoch
+                                        == ld_ctx_i.epoch_idx[acg_lane_pkg::LoopTargetWidth-1:0]))
+      begin
         applied_ctx.code_rate         = ld_loop_i.code_rate;
         applied_ctx.carr_rate         = ld_loop_i.carr_rate;
         applied_ctx.flags.shadow_loop = 1'b1;
@@ -329,7 +314,7 @@ module acg_lane_slot #(
     end
     rd_req_o            = '0;
     rd_req_o.start_idx  = pend_grant_q.start_idx;
-    rd_req_o.num_groups = pend_grant_q.max_groups;
+    rd_req_o.num_groups = pend_groups;
     rd_req_o.tag        = tag_cnt_q[pend_band];
   end
 
@@ -396,8 +381,9 @@ module acg_lane_slot #(
     cg_step_valid_o = take && !act_error_q;
     cg_step_first_o = act_first_q;
     cg_step_null_o  = take_null;
-    f_busy_o        = take;
   end
+
+  assign f_busy_o = take || pad;
 
   // The slot's last group: after the code generator's cut decision on this group.
   assign last = take && (take_null || cg_step_cut_i || (act_left_q == GroupsWidth'(1)));
@@ -430,58 +416,69 @@ module acg_lane_slot #(
   `ACG_FF(rd_abort_o, abort_d, '0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
-  // Carrier NCO: theta + k*rate for every sample of the group (36-bit sums, the top bits count
-  // the wraps). The whole-cycle count is added one cycle late (cycles_q + wrap_q is the count
-  // at the group start) to keep that add off the cut path.
+  // Carrier NCO and the window accounting of the carrier phase
   // ---------------------------------------------------------------------------------------------
-  always_comb begin : carrier
-    carr[0] = carr_sum_t'({4'b0, theta_q});
-    for (int unsigned k = 1; k <= L; k++) begin
-      carr[k] = carr_sum_t'({4'b0, theta_q}) + act_cmult_q[k-1];
-    end
-    theta_sel = carr[L][PhaseWidth-1:0];
-    wrap_sel  = carr[L][CarrSumWidth-1:PhaseWidth];
-    if (cg_step_cut_i) begin
-      for (int unsigned k = 1; k <= L; k++) begin
-        if (32'(cg_step_cut_samples_i) == k) begin
-          theta_sel = carr[k][PhaseWidth-1:0];
-          wrap_sel  = carr[k][CarrSumWidth-1:PhaseWidth];
-        end
-      end
-    end
-    for (int unsigned g = 0; g < SubGroups; g++) begin
-      carr_idx[g] = carr[g*acg_pkg::PreIntSamples][PhaseWidth-1-:TableIdxWidth];
-    end
-    for (int unsigned k = 1; k <= L; k++) begin
-      pend_cmult[k-1] = carr_multiple(k, pend_ctx_q.carr_rate);
-    end
+  acg_lane_carrier #(
+    .Cfg(Cfg)
+  ) u_carrier (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (start),
+    .start_phase_i (pend_ctx_q.carr_phase),
+    .start_cycles_i(pend_ctx_q.carr_cycles),
+    .start_rate_i  (pend_ctx_q.carr_rate),
+    .take_i        (take),
+    .take_null_i   (take_null),
+    .frame_pos_i   (frame_pos_q),
+    .win_close_i   (win_close),
+    .last_i        (last),
+    .cut_i         (cg_step_cut_i),
+    .cut_samples_i (cg_step_cut_samples_i),
+    .win_o         (f_win_o),
+    .end_phase_o   (end_phase),
+    .end_cycles_o  (end_cycles)
+  );
+
+
+  // ---------------------------------------------------------------------------------------------
+  // Window frames: a slot runs whole windows of W groups; a window ended early (cut, overrun,
+  // refused configuration) pads its frame, so windows close at least W cycles apart.
+  // ---------------------------------------------------------------------------------------------
+  assign pend_groups = pend_grant_q.max_groups & ~GroupsWidth'(W - 1);
+
+  always_comb begin : frames
+    pad       = (pad_left_q != '0);
+    win_close = (frame_pos_q == FrameLast) || last;
+    frame_end = (take && (frame_pos_q == FrameLast)) || (pad_left_q == FrameWidth'(1));
+    slot_end  = (last && (frame_pos_q == FrameLast)) || (pad_left_q == FrameWidth'(1));
+    slot_free = (!act_valid_q && !pad) || slot_end;
   end
 
-  always_comb begin : carrier_update
-    theta_d  = theta_q;
-    wrap_d   = '0;
-    cycles_d = cycles_q + CycleWidth'(wrap_q);
-    if (take && !take_null) begin
-      theta_d = theta_sel;
-      wrap_d  = wrap_sel;
+  always_comb begin : frame_next
+    frame_pos_d = frame_pos_q;
+    if (take) begin
+      frame_pos_d = (frame_pos_q == FrameLast) ? '0 : frame_pos_q + 1'b1;
     end
+    pad_left_d = pad ? pad_left_q - 1'b1 : '0;
+    if (last && (frame_pos_q != FrameLast)) begin
+      pad_left_d = FrameLast - frame_pos_q;
+    end
+    first_frame_d = first_frame_q && !frame_end;
     if (start) begin
-      theta_d  = pend_ctx_q.carr_phase;
-      cycles_d = pend_ctx_q.carr_cycles;
-      wrap_d   = '0;
+      frame_pos_d   = '0;
+      first_frame_d = 1'b1;
     end
   end
 
-  `ACG_FFLNR(theta_q, theta_d, take || start, clk_i)
-  `ACG_FFNR(cycles_q, cycles_d, clk_i)
-  `ACG_FF(wrap_q, wrap_d, '0, clk_i, rst_ni)
-  `ACG_FFLNR(act_cmult_q, pend_cmult, start, clk_i)
+  `ACG_FF(frame_pos_q, frame_pos_d, '0, clk_i, rst_ni)
+  `ACG_FF(pad_left_q, pad_left_d, '0, clk_i, rst_ni)
+  `ACG_FF(first_frame_q, first_frame_d, 1'b0, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------------------------
   // Running slot: start, group count, end
   // ---------------------------------------------------------------------------------------------
   always_comb begin : slot_run
-    start = (pend_state_q == PendReady) && (!act_valid_q || last)
+    start = (pend_state_q == PendReady) && slot_free
          && rec_free_i[alloc_rec_q] && credit_i && (pend_error_q || cg_next_ready_i);
     act_valid_d = act_valid_q;
     if (last) begin
@@ -501,7 +498,7 @@ module acg_lane_slot #(
     end
     if (start) begin
       act_first_d = 1'b1;
-      act_left_d  = pend_grant_q.max_groups;
+      act_left_d  = pend_groups;
       act_grp_d   = pend_grant_q.start_idx;
     end
   end
@@ -545,9 +542,6 @@ module acg_lane_slot #(
   `ACG_FFLNR(end_overrun_q, status_bad && !act_error_q, last, clk_i)
   `ACG_FFLNR(end_grp_q, act_grp_q, last, clk_i)
   `ACG_FFLNR(end_adv_q, end_adv_d, last, clk_i)
-  `ACG_FFLNR(end_theta_q, take_null ? theta_q : theta_sel, last, clk_i)
-  `ACG_FFLNR(end_cycles_q, cycles_q + CycleWidth'(wrap_q), last, clk_i)
-  `ACG_FFLNR(end_wrap_q, take_null ? '0 : wrap_sel, last, clk_i)
 
   always_comb begin : end_record
     end_valid_o            = end_valid_q;
@@ -555,26 +549,29 @@ module acg_lane_slot #(
     end_info_o.closed      = end_closed_q;
     end_info_o.overrun     = end_overrun_q;
     end_info_o.end_idx     = end_grp_q + acg_pkg::sample_idx_t'(end_adv_q);
-    end_info_o.carr_phase  = end_theta_q;
-    end_info_o.carr_cycles = end_cycles_q + CycleWidth'(end_wrap_q);
+    end_info_o.carr_phase  = end_phase;
+    end_info_o.carr_cycles = end_cycles;
   end
 
   // ---------------------------------------------------------------------------------------------
   // Stage F registers
   // ---------------------------------------------------------------------------------------------
   always_comb begin : stage_tag
-    tok       = '0;
-    tok.valid = take;
-    tok.first = act_first_q;
-    tok.last  = last;
-    tok.rec   = act_rec_q;
-    tok.lchan = ChanMaxWidth'(act_lchan_q);
-    tok.fresh = act_fresh_q;
+    tok            = '0;
+    tok.valid      = take;
+    tok.pad        = pad;
+    tok.first      = first_frame_q;
+    tok.win_first  = (frame_pos_q == '0);
+    tok.frame_last = frame_end;
+    tok.last       = last;
+    tok.slot_end   = slot_end;
+    tok.rec        = act_rec_q;
+    tok.lchan      = ChanMaxWidth'(act_lchan_q);
+    tok.fresh      = act_fresh_q;
   end
 
   `ACG_FF(f_tok_o, tok, '0, clk_i, rst_ni)
   `ACG_FFLNR(f_samples_o, head.group, take, clk_i)
-  `ACG_FFLNR(f_carr_idx_o, carr_idx, take, clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
@@ -584,6 +581,8 @@ module acg_lane_slot #(
   `ACG_ASSERT_INIT(check_group_width, $bits(head.group) == L * SampleWidth)
   `ACG_ASSERT_INIT(check_chan_width, ChanWidth <= ChanMaxWidth)
   `ACG_ASSERT_INIT(check_records, acg_lane_pkg::SlotRecords == 2)
+  `ACG_ASSERT_INIT(check_windows,
+                   (acg_pkg::SlotGroupsMin >= W) && (acg_pkg::SlotGroupsMax % W == 0))
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -597,6 +596,10 @@ module acg_lane_slot #(
               slot_grant_valid_i && !slot_grant_ready_o |=> slot_grant_valid_i && $stable
               (slot_grant_i), clk_i, rst_ni)
   `ACG_ASSERT(grant_groups, grant_take |-> grant_groups_ok, clk_i, rst_ni)
+  // A slot runs at least one whole window.
+  `ACG_ASSERT(grant_windows, grant_take |-> 32'(slot_grant_i.max_groups) >= W, clk_i, rst_ni)
+  // Pad cycles follow the slot's last group only: no group is taken during a pad.
+  `ACG_ASSERT(pad_no_group, pad |-> !act_valid_q, clk_i, rst_ni)
   `ACG_ASSERT(req_stable, |(rd_req_valid_o & ~rd_req_ready_i) |=> $stable(rd_req_o) && $stable
                           (rd_req_valid_o), clk_i, rst_ni)
   `ACG_ASSERT(req_onehot, $onehot0(rd_req_valid_o), clk_i, rst_ni)

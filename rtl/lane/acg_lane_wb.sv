@@ -42,6 +42,7 @@ module acg_lane_wb #(
   input logic acc_ovf_i,  // overflow flag
   // Slot control
   output logic [Records-1:0] rec_free_o,  // record free
+  output logic [Records-1:0][LocalWidth-1:0] rec_lchan_o,  // local channel of each record
   output logic credit_o,  // epoch FIFO room
   // Channel state RAM: stores
   output logic st_req_o,  // context store
@@ -112,6 +113,10 @@ module acg_lane_wb #(
 
   // Only the valid, last and record fields of the tags matter here.
   assign unused_tok = w_tok_i ^ a_tok_i;
+
+  for (genvar r = 0; r < Records; r++) begin : gen_rec_chan
+    assign rec_lchan_o[r] = LocalWidth'(start_q[r].lchan);
+  end
 
   `ACG_FF(busy_q, busy_d, '0, clk_i, rst_ni)
   for (genvar r = 0; r < Records; r++) begin : gen_record

@@ -21,6 +21,8 @@ package acg_pkg;
     int unsigned num_fingers;       // correlator fingers per channel, 4|8
     int unsigned num_lanes;         // correlator lanes, 1..2
     int unsigned lane_samples;      // samples per lane cycle, 4|8
+    int unsigned preint_samples;    // pre-integration window: lane_samples x 2^k, k such that
+                                    // the window's lane groups divide num_fingers
     int unsigned num_profiles;      // finger-function profiles in the profile table, 2^n
     int unsigned mcode_slots;       // memory-code slots of McodeSlotChips chips each
     int unsigned gc_sections;       // group-correlator sections
@@ -45,6 +47,7 @@ package acg_pkg;
     num_fingers:      8,
     num_lanes:        2,
     lane_samples:     8,
+    preint_samples:   16,
     num_profiles:     8,
     mcode_slots:      16,
     gc_sections:      16,
@@ -69,6 +72,7 @@ package acg_pkg;
     num_fingers:      4,
     num_lanes:        1,
     lane_samples:     4,
+    preint_samples:   16,
     num_profiles:     4,
     mcode_slots:      4,
     gc_sections:      2,
@@ -113,6 +117,9 @@ package acg_pkg;
         && (cfg.num_lanes inside {[1 : MaxLanes]})
         && (cfg.num_channels % cfg.num_lanes == 0)
         && (cfg.lane_samples inside {4, 8})
+        && (cfg.preint_samples % cfg.lane_samples == 0)
+        && acg_is_pow2(cfg.preint_samples / cfg.lane_samples)
+        && (cfg.preint_samples / cfg.lane_samples <= cfg.num_fingers)
         && acg_is_pow2(cfg.num_profiles)
         && (cfg.mcode_slots >= 1)
         && acg_is_pow2(cfg.gc_sections) && (cfg.gc_sections >= 2)
@@ -266,7 +273,6 @@ package acg_pkg;
   localparam int unsigned CarrCycleWidth = 32;      // whole carrier cycles (accumulated phase)
   localparam int unsigned CarrTableIdxWidth = 6;    // sin/cos table index = phase[31:26]
   localparam int unsigned CarrAmpWidth = 7;         // table amplitude, signed, |value| <= 63
-  localparam int unsigned PreIntSamples = 4;        // samples summed before carrier mixing
   localparam int unsigned AccWidth = 32;            // finger accumulator, saturating
 
   // Finger-function weight codes (3-bit two's complement, restricted).
