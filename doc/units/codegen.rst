@@ -147,12 +147,12 @@ Chips
 Short codes
    A code of ``code_len >= CodeLenMin`` = 6 chips has at most one period end within a group.
    A shorter code (2 to 5 chips) can have up to three (two at L = 4). The NCO forms the
-   offsets of every period start within the group (``pstart[m]``, the next period start plus the
-   multiple ``m * code_len`` prepared with the slot, one 3-bit add each, in parallel) and counts per sample how many
-   period starts lie at or before its chip. It registers that count per sample together with
-   the secondary-code chip after 0 to 3 period ends (a chain of increments modulo ``sec_len``
-   that depends only on registers), so that stage C1 looks up the code bit of each sample. The
-   epoch boundary is the period end ``m`` for which ``period_idx + m`` reaches
+   offsets of every period start within the group (``period_start[m]``, the next period start
+   plus the multiple ``m * code_len`` prepared with the slot, one 3-bit add each, in parallel)
+   and counts per sample how many period starts lie at or before its chip. It registers that count
+   per sample together with the secondary-code chip after 0 to 3 period ends (a chain of increments
+   modulo ``sec_len`` that depends only on registers), so that stage C1 looks up the code bit of
+   each sample. The epoch boundary is the period end ``m`` for which ``period_idx + m`` reaches
    ``epoch_periods - 1``. Every chip of such a code lies within the first five chips of a
    period, so the chips after a period start come from the prepared initial states (or the
    memory-code head chips) for any short code.
@@ -160,12 +160,12 @@ Short codes
 Register-A reloads
    Register A restarts from its initial state every ``lfsr_a_short`` chips counted from the
    period start. An interval of ``CodeLenMin`` chips or more reloads at most once within a
-   group, at the offset ``ja`` that follows from the chips counted since the last reload; a
-   shorter interval (1 to 5 chips) can reload several times. The NCO marks every restart
-   point among the offsets 1 .. ``ChipAdvMax`` of the group: a period start restarts both
-   registers; register A also restarts at ``ja`` and every ``lfsr_a_short`` chips after it
-   within the current period, and every ``lfsr_a_short`` chips after each period start within
-   later periods. A chip, and the state for the next group, is taken from the latest restart
+   group, at the offset ``reload_a_at`` that follows from the chips counted since the last
+   reload; a shorter interval (1 to 5 chips) can reload several times. The NCO marks every
+   restart point among the offsets 1 .. ``ChipAdvMax`` of the group: a period start restarts
+   both registers; register A also restarts at ``reload_a_at`` and every ``lfsr_a_short`` chips
+   after it within the current period, and every ``lfsr_a_short`` chips after each period start
+   within later periods. A chip, and the state for the next group, is taken from the latest restart
    point at or before it (its prepared initial state, that many chips in), else from the LFSR
    jump. The restart points are compares of small offset differences with the multiples
    ``m * lfsr_a_short`` prepared with the slot; they depend only on registers and run in

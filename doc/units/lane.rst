@@ -310,18 +310,18 @@ the cycle after the previous slot's last group, and every stage after F takes on
 cycle with no stall: consecutive slots of different channels follow each other without an idle
 arithmetic cycle, as long as each slot is at least as long as the prefetch (four cycles plus
 the read port's start-up latency) and the pipeline (``7 + W`` cycles, 9 on the handset and 11
-on the wearable, because at most two slot records are in flight). The scheduler's ``SlotGroupsMin`` = 16 makes that the normal case; a
-slot cut short by an epoch boundary may leave idle cycles, and a window ended early leaves its
-pad (stage F idle, the mixer busy; ``busy_o`` stays high).
+on the wearable, because at most two slot records are in flight). The scheduler's ``SlotGroupsMin``
+= 16 makes that the normal case; a slot cut short by an epoch boundary may leave idle cycles, and a
+window ended early leaves its pad (stage F idle, the mixer busy; ``busy_o`` stays high).
 
 Slot ends
    The slot ends at the epoch boundary (the group is cut, the rest of the burst is aborted and
    its responses dropped by tag), at a group whose status is not ``SbufOk`` (nothing of that
    group is used; the open window closes with the samples before it, and the channel's epoch
    is emitted with the ``overrun`` flag), or after its G groups. The first two end the window
-   early and pad its frame (see "Window frames"). A slot whose configuration is refused requests no samples, passes
-   one null group through the pipeline (nothing is accumulated or stored) and reports
-   ``cfg_error`` with ``next_idx`` equal to its start index.
+   early and pad its frame (see "Window frames"). A slot whose configuration is refused requests no
+   samples, passes one null group through the pipeline (nothing is accumulated or stored) and
+   reports ``cfg_error`` with ``next_idx`` equal to its start index.
 
 Configuration check
    At the Apply step the lane refuses (``cfg_error``, nothing runs, nothing is stored) a
@@ -372,8 +372,12 @@ generator preparation and epoch output stable until accepted; one-hot read-reque
 known valids; burst length equal to the slot's group count; a slot starts only on a free slot
 record; the epoch FIFO always has room when written; at most one slot in flight per channel; a
 closed epoch holds at least one sample; the code generator output aligned with stage W; the
-stored accumulators known when read; time tags monotonic per channel. Cover point: two slots in
-consecutive cycles of stage F.
+stored accumulators known when read; time tags monotonic per channel; every grant at least one
+window (``max_groups >= W``); no group taken during a pad; a window frame ends on a group or a
+pad cycle; the mixer bank free when a window closes; a window never longer than N samples;
+``|F_f(n)| <= 8`` for every finger value the code generator delivers; a slot load only of a
+channel that no busy slot record holds. Cover point: two slots in consecutive cycles of stage
+F.
 
 What was run
 ------------
