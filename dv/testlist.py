@@ -570,7 +570,8 @@ TESTS += [
 
 LANE_RTL = CODEGEN_RTL[:-1] + ["rtl/codegen/acg_codegen_seek.sv", "rtl/codegen/acg_codegen.sv",
                                "rtl/lane/acg_lane_pkg.sv", "rtl/chanram/acg_chanram.sv",
-                               "rtl/lane/acg_lane_carrier.sv", "rtl/lane/acg_lane_slot.sv",
+                               "rtl/lane/acg_lane_apply.sv", "rtl/lane/acg_lane_carrier.sv",
+                               "rtl/lane/acg_lane_slot.sv",
                                "rtl/lane/acg_lane_mac.sv", "rtl/lane/acg_lane_mix.sv",
                                "rtl/lane/acg_lane_wb.sv", "rtl/lane/acg_lane.sv"]
 LANE_TB = LANE_RTL + CORR_TB_COMMON + [

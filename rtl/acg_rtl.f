@@ -61,6 +61,7 @@ rtl/codegen/acg_codegen.sv
 // Correlator lane and channel state RAM
 rtl/lane/acg_lane_pkg.sv
 rtl/chanram/acg_chanram.sv
+rtl/lane/acg_lane_apply.sv
 rtl/lane/acg_lane_carrier.sv
 rtl/lane/acg_lane_slot.sv
 rtl/lane/acg_lane_mac.sv

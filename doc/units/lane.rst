@@ -10,10 +10,12 @@ lane group of ``L = lane_samples`` samples per cycle, and contains the code gene
 
 Files: ``rtl/lane/acg_lane_pkg.sv`` (context layout and widths), ``rtl/lane/acg_lane.sv``
 (top of the unit), ``rtl/lane/acg_lane_slot.sv`` (slot control, context prefetch, sample
-fetch, carrier NCO and window accounting: stage F), ``rtl/lane/acg_lane_mac.sv`` (stages W and
-P, the window centre phase), ``rtl/lane/acg_lane_mix.sv`` (the shared mixer bank and the
-accumulators: stages M and A), ``rtl/lane/acg_lane_wb.sv`` (slot record, context store, epoch
-output, slot done).
+fetch and window frames: stage F), ``rtl/lane/acg_lane_apply.sv`` (the shadows applied at an
+epoch start and the configuration check of a prefetched slot), ``rtl/lane/acg_lane_carrier.sv``
+(carrier NCO and the window accounting of the carrier phase, in stage F),
+``rtl/lane/acg_lane_mac.sv`` (stages W and P, the window centre phase),
+``rtl/lane/acg_lane_mix.sv`` (the shared mixer bank and the accumulators: stages M and A),
+``rtl/lane/acg_lane_wb.sv`` (slot record, context store, epoch output, slot done).
 
 Parameters and ports
 --------------------

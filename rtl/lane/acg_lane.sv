@@ -111,7 +111,7 @@ module acg_lane #(
   acg_pkg::chan_cfg_t cg_prep_cfg;
   logic [acg_pkg::CodeRateWidth-1:0] cg_prep_code_rate;
   acg_pkg::finger_func_t [NF-1:0] cg_prep_fingers;
-  logic [1:0] cg_prep_tap_spacing;
+  logic [acg_pkg::TapSpacingWidth-1:0] cg_prep_tap_spacing;
   acg_codegen_pkg::code_nco_t cg_prep_state;
   acg_codegen_pkg::history_t cg_prep_history;
   logic cg_next_ready;

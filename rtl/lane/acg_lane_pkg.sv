@@ -10,18 +10,18 @@ package acg_lane_pkg;
 
   // Context of a channel at its next sample (everything but the accumulators).
   typedef struct packed {
-    acg_pkg::chan_gen_t                 gen;          // run generation, set by the START
-    acg_codegen_pkg::code_nco_t         code;         // code NCO and generator state
-    acg_codegen_pkg::history_t          history;      // replica bits of the 60 samples before
-    logic [acg_pkg::CarrPhaseWidth-1:0] carr_phase;   // carrier phase
-    logic [acg_pkg::CarrCycleWidth-1:0] carr_cycles;  // whole carrier cycles
-    logic [acg_pkg::CodeRateWidth-1:0]  code_rate;    // NCO words in force
-    logic [acg_pkg::CarrRateWidth-1:0]  carr_rate;
-    logic [2:0]                         profile;      // finger-function profile in force
-    logic [1:0]                         tap_spacing;  // delay-line tap spacing - 1
-    logic [acg_pkg::EpochIdxWidth-1:0]  epoch_idx;    // index of the open epoch
-    acg_pkg::sample_idx_t               epoch_start;  // first sample of the open epoch
-    acg_pkg::epoch_flags_t              flags;        // flags of the open epoch so far
+    acg_pkg::chan_gen_t                  gen;          // run generation, set by the START
+    acg_codegen_pkg::code_nco_t          code;         // code NCO and generator state
+    acg_codegen_pkg::history_t           history;      // replica bits of the 60 samples before
+    logic [acg_pkg::CarrPhaseWidth-1:0]  carr_phase;   // carrier phase
+    logic [acg_pkg::CarrCycleWidth-1:0]  carr_cycles;  // whole carrier cycles
+    logic [acg_pkg::CodeRateWidth-1:0]   code_rate;    // NCO words in force
+    logic [acg_pkg::CarrRateWidth-1:0]   carr_rate;
+    logic [acg_pkg::ProfileWidth-1:0]    profile;      // finger-function profile in force
+    logic [acg_pkg::TapSpacingWidth-1:0] tap_spacing;  // delay-line tap spacing - 1
+    logic [acg_pkg::EpochIdxWidth-1:0]   epoch_idx;    // index of the open epoch
+    acg_pkg::sample_idx_t                epoch_start;  // first sample of the open epoch
+    acg_pkg::epoch_flags_t               flags;        // flags of the open epoch so far
   } lane_ctx_t;
 
   // Low bits of a loop update's target epoch kept in the loop shadow. An entry is cleared when
@@ -67,11 +67,11 @@ package acg_lane_pkg;
 
   // What the write-back keeps of a slot from its start.
   typedef struct packed {
-    logic [ChanMaxWidth-1:0] chan;       // global channel
-    logic [ChanMaxWidth-1:0] lchan;      // local channel
-    logic [0:0]              band;       // band buffer the channel reads
-    logic                    cfg_error;  // configuration refused: nothing runs, nothing stored
-    lane_ctx_t               ctx;        // context at the slot start, shadows applied
+    logic [ChanMaxWidth-1:0] chan;  // global channel
+    logic [ChanMaxWidth-1:0] lchan;  // local channel
+    logic [acg_pkg::BandSelWidth-1:0] band;  // band buffer the channel reads
+    logic cfg_error;  // configuration refused: nothing runs, nothing stored
+    lane_ctx_t ctx;  // context at the slot start, shadows applied
   } slot_start_t;
 
   // How a slot ended, from stage F (the code state comes from the code generator).

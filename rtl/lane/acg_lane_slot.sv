@@ -63,7 +63,7 @@ module acg_lane_slot #(
   output acg_pkg::chan_cfg_t cg_prep_cfg_o,  // configuration
   output logic [acg_pkg::CodeRateWidth-1:0] cg_prep_code_rate_o,  // code rate
   output acg_pkg::finger_func_t [NF-1:0] cg_prep_fingers_o,  // profile
-  output logic [1:0] cg_prep_tap_spacing_o,  // spacing - 1
+  output logic [acg_pkg::TapSpacingWidth-1:0] cg_prep_tap_spacing_o,  // spacing - 1
   output acg_codegen_pkg::code_nco_t cg_prep_state_o,  // code state
   output acg_codegen_pkg::history_t cg_prep_history_o,  // history
   input logic cg_next_ready_i,  // prepared
@@ -98,7 +98,7 @@ module acg_lane_slot #(
   localparam int unsigned FrameWidth = (W > 1) ? $clog2(W) : 1;
   localparam logic [FrameWidth-1:0] FrameLast = FrameWidth'(W - 1);
   localparam int unsigned TagWidth = acg_pkg::SbufTagWidth;
-  localparam int unsigned BandWidth = 1;
+  localparam int unsigned BandWidth = acg_pkg::BandSelWidth;
 
   typedef logic [TagWidth-1:0] tag_t;
 
@@ -231,62 +231,23 @@ module acg_lane_slot #(
   // mark needs no action here.
   assign unused_grant_first = pend_grant_q.first;
 
-  // Shadows at an epoch start, in the contract's order: a host commit overrides a loop update
-  // for the same boundary; the boundary after a commit applies no loop update (it was computed
-  // from the epoch before the commit) and is not late; a loop-closed channel without its update
-  // is marked late. Stale or late loop updates never match the epoch being opened.
-  always_comb begin : apply_shadows
-    applied_ctx = ld_ctx_i;
-    if (ld_epoch_open_i) begin
-      if (ld_host_pending_i) begin
-        applied_ctx.code_rate         = ld_host_i.code_rate;
-        applied_ctx.carr_rate         = ld_host_i.carr_rate;
-        applied_ctx.profile           = ld_host_i.profile;
-        applied_ctx.tap_spacing       = ld_host_i.tap_spacing;
-        applied_ctx.flags.shadow_host = 1'b1;
-      end else if (ld_host_prev_i) begin
-        applied_ctx.flags.shadow_loop = 1'b0;
-      end else if (ld_loop_valid_i && (ld_loop_i.target_epoch
-                                        == ld_ctx_i.epoch_idx[acg_lane_pkg::LoopTargetWidth-1:0]))
-      begin
-        applied_ctx.code_rate         = ld_loop_i.code_rate;
-        applied_ctx.carr_rate         = ld_loop_i.carr_rate;
-        applied_ctx.flags.shadow_loop = 1'b1;
-      end else if (ld_cfg_i.loop_closed && (ld_ctx_i.epoch_idx >= 2)) begin
-        applied_ctx.flags.late_update = 1'b1;
-      end
-    end
-    // The chip window of the code generator holds rates up to the specification's maximum.
-    if (applied_ctx.code_rate > acg_pkg::CodeRateMax) begin
-      applied_ctx.code_rate = acg_pkg::CodeRateMax;
-    end
-  end
-
-  // Configurations the lane cannot run: the specification's list, the code generator's chip
-  // window, and start values outside their ranges.
-  always_comb begin : check_config
-    logic lfsr_bad;
-    logic mcode_bad;
-    lfsr_bad  = (ld_cfg_i.lfsr_a_len < 4'd2) || (ld_cfg_i.lfsr_a_len > 4'd14)
-             || (ld_cfg_i.lfsr_b_len < 4'd2) || (ld_cfg_i.lfsr_b_len > 4'd14);
-    mcode_bad = (32'(ld_cfg_i.mcode_slot) >= Cfg.mcode_slots)
-             || (32'(ld_cfg_i.code_len) > acg_pkg::McodeSlotChips);
-    applied_error = (ld_cfg_i.code_len < acg_pkg::CodeChipWidth'(2))
-                 || (ld_cfg_i.epoch_periods == '0)
-                 || ((ld_cfg_i.code_src == acg_pkg::CodeSrcLfsr) ? lfsr_bad : mcode_bad)
-                 || (32'(ld_cfg_i.band) >= NB)
-                 || (32'(applied_ctx.profile) >= NR)
-                 || (32'(ld_cfg_i.sec_len) > acg_pkg::SecCodeMaxLen)
-                 || (ld_ctx_i.code.chip >= ld_cfg_i.code_len)
-                 || (ld_ctx_i.code.period_idx >= ld_cfg_i.epoch_periods)
-                 || ((ld_cfg_i.sec_len >= 2) && (8'(ld_ctx_i.code.sec_idx) >= ld_cfg_i.sec_len));
-    applied_fingers = '0;
-    for (int unsigned r = 0; r < NR; r++) begin
-      if (32'(applied_ctx.profile) == r) begin
-        applied_fingers = profiles_i[r];
-      end
-    end
-  end
+  // Shadows at an epoch start and the configuration check (acg_lane_apply).
+  acg_lane_apply #(
+    .Cfg(Cfg)
+  ) u_apply (
+    .profiles_i       (profiles_i),
+    .ld_cfg_i         (ld_cfg_i),
+    .ld_ctx_i         (ld_ctx_i),
+    .ld_host_i        (ld_host_i),
+    .ld_host_pending_i(ld_host_pending_i),
+    .ld_host_prev_i   (ld_host_prev_i),
+    .ld_loop_i        (ld_loop_i),
+    .ld_loop_valid_i  (ld_loop_valid_i),
+    .ld_epoch_open_i  (ld_epoch_open_i),
+    .ctx_o            (applied_ctx),
+    .error_o          (applied_error),
+    .fingers_o        (applied_fingers)
+  );
 
   `ACG_FFLNR(pend_cfg_q, ld_cfg_i, pend_apply, clk_i)
   `ACG_FFLNR(pend_ctx_q, applied_ctx, pend_apply, clk_i)

@@ -264,6 +264,9 @@ package acg_pkg;
   localparam int unsigned McodeSlotChips = 4096;    // chips per memory-code slot
   localparam int unsigned DelayTaps = 16;           // replica delay-line positions
   localparam int unsigned TapSpacingMax = 4;        // samples between delay-line taps
+  localparam int unsigned TapSpacingWidth = 2;      // tap spacing - 1
+  localparam int unsigned ProfileWidth = 3;         // finger-function profile index
+  localparam int unsigned BandSelWidth = 1;         // band buffer index
   localparam int unsigned FingerMaxNonzero = 4;     // nonzero weights per finger function
   localparam int unsigned EpochPeriodsWidth = 8;    // epoch length in code periods, 1..255
   localparam int unsigned EpochIdxWidth = 32;
@@ -297,7 +300,7 @@ package acg_pkg;
   // stopped; read by the lane at the channel's first slot. Fields are explained in
   // doc/formats.rst, "Channel configuration".
   typedef struct packed {
-    logic [0:0]                  band;          // band buffer the channel reads
+    logic [BandSelWidth-1:0]     band;          // band buffer the channel reads
     code_src_e                   code_src;
     logic [4:0]                  mcode_slot;    // memory-code slot (CodeSrcMemory)
     logic [CodeChipWidth-1:0]    code_len;      // chips per code period, >= 2
@@ -330,8 +333,8 @@ package acg_pkg;
   typedef struct packed {
     logic [CodeRateWidth-1:0]    code_rate;     // chips per sample x 2^32
     logic [CarrRateWidth-1:0]    carr_rate;     // carrier cycles per sample x 2^32, signed
-    logic [2:0]                  profile;       // finger-function profile index
-    logic [1:0]                  tap_spacing;   // delay-line tap spacing - 1 (samples)
+    logic [ProfileWidth-1:0]     profile;       // finger-function profile index
+    logic [TapSpacingWidth-1:0]  tap_spacing;   // delay-line tap spacing - 1 (samples)
   } chan_shadow_t;
 
   // Host channel commands (register CHAN_CMD operation codes).
