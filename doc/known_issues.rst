@@ -33,6 +33,18 @@ Features not yet built
 - Register header and driver in ``sw/``: not yet written.
 - ``make coverage``, ``make formal`` and ``make mutants``: not yet written; they join CI once
   every unit runs at the top level.
+- Channel state RAM on one-port RAMs: not yet built. The lane still keeps its channels in
+  five 1R1W ``acg_ram_2p`` RAMs (configuration, context, host shadow, loop shadow,
+  accumulators), read and written in the same cycle by different clients; the merged words read
+  together at a slot load, the schedule of one load and one store per slot at least six cycles
+  apart, and the wearable's contexts in RAM macros (deeper, narrower words) instead of flops are
+  not done, so the wearable's eight contexts stay in flops by the mapping rule.
+- Secondary code per channel: the configuration word still holds the 128-bit ``sec_code`` of
+  each channel; an index into a table shared by the channels needs a register-map change
+  (CHAN_CFG) and is not built.
+- Memory codes: each lane keeps its own copy of the memory-code RAM (``mcode_slots`` = 16 on
+  the handset, 4 on the wearable, written to every lane); a RAM shared by the lanes with a slot
+  per Galileo E1-B/C channel of the configuration is not built.
 
 Failing tests
 -------------
@@ -258,6 +270,9 @@ Limits of the implementation
   Measured before placement (``make synth``, slow corner), no failing path in either
   configuration: wearable +690 ps in the lane slot control and +728 ps in the code generator;
   handset (``UNIT=acg_lane``) +688.8 ps in the slot control and +702.8 ps in the code NCO.
+  Not done: the boundary decided one group ahead, the one-hot cut passed from the code NCO to
+  the carrier select (the carrier NCO decodes the cut position again) and a duplicated
+  step-first select of the code NCO's inputs.
 - Sample buffer, handset (``make synth CONFIG=handset UNIT=acg_sbuf``, before placement, on the
   earlier masked-lane banks; not re-run with the whole-row banks of 20 macros each):
   synthesis leaves the address of each bank's 32 RAM macros and a select derived from the
@@ -272,7 +287,17 @@ Limits of the implementation
 - Scheduler: per-channel state that is datapath (deadlines, indices) sits in reset flops; an
   area item, not a functional one.
 - Channel state RAM: a START's LFSR seek holds the lane's command port for up to about 2,000
-  core cycles; other channel commands of that lane wait.
+  core cycles; other channel commands of that lane wait (a background seek or an LFSR jump
+  ahead is not built: the START's completion is its command handshake, which the scheduler
+  relies on).
+- Correlator lane, window frames: a window ended early by the epoch boundary or an overrun pads
+  its frame, so stage F takes no group for up to ``W - 1`` cycles after it (one on the handset,
+  three on the wearable) once per epoch of a channel; ``busy_o`` stays high in those cycles.
+- Correlator lane, loop shadow: an entry keeps eight bits of its target epoch; a loop update
+  that reaches the channel state RAM 256 or more boundaries of its channel after its target
+  would be taken for the update of a later boundary (:doc:`units/chanram`, "Loop shadow").
+- ``preint_samples`` (the pre-integration window, 16 samples in both shipped configurations) is
+  not in the register map's configuration words; software cannot read it from the block.
 - Sample buffer: the read-slot schedule serves at most two lanes (both shipped configurations
   are within it).
 - DMA ring registers: an access that reaches the window in the first two core cycles of a bus
