@@ -400,6 +400,22 @@ Results DMA (``make synth CONFIG=<wearable|handset> UNIT=acg_dma``)
   +591.4 ps after repair), ``clk_bus`` +1,245.9 ps, crossings +1,236.4 ps, against 109,133
   cells, 19,675 flops and +1,083.1 ps in the table below. Not placed or routed.
 
+Results, correlator lane (``make synth CONFIG=wearable UNIT=acg_lane``)
+  On the RTL of commit ``244c11f`` (pre-integration over windows of 16 samples and one complex
+  mixer shared by the four fingers, :doc:`units/lane`): 96,799 cells, 14,712.0 um^2 of which
+  1,100.8 um^2 are macros (the memory codes), 16,576 flops; worst setup slack at the slow corner
+  ``clk_core`` +401.9 ps (``ram_cmd_i`` -> the START's LFSR seek, ``u_chanram.u_seek``, 31
+  cells; by block: ``u_mac`` +628.3, ``u_wb`` +796.9, ``u_mix`` +804.2, ``u_slot.u_carrier``
+  +819.3, ``u_slot`` +827.7, ``u_codegen.u_nco`` +838.3), worst hold slack +55.4 ps (slow
+  corner) and +1.8 ps (fast corner); no design-rule violation as synthesized; 14.2 minutes on a
+  loaded machine. The same RTL but for the split of ``acg_lane_apply`` and the named widths
+  (commit ``00a603e``) gave 96,584 cells, 14,687.9 um^2, 16,576 flops, +424.8 ps. Before, on the
+  RTL of commit ``68ba7af`` (a mixer per finger and sub-group of four samples): 101,433 cells,
+  15,324.5 um^2 (1,100.8 in macros), 16,877 flops, +615.4 ps (``loop_upd_i`` ->
+  ``loop_upd_stored_o``; the seek path +627.4), 5.8 minutes. The unit stays above the release
+  flow's 40,000-cell limit: most of its flops are the channel contexts and accumulators, which
+  the mapping rule keeps in flops (:doc:`known_issues`). The handset lane was not synthesized.
+
 Results, lock unit (``make synth CONFIG=wearable UNIT=acg_lock``)
   On the RTL of commit ``0bcf41d`` (per-channel state in one-port RAMs, :doc:`units/lock`,
   "Microarchitecture"): 24,314 cells, 5,809.2 um^2 of which 2,977.6 in 45 macros (28

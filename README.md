@@ -45,10 +45,11 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   E5a), memory codes (Galileo E1-B/C), BOC(1,1) and secondary-code signs, 16-tap replica delay
   line, finger functions with weights 0, +-1, +-2 (including the simple, bipolar and
   asymmetrical strobes of the correlator thesis).
-- Correlator lanes: code wipe-off first, pre-integration and decimation, then carrier mixing
-  and per-finger accumulation with saturation; channel contexts in a state RAM with shadow
-  banks applied at epoch boundaries; channel scheduler by earliest epoch deadline with
-  read-pointer tracking and overrun stop.
+- Correlator lanes: code wipe-off first, pre-integration over windows of 16 samples, then
+  carrier mixing at the window centre phase by a mixer bank shared by the fingers (4 complex
+  mixers per handset lane, 1 per wearable lane) and per-finger accumulation with saturation;
+  channel contexts in a state RAM with shadow banks applied at epoch boundaries; channel
+  scheduler by earliest epoch deadline with read-pointer tracking and overrun stop.
 - Tracking-loop engine: a time-shared datapath (one epoch per 8-cycle slot, one CORDIC and two
   multipliers) fed by the lock unit: Costas or pilot PLL and the FLL on one CORDIC angle,
   normalized early-minus-late DLL, a predictive second- or third-order FLL-assisted carrier
