@@ -43,10 +43,12 @@ Scope
        line and the finger functions (``ReplicaGen``); finger-function register encoding and
        the standard strobes; the START configuration checks
    * - ``lane``
-     - the carrier table built from its formula, the carrier NCO, and the lane: groups and
-       sub-groups aligned to the epoch start, wipe-off, pre-integration, mixing, saturating
-       accumulation per lane cycle, epoch boundaries, the partial first epoch, host shadow
-       commits, loop updates and late updates at boundaries, an overrun stop
+     - the carrier table built from its formula, the carrier NCO, and the lane: lane groups and
+       pre-integration windows of ``preint_samples`` aligned to the epoch start (the last one
+       cut by the boundary or an overrun), wipe-off, window sums, mixing at the table phase of
+       the window centre, saturating accumulation per window, epoch boundaries, the partial
+       first epoch, host shadow commits, loop updates, the late updates of loop-closed
+       channels at boundaries, an overrun stop
    * - ``loop``
      - the tracking-loop engine of :doc:`units/loop`: parameter switches, lock-driven
        profiles, initialization epochs with the re-base, the long coherent integration over
@@ -142,8 +144,9 @@ API
 
 ``lane``
    ``LaneModel(cfg=None, lane_samples=None, comp_bits=None, num_fingers=None,
-   loop_present=False)`` (``cfg``: ``'handset'``, ``'wearable'`` or a dict of ``acg_cfg_t``
-   fields). ``run_channel(samples_i, samples_q, chan_cfg, chan_start, shadows, profiles,
+   loop_present=False, preint_samples=None)`` (``cfg``: ``'handset'``, ``'wearable'`` or a dict
+   of ``acg_cfg_t`` fields; ``preint_samples`` must be ``lane_samples`` times a power of two of
+   at most ``num_fingers``). ``run_channel(samples_i, samples_q, chan_cfg, chan_start, shadows, profiles,
    mcode=None, n_epochs=1, *, chan=0, base_idx=0, loop_updates=None, late_epochs=(),
    overrun_idx=None) -> list[dict]``, each dict with exactly the fields of ``epoch_out_t``:
    ``chan``, ``epoch_idx``, ``start_idx``, ``end_idx``, ``flags`` (packed
@@ -243,8 +246,11 @@ channel is starting: it applies at the start and sets ``shadow_host`` in epoch 0
 epoch e >= 1 is a commit applying at boundary ``B_e`` (``shadow_host`` in epoch e); fields it
 leaves out keep the values in force. ``loop_updates`` is a list of ``(target_epoch, {code_rate,
 carr_rate})``: the update applies at ``B_target`` with ``shadow_loop``, unless a host commit
-applies at the same boundary (the host wins, only ``shadow_host`` is set) or the epoch is in
-``late_epochs`` (``late_update`` is set and the NCO words stay). New words act from the
+applies at the same boundary (the host wins, only ``shadow_host`` is set), a host commit
+applied at the boundary before (nothing applies), or the epoch is in ``late_epochs`` (its
+update arrived after the boundary and is dropped). A channel with ``loop_closed`` = 1 gets
+``late_update`` at every boundary from epoch 2 on that takes neither a host commit nor a loop
+update and does not follow a host commit's boundary; its NCO words stay. New words act from the
 boundary sample on: the NCO state reported at the end index is the one reached with the old
 words.
 
@@ -267,6 +273,16 @@ specification must say otherwise.
   (raises). The memory-code slot check applies only with ``code_src`` = memory, the LFSR
   length check only with the Gold generator.
 * ``carr_cycles`` starts at 0 at the channel start (``chan_start_t`` has no field for it).
+* A host commit applied at the start (one pending before the channel's first slot) is at no
+  boundary: the model applies a loop update targeted at epoch 1 after it. The channel state
+  RAM marks the boundary after any slot load that took a commit, the first included, so the
+  design drops such an update. No update can target epoch 1 (the first is computed from epoch
+  0 for epoch 2) and no test sends one; the architecture page should say whether the start
+  counts.
+* A loop update that arrives after its boundary is never applied by the model. The channel
+  state RAM keeps eight bits of the target epoch, so the design would apply one that arrives
+  256 or more of the channel's boundaries late (:doc:`units/chanram`, "Loop shadow"); no test
+  sends one.
 * A start ``sec_idx`` at or above ``sec_len`` (``sec_len >= 2``) and a shadow with
   ``code_rate`` above ``CodeRateMax`` are refused by the model (raise).
 * ``epoch_out_t`` has no band; the epoch record's band byte is an argument of
@@ -335,13 +351,29 @@ model against values that do not come from it:
    * - ``test_lane_vs_slow_reference``, ``test_lane_random_sweep``
      - ``slow_lane.py``, a sample-by-sample re-derivation of the code generator and lane
        formulas that imports nothing from the model (per-chip register stepping with reloads,
-       a 61-position delay line, per-sample NCOs): every field of every epoch equal, over
-       directed scenarios (partial starts, truncated groups, short cycles, BOC, secondary and
-       memory codes, commits, loop and late updates, carrier wraps both ways, overruns, the
-       maximum code rate, a real C/A code) and 40 random channels
+       a 61-position delay line, per-sample NCOs, window sums closed at the centre phase
+       computed as ``floor(theta(n0) + (M - 1) rate / 2)``): every field of every epoch equal,
+       over directed scenarios (partial starts, truncated groups and windows, short cycles,
+       BOC, secondary and memory codes, commits, loop updates and the late updates of
+       loop-closed channels, carrier wraps both ways, overruns inside a window, windows of one
+       to four lane groups, carrier rates at and beyond the residual-carrier limit, the
+       maximum code rate, a real C/A code) and 40 random channels with random window
+       lengths
    * - ``test_lane_saturation``, ``test_lane_saturation_per_group``
      - accumulator values worked out by hand: saturation in both directions, and saturation
-       applied per lane cycle rather than per sub-group
+       applied once per pre-integration window rather than per lane group
+   * - ``test_lane_window_phase``
+     - accumulators and NCO states worked out by hand: the table phase of a full and a cut
+       window at the window centre (not its first sample), ``floor(rate / 2)`` of an odd
+       negative rate, the wrap count
+   * - ``test_lane_preint_loss``
+     - ``acg_indep.preint_float``, a floating-point correlation written from the correlator
+       thesis (section 4.2.3) that imports nothing from the model: mixed per sample and once
+       per window at the exact centre phase; the window reference within 0.02 dB of the
+       theory's ``|sin(pi N x) / (N sin(pi x))|``, the model's prompt power within 0.07 dB of
+       it and within the specification's 0.29 dB up to the residual-carrier limit, at 0 to
+       twice the limit in both directions on both configurations
+       (``FIGURE lane_preint_loss_model``)
    * - ``test_carrier_table``
      - the formula evaluated with NumPy's rounding; mirror, half-turn and quarter-turn
        symmetries; no zero entry

@@ -15,6 +15,7 @@ HANDSET = {
     "num_fingers": 8,
     "num_lanes": 2,
     "lane_samples": 8,
+    "preint_samples": 16,
     "num_profiles": 8,
     "mcode_slots": 16,
 }
@@ -30,6 +31,7 @@ WEARABLE = {
     "num_fingers": 4,
     "num_lanes": 1,
     "lane_samples": 4,
+    "preint_samples": 16,
     "num_profiles": 4,
     "mcode_slots": 4,
 }
@@ -45,7 +47,6 @@ LFSR_MAX_STAGES = 14
 SEC_CODE_MAX_LEN = 128
 MCODE_SLOT_CHIPS = 4096
 DELAY_TAPS = 16
-PRE_INT_SAMPLES = 4
 ACC_MAX = (1 << 31) - 1
 CORE_PERIOD_PS = 2444
 

@@ -1,6 +1,7 @@
 """One channel of a lane test as LaneScoreboard checks it: its global index, configuration,
 start values, START shadow and memory code, the host commits sent to it (with the cycle they
-landed), the loop updates sent on time, the overrun point and the epochs it must close."""
+landed), the loop updates sent on time and the boundaries whose update came too late, the
+overrun point and the epochs it must close."""
 
 from __future__ import annotations
 
@@ -16,3 +17,4 @@ class LaneChannel:
         self.overrun_idx = None  # first sample of the group the buffer returned as overrun
         self.min_epochs = 1      # epochs the test requires the channel to close
         self.loop_updates = []   # (target epoch, {code_rate, carr_rate}) sent on time
+        self.late_epochs = []    # target epochs whose update was sent after their boundary

@@ -26,7 +26,8 @@ class LaneScoreboard:
     def __init__(self, cfg: dict, samples, profiles):
         """samples[b] = (i array, q array) of band b, element k = band sample k."""
         self.cfg = cfg
-        self.model = LaneModel(cfg)
+        # The lane sits beside a loop engine: loop-closed channels are legal.
+        self.model = LaneModel(cfg, loop_present=True)
         self.samples = samples
         self.profiles = profiles
         self.report = []
@@ -68,7 +69,8 @@ class LaneScoreboard:
         want = self.model.run_channel(s_i, s_q, ch.cfg, ch.start, shadows, self.profiles,
                                       ch.mcode, n_epochs=len(got) + 1, chan=ch.chan,
                                       overrun_idx=ch.overrun_idx,
-                                      loop_updates=ch.loop_updates or None)
+                                      loop_updates=ch.loop_updates or None,
+                                      late_epochs=ch.late_epochs)
         closed = [w for w in want if w["end_idx"] <= reached]
         assert len(got) == len(closed), \
             f"channel {ch.chan}: {len(got)} epoch outputs, the model closes {len(closed)} " \

@@ -6,7 +6,9 @@ Modules: acq_float (FFT acquisition search with exact complex exponentials and e
 and its own GPS L1 C/A code generator); lock_float (phase lock indicators, narrowband-wideband
 C/N0, energy-search bit synchronization, symbols and the residual frequency, in floating point);
 corr_float (a tracked signal's accumulators from its phase, frequency and code errors);
-loop_float (the FLL-assisted PLL and carrier-aided DLL in estimator-predictor form).
+loop_float (the FLL-assisted PLL and carrier-aided DLL in estimator-predictor form);
+preint_float (a tracked signal's prompt power mixed per sample and once per pre-integration
+window, and the window loss of the theory).
 """
 
 from .acq_float import (FloatSearchResult, gps_ca_code, hypothesis_distance,  # noqa: F401

@@ -1,24 +1,31 @@
 """Correlator lane: the rearranged correlator of the specification, epoch by epoch, bit-exact.
 
 Per epoch of one channel:
-  groups      lane groups of L samples counted from the epoch's first sample (the channel's
-              start sample in a partial first epoch), each split into sub-groups of 4; the last
-              group is cut by the boundary, whose samples open the next epoch
-  wipe-off    u_f(g) = sum_{n in g} F_f(n) s(n), complex and exact
+  windows     pre-integration windows of N = preint_samples samples counted from the epoch's
+              first sample (the channel's start sample in a partial first epoch); the last
+              window holds M = n mod N samples when the boundary (or an overrun) cuts it; the
+              boundary sample opens the next epoch's first window
+  wipe-off    u_f(w) = sum_{n in w} F_f(n) s(n), complex and exact
   carrier     theta (32 bits) advances by the signed carr_rate per sample modulo 2^32,
-              carr_cycles counts the wraps in the rate's direction; sub-group g uses the table
-              entry k = theta[31:26] of its first sample: c = COS[k], s = SIN[k] with
-              COS[k] = round(63 cos(2 pi (k + 0.5) / 64)), SIN[k] likewise (half away from zero)
-  mixing      m_I = u_I c + u_Q s, m_Q = u_Q c - u_I s
-  accumulate  per finger, the exact sum of a lane cycle's (group's) mixed sub-groups adds to a
-              32-bit register with saturation to +-(2^31 - 1); a saturation sets acc_overflow
+              carr_cycles counts the wraps in the rate's direction; window w of M samples from
+              sample n0 uses the phase of its centre,
+              theta_c = theta(n0) + q carr_rate + r floor(carr_rate / 2) mod 2^32,
+              q = floor((M - 1) / 2), r = (M - 1) mod 2, and the table entry k = theta_c[31:26]:
+              c = COS[k], s = SIN[k] with COS[k] = round(63 cos(2 pi (k + 0.5) / 64)), SIN[k]
+              likewise (half away from zero)
+  mixing      m_I = u_I c + u_Q s, m_Q = u_Q c - u_I s, exact
+  accumulate  per finger, window by window in sample order, acc = sat(acc + m) in a 32-bit
+              register with saturation to +-(2^31 - 1); a saturation sets acc_overflow
   boundary    the epoch ends at the first sample whose code phase starts the period that
               completes epoch_periods periods; epoch_out_t carries the NCO state at that end
               sample (reached with the old rates), then the shadow for the boundary applies
 
 Timing contract as the model takes it (epochs, never cycles): shadows[(e, shadow)] applies at
-boundary B_e (the opening of epoch e); a loop update targeted at epoch e applies at B_e unless a
-host shadow applies there too; epochs listed as late get late_update and keep their NCO words.
+boundary B_e (the opening of epoch e); at B_e, in this order: a host commit applies (flag
+shadow_host); else, at the boundary right after one where a host commit applied, nothing; else
+a loop update targeted at epoch e applies (flag shadow_loop) unless e is listed as late (its
+update arrived after the boundary); else a loop-closed channel from epoch 2 on gets late_update
+and keeps its NCO words.
 """
 
 from __future__ import annotations
@@ -107,22 +114,28 @@ class LaneModel:
     """
 
     def __init__(self, cfg=None, lane_samples: int | None = None, comp_bits: int | None = None,
-                 num_fingers: int | None = None, loop_present: bool = False):
+                 num_fingers: int | None = None, loop_present: bool = False,
+                 preint_samples: int | None = None):
         self.cfg = _resolve_cfg(cfg)
-        if lane_samples is not None:
-            self.cfg["lane_samples"] = lane_samples
-        if comp_bits is not None:
-            self.cfg["sbuf_comp_bits"] = comp_bits
-        if num_fingers is not None:
-            self.cfg["num_fingers"] = num_fingers
+        for name, value in (("lane_samples", lane_samples), ("sbuf_comp_bits", comp_bits),
+                            ("num_fingers", num_fingers), ("preint_samples", preint_samples)):
+            if value is not None:
+                self.cfg[name] = value
         self.lane_samples = int(self.cfg["lane_samples"])
         self.comp_bits = int(self.cfg["sbuf_comp_bits"])
         self.num_fingers = int(self.cfg["num_fingers"])
+        self.preint_samples = int(self.cfg["preint_samples"])
         self.loop_present = loop_present
         if self.lane_samples not in (4, 8):
             raise ValueError("lane_samples must be 4 or 8")
         if self.num_fingers not in (4, 8):
             raise ValueError("num_fingers must be 4 or 8")
+        # N = L * W with W a power of two from 1 to num_fingers (acg_cfg_t, preint_samples).
+        frames = self.preint_samples // self.lane_samples
+        if (self.preint_samples % self.lane_samples or frames & (frames - 1)
+                or not 1 <= frames <= self.num_fingers):
+            raise ValueError("preint_samples must be lane_samples times a power of two of at "
+                             "most num_fingers")
 
     def chan_cfg_errors(self, chan_cfg: dict, shadow: dict) -> list[str]:
         return chan_cfg_errors(chan_cfg, shadow, self.cfg, self.loop_present)
@@ -140,7 +153,10 @@ class LaneModel:
         A commit may leave out fields, which then keep their values.
         profiles: profile index -> list of num_fingers finger functions.
         loop_updates: [(target_epoch, {code_rate, carr_rate}), ...] of the loop engine.
-        late_epochs: epochs whose opening boundary proceeded without its loop update.
+        late_epochs: epochs whose loop update arrived after their opening boundary: it is
+        never applied; a loop-closed channel (chan_cfg loop_closed) gets late_update at every
+        boundary from epoch 2 on that takes neither a host commit nor a loop update, and is
+        not the boundary right after a host commit's.
         overrun_idx: first sample of the group that the buffer returns as SbufOverrun; the
         epoch containing it is emitted up to it with the overrun flag, and the channel stops.
         Returns up to n_epochs outputs; fewer when the samples end before an epoch closes.
@@ -158,6 +174,7 @@ class LaneModel:
                 raise ValueError("a loop update targets a boundary after the start")
             loop_at[int(target)] = dict(upd)
         late = {int(e) for e in late_epochs}
+        loop_closed = bool(int(chan_cfg.get("loop_closed", 0)))
 
         flags = 0
         if not (int(chan_start["code_chip"]) == 0 and int(chan_start["code_frac"]) == 0
@@ -225,21 +242,12 @@ class LaneModel:
             })
             if overrun:
                 break
-            # Boundary B_{epoch+1}: apply what the timing contract gives it.
+            # Boundary B_{epoch+1}: apply what the timing contract gives it, in its order.
             epoch += 1
             epoch_start = end
             flags = 0
-            if epoch in late:
-                flags |= params.FLAG_LATE_UPDATE
-            elif epoch in loop_at and epoch not in host_at and (epoch - 1) not in host_at:
-                # The boundary after a host commit applies no loop update: it was computed from
-                # the epoch before the commit (doc/architecture.rst, "Host shadow commits").
-                upd = loop_at[epoch]
-                gen.apply_shadow({"code_rate": upd["code_rate"]})
-                nco.set_rate(upd["carr_rate"])
-                flags |= params.FLAG_SHADOW_LOOP
             if epoch in host_at:
-                # Fields a commit leaves out keep the values in force (loop updates included).
+                # Fields a commit leaves out keep the values in force.
                 commit = host_at[epoch]
                 gen.apply_shadow(commit)
                 if "carr_rate" in commit:
@@ -249,6 +257,18 @@ class LaneModel:
                     if profile >= self.cfg["num_profiles"]:
                         raise ValueError("host shadow selects a profile beyond num_profiles")
                 flags |= params.FLAG_SHADOW_HOST
+            elif (epoch - 1) in host_at:
+                # The boundary after a host commit's applies no loop update and is not late: that
+                # update was computed from the epoch before the commit (doc/architecture.rst,
+                # "Host shadow commits"; the start is no boundary).
+                pass
+            elif epoch in loop_at and epoch not in late:
+                upd = loop_at[epoch]
+                gen.apply_shadow({"code_rate": upd["code_rate"]})
+                nco.set_rate(upd["carr_rate"])
+                flags |= params.FLAG_SHADOW_LOOP
+            elif loop_closed and epoch >= 2:
+                flags |= params.FLAG_LATE_UPDATE
         return outputs
 
     def _correlate(self, gen: ReplicaGen, nco: CarrierNco, weights: np.ndarray,
@@ -256,30 +276,31 @@ class LaneModel:
         """Accumulators of one epoch's samples (or of its part up to an overrun)."""
         n = len(s_i)
         fingers = weights.shape[0]
+        rate = nco.rate
         rep = gen.generate(n, weights)
         theta = nco.span(n)
         if n == 0:
             return [0] * fingers, [0] * fingers, False
         f_val = rep["fingers"]
-        sub_starts = np.arange(0, n, params.PRE_INT_SAMPLES)
-        u_i = np.add.reduceat(f_val * s_i, sub_starts, axis=1)
-        u_q = np.add.reduceat(f_val * s_q, sub_starts, axis=1)
-        k = theta[sub_starts] >> (32 - params.CARR_TABLE_IDX_WIDTH)
+        win_starts = np.arange(0, n, self.preint_samples)
+        count = np.diff(np.append(win_starts, n))            # M of every window
+        u_i = np.add.reduceat(f_val * s_i, win_starts, axis=1)
+        u_q = np.add.reduceat(f_val * s_q, win_starts, axis=1)
+        # Window centre: theta(n0) + q rate + r floor(rate / 2), q = (M-1) >> 1, r = (M-1) & 1.
+        q = (count - 1) >> 1
+        r = (count - 1) & 1
+        theta_c = (theta[win_starts] + q * rate + r * (rate >> 1)) & MASK32
+        k = theta_c >> (32 - params.CARR_TABLE_IDX_WIDTH)
         c = COS_TABLE[k]
         s = SIN_TABLE[k]
         m_i = u_i * c + u_q * s
         m_q = u_q * c - u_i * s
-        # Sub-groups of one lane group are added before the saturating accumulation.
-        per_group = self.lane_samples // params.PRE_INT_SAMPLES
-        group_starts = np.arange(0, len(sub_starts), per_group)
-        g_i = np.add.reduceat(m_i, group_starts, axis=1)
-        g_q = np.add.reduceat(m_q, group_starts, axis=1)
         acc_i = []
         acc_q = []
         saturated = False
         for f in range(fingers):
-            vi, si = saturating_sum(0, g_i[f])
-            vq, sq = saturating_sum(0, g_q[f])
+            vi, si = saturating_sum(0, m_i[f])
+            vq, sq = saturating_sum(0, m_q[f])
             acc_i.append(vi)
             acc_q.append(vq)
             saturated |= si or sq

@@ -19,6 +19,7 @@ CFG_HANDSET = {
     "num_fingers": 8,
     "num_lanes": 2,
     "lane_samples": 8,
+    "preint_samples": 16,
     "num_profiles": 8,
     "mcode_slots": 16,
 }
@@ -33,6 +34,7 @@ CFG_WEARABLE = {
     "num_fingers": 4,
     "num_lanes": 1,
     "lane_samples": 4,
+    "preint_samples": 16,
     "num_profiles": 4,
     "mcode_slots": 4,
 }
@@ -93,7 +95,6 @@ CARR_CYCLE_WIDTH = 32
 CARR_TABLE_IDX_WIDTH = 6
 CARR_TABLE_SIZE = 1 << CARR_TABLE_IDX_WIDTH
 CARR_AMP = 63
-PRE_INT_SAMPLES = 4
 ACC_WIDTH = 32
 ACC_MAX = (1 << (ACC_WIDTH - 1)) - 1  # saturation is symmetric: +-(2^31 - 1)
 

@@ -4,8 +4,9 @@ the model's vectorized lane can be checked against it.
 
 It steps what the hardware steps: the code NCO by one rate per sample, the two shift registers
 one stage per chip (with their period and short-cycle reloads), a 61-position replica delay
-line, the carrier NCO with its wrap counter, sub-group and group sums, and the saturating
-accumulators.
+line, the carrier NCO with its wrap counter, the pre-integration window sums with the phase of
+the window's centre sample (the exact floor of theta(n0) + (M - 1) rate / 2), and the saturating
+accumulators, added once per window.
 """
 
 from __future__ import annotations
@@ -69,9 +70,10 @@ class _Registers:
 class SlowLane:
     """run() returns the epoch outputs of one channel, like the model's run_channel()."""
 
-    def __init__(self, lane_samples: int, num_fingers: int):
+    def __init__(self, lane_samples: int, num_fingers: int, preint_samples: int = 16):
         self.lane_samples = lane_samples
         self.num_fingers = num_fingers
+        self.preint_samples = preint_samples
 
     def run(self, samples_i, samples_q, cfg, start, shadows, profiles, mcode=None,
             n_epochs=1, loop_updates=(), late_epochs=(), overrun_idx=None):
@@ -109,16 +111,32 @@ class SlowLane:
         nf = self.num_fingers
         acc_i = [0] * nf
         acc_q = [0] * nf
-        grp_i = [0] * nf
-        grp_q = [0] * nf
-        sub_i = [0] * nf
-        sub_q = [0] * nf
-        sub_k = 0
+        win_i = [0] * nf
+        win_q = [0] * nf
+        win_theta = 0           # carrier phase of the window's first sample
+        win_count = 0           # samples in the window so far
         k_in_epoch = 0
         epoch = 0
         epoch_start = start["start_idx"]
         n = start["start_idx"]
         outs = []
+
+        def close_window():
+            # Centre sample n0 + (M - 1) / 2: the phase floor(theta(n0) + (M - 1) rate / 2).
+            nonlocal flags, win_i, win_q, win_count
+            centre = (win_theta + ((win_count - 1) * carr_rate) // 2) & M32
+            c, s = COS[centre >> 26], SIN[centre >> 26]
+            for f in range(nf):
+                for acc, m in ((acc_i, win_i[f] * c + win_q[f] * s),
+                               (acc_q, win_q[f] * c - win_i[f] * s)):
+                    v = acc[f] + m
+                    if v > ACC_LIM or v < -ACC_LIM:
+                        v = max(-ACC_LIM, min(ACC_LIM, v))
+                        flags |= 0x20
+                    acc[f] = v
+            win_i = [0] * nf
+            win_q = [0] * nf
+            win_count = 0
 
         def emit(end):
             outs.append({
@@ -130,14 +148,16 @@ class SlowLane:
 
         while len(outs) < n_epochs:
             if overrun_idx is not None and n == overrun_idx:
+                if win_count:
+                    close_window()
                 flags |= 0x10
                 emit(n)
                 break
             if n >= len(samples_i):
                 break
             # ---- sample n ----
-            if k_in_epoch % 4 == 0:
-                sub_k = theta >> 26
+            if win_count == 0:
+                win_theta = theta
             code_bit = int(mcode[cfg["mcode_slot"]][chip]) if memory else regs.chip()
             boc = (frac >> 31) if cfg["boc_en"] else 0
             sec = ((cfg["sec_code"] >> sec_idx) & 1) if sec_len >= 2 else 0
@@ -148,8 +168,9 @@ class SlowLane:
                 for j in range(16):
                     if weights[f][j]:
                         val += weights[f][j] * (1 - 2 * delay[j * spacing])
-                sub_i[f] += val * samples_i[n]
-                sub_q[f] += val * samples_q[n]
+                win_i[f] += val * samples_i[n]
+                win_q[f] += val * samples_q[n]
+            win_count += 1
             k_in_epoch += 1
             # ---- NCOs to sample n+1 ----
             total = frac + code_rate
@@ -177,24 +198,9 @@ class SlowLane:
                 cycles -= 1
             theta = t & M32
             n += 1
-            # ---- sub-group, group, epoch ends ----
-            if k_in_epoch % 4 == 0 or boundary:
-                c, s = COS[sub_k], SIN[sub_k]
-                for f in range(nf):
-                    grp_i[f] += sub_i[f] * c + sub_q[f] * s
-                    grp_q[f] += sub_q[f] * c - sub_i[f] * s
-                sub_i = [0] * nf
-                sub_q = [0] * nf
-            if k_in_epoch % self.lane_samples == 0 or boundary:
-                for f in range(nf):
-                    for acc, grp in ((acc_i, grp_i), (acc_q, grp_q)):
-                        v = acc[f] + grp[f]
-                        if v > ACC_LIM or v < -ACC_LIM:
-                            v = max(-ACC_LIM, min(ACC_LIM, v))
-                            flags |= 0x20
-                        acc[f] = v
-                grp_i = [0] * nf
-                grp_q = [0] * nf
+            # ---- window and epoch ends ----
+            if win_count == self.preint_samples or boundary:
+                close_window()
             if boundary:
                 emit(n)
                 epoch += 1
@@ -203,17 +209,6 @@ class SlowLane:
                 acc_i = [0] * nf
                 acc_q = [0] * nf
                 flags = 0
-                if epoch >= 2 and (epoch - 1) in commits:
-                    # The boundary after the one where a host commit applied (the start is no
-                    # boundary) takes no loop update and is not late: that update was computed
-                    # on the old words (architecture page, "Host shadow commits").
-                    pass
-                elif epoch in late:
-                    flags |= 0x80
-                elif epoch in loops and epoch not in commits:
-                    code_rate = loops[epoch]["code_rate"]
-                    carr_rate = _signed32(loops[epoch]["carr_rate"])
-                    flags |= 0x04
                 if epoch in commits:
                     sh = commits[epoch]
                     code_rate = sh.get("code_rate", code_rate)
@@ -221,4 +216,16 @@ class SlowLane:
                     profile = sh.get("profile", profile)
                     spacing = sh.get("tap_spacing", spacing - 1) + 1
                     flags |= 0x08
+                elif epoch >= 2 and (epoch - 1) in commits:
+                    # The boundary after the one where a host commit applied (the start is no
+                    # boundary) takes no loop update and is not late: that update was computed
+                    # on the old words (architecture page, "Host shadow commits").
+                    pass
+                elif epoch in loops and epoch not in late:
+                    code_rate = loops[epoch]["code_rate"]
+                    carr_rate = _signed32(loops[epoch]["carr_rate"])
+                    flags |= 0x04
+                elif cfg.get("loop_closed", 0) and epoch >= 2:
+                    # A loop-closed channel whose update did not arrive in time.
+                    flags |= 0x80
         return outs

@@ -2,10 +2,10 @@
 
 Both registers start at zero, so every chip is 0 and every replica bit is +1. With I = +15,
 Q = -15, carrier rate 0 and phase 0 (table entry 0: c = 63, s = 3), a finger of weights
-+2, +2, +2, +2 has F = +8, so a sub-group of four samples gives u = (480, -480) and
-m = (480*63 - 480*3, -480*63 - 480*3) = (28800, -31680); a lane group of 8 samples adds
-(57600, -63360). The epoch is 1094 chips at 1/256 chip per sample = 280064 samples = 35008
-groups: I reaches 35008 * 57600 = 2016460800, Q would reach -2218106880 and saturates at
++2, +2, +2, +2 has F = +8, so a pre-integration window of 16 samples (handset) gives
+u = (1920, -1920) and m = (1920*63 - 1920*3, -1920*63 - 1920*3) = (115200, -126720). The epoch
+is 1094 chips at 1/256 chip per sample = 280064 samples = 17504 windows: I reaches
+17504 * 115200 = 2016460800, Q would reach -2218106880 and saturates at
 -(2^31 - 1). A finger with the opposite weights mirrors both; a finger of zero weights stays
 0. The epoch's acc_overflow flag is set, the next epoch (the same input) sets it again.
 """

@@ -1,7 +1,9 @@
 """The model's vectorized lane against the sample-by-sample re-derivation (slow_lane.py): every
 field of every epoch output must be equal, over scenarios that cover partial first epochs,
-truncated last groups, A short cycles, BOC, secondary codes, memory codes, shadow commits,
-loop updates, late updates, carrier wraps in both directions and an overrun."""
+truncated last groups and windows, A short cycles, BOC, secondary codes, memory codes, shadow
+commits, loop updates, late updates of a loop-closed channel, carrier wraps in both
+directions, overruns inside a window, and pre-integration windows of one, two, four and eight
+lane groups with carrier rates at and beyond the residual-carrier limit."""
 
 import numpy as np
 import pytest
@@ -87,7 +89,7 @@ def memory_code_with_secondary(rng):
 
 @scenario
 def shadows_loop_updates_and_late(rng):
-    cfg = acg_model.make_chan_cfg(random_lfsr(rng, 4, 5, 30), epoch_periods=1)
+    cfg = acg_model.make_chan_cfg(random_lfsr(rng, 4, 5, 30), epoch_periods=1, loop_closed=1)
     start = {"start_idx": 0, "code_chip": 0, "code_frac": 0, "sec_idx": 0, "period_idx": 0,
              "carr_phase": 12345}
     shadows = [
@@ -170,19 +172,71 @@ def code_rate_max(rng):
                 n_samples=800)
 
 
+@scenario
+def window_of_one_group_handset(rng):
+    # N = L = 8 (W = 1): every lane group is a window; odd epoch lengths cut the last one.
+    cfg = acg_model.make_chan_cfg(random_lfsr(rng, 6, 7, 37), epoch_periods=1)
+    start = {"start_idx": 11, "code_chip": 5, "code_frac": 0x1234_5678, "sec_idx": 0,
+             "period_idx": 0, "carr_phase": 0xC000_0000}
+    sh = {"code_rate": 0x5555_5555, "carr_rate": (1 << 26) - 1, "profile": 1, "tap_spacing": 0}
+    return dict(acg="handset", preint=8, cfg=cfg, start=start, shadows=[(0, sh)], n_epochs=5,
+                n_samples=700)
+
+
+@scenario
+def window_of_four_groups_handset(rng):
+    # N = 32 at L = 8 (W = 4), a negative rate at the limit 2^32 / (8 N), an overrun mid-window.
+    # 132 chips at 3/8 chip per sample: epochs of 352 samples, the first (from chip 3) of 344.
+    cfg = acg_model.make_chan_cfg(random_lfsr(rng, 9, 9, 132), epoch_periods=1)
+    start = {"start_idx": 40, "code_chip": 3, "code_frac": 0, "sec_idx": 0, "period_idx": 0,
+             "carr_phase": 0x0000_0100}
+    sh = {"code_rate": 0x6000_0000, "carr_rate": (-(1 << 24)) & 0xFFFFFFFF, "profile": 0,
+          "tap_spacing": 1}
+    return dict(acg="handset", preint=32, cfg=cfg, start=start, shadows=[(0, sh)], n_epochs=4,
+                n_samples=1800, overrun_idx=40 + 344 + 352 + 13 * 8, expect_epochs=3)
+
+
+@scenario
+def window_of_one_group_wearable(rng):
+    # N = L = 4 (W = 1) with a carrier far above the limit (every window sees a large turn).
+    cfg = acg_model.make_chan_cfg(random_lfsr(rng, 5, 6, 23), epoch_periods=2, boc_en=1)
+    start = {"start_idx": 0, "code_chip": 7, "code_frac": 0, "sec_idx": 0, "period_idx": 1,
+             "carr_phase": 0x8000_0000}
+    sh = {"code_rate": 0x3000_0000, "carr_rate": 0x2345_6789, "profile": 2, "tap_spacing": 3}
+    return dict(acg="wearable", preint=4, cfg=cfg, start=start, shadows=[(0, sh)], n_epochs=4,
+                n_samples=900)
+
+
+@scenario
+def window_of_four_groups_wearable_odd_rate(rng):
+    # N = 16 at L = 4 (W = 4), odd negative rates (floor(rate / 2) rounds towards minus
+    # infinity), host commits and loop updates changing the rate between epochs.
+    cfg = acg_model.make_chan_cfg(random_lfsr(rng, 7, 5, 29), epoch_periods=1, loop_closed=1)
+    start = {"start_idx": 6, "code_chip": 0, "code_frac": 0, "sec_idx": 0, "period_idx": 0,
+             "carr_phase": 0xFFFF_FFFF}
+    sh = {"code_rate": 0x4444_4444, "carr_rate": (-(1 << 25) + 1) & 0xFFFFFFFF, "profile": 1,
+          "tap_spacing": 0}
+    shadows = [(0, sh), (3, {"carr_rate": (-12345) & 0xFFFFFFFF})]
+    loop = [(2, {"code_rate": 0x4000_0001, "carr_rate": (-(1 << 25) - 1) & 0xFFFFFFFF}),
+            (5, {"code_rate": 0x4100_0000, "carr_rate": 0x01FF_FFFF}),
+            (6, {"code_rate": 0x4200_0000, "carr_rate": 0x0000_0003})]
+    return dict(acg="wearable", preint=16, cfg=cfg, start=start, shadows=shadows, n_epochs=8,
+                n_samples=1300, loop_updates=loop, late_epochs=[6])
+
+
 @pytest.mark.parametrize("build", SCENARIOS, ids=[f.__name__ for f in SCENARIOS])
 def test_lane_matches_slow_reference(build):
     rng = np.random.default_rng(1000 + SCENARIOS.index(build))
     sc = build(rng)
-    acg = params.CONFIGS[sc["acg"]]
+    acg = dict(params.CONFIGS[sc["acg"]], preint_samples=sc.get("preint", 16))
     nf = acg["num_fingers"]
     profiles = random_profiles(rng, acg["num_profiles"], nf)
     s_i, s_q = samples(rng, sc["n_samples"], acg["sbuf_comp_bits"])
     kwargs = {k: sc[k] for k in ("loop_updates", "late_epochs", "overrun_idx") if k in sc}
-    model = acg_model.LaneModel(acg).run_channel(
+    model = acg_model.LaneModel(acg, loop_present=True).run_channel(
         s_i, s_q, sc["cfg"], sc["start"], sc["shadows"], profiles, sc.get("mcode"),
         sc["n_epochs"], **kwargs)
-    ref = SlowLane(acg["lane_samples"], nf).run(
+    ref = SlowLane(acg["lane_samples"], nf, acg["preint_samples"]).run(
         s_i.tolist(), s_q.tolist(), sc["cfg"], sc["start"], sc["shadows"], profiles,
         sc.get("mcode"), sc["n_epochs"], loop_updates=kwargs.get("loop_updates", ()),
         late_epochs=kwargs.get("late_epochs", ()), overrun_idx=kwargs.get("overrun_idx"))
