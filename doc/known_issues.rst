@@ -350,6 +350,21 @@ Verification gaps
 - The lane harness reads the lane's internal slot-load request (``u_dut.ld_req``,
   ``u_dut.ld_chan``) to place host commits on an epoch boundary; every other check works on
   ports.
+- Lane pre-integration loss (``lane_preint_loss``, ``lane_preint_loss_w``, the model's
+  ``test_lane_preint_loss``): measured on GPS L1 C/A signals whose carrier the NCO follows
+  exactly, in little noise, at ``preint_samples`` = 16; the loss with a residual frequency
+  error, BOC or other codes, in strong noise or at other window lengths is not measured. A
+  power comparison cannot see a constant phase error (which sample of the window gives the
+  table phase): only the bit-exact comparison with the model covers it.
+- Lane restarts (``lane_restart_closed``, ``lane_overrun_restart``): the lane harness has no
+  STOP command; a stop there is the test scheduler granting the channel no more slots before
+  the new ChanRamStart. STOP then START of a loop-closed channel through the scheduler and the
+  register window is not covered by these tests.
+- Lane timing contract, readings not tested (:doc:`model`, "Choices where the specification is
+  silent"): a loop update targeted at epoch 1 after a host commit applied at the start (the
+  model applies it, the channel state RAM drops it; no update can target epoch 1), and a loop
+  update arriving 256 or more boundaries after its target (the model never applies it, the
+  design's eight-bit target would).
 - The end-to-end top-level tests (``top_open_loop_*``, ``top_closed_loop_*``,
   ``top_reset_records_handset``, ``top_main_scenario``, ``top_lock_wearable``) run the core and
   bus clocks eight times slower than nominal and port 0 at 4.092 or 8.184 MHz (the record

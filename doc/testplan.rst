@@ -714,6 +714,9 @@ register descriptions.
   rewritten while other slots run.
 * ``codegen_random``: random short codes at up to CodeRateMax with epoch cuts, 10 % null steps,
   shadow changes at epoch starts and interleaved channels.
+* ``codegen_short_reload``: register-A reload intervals of 1 to 5 chips (``lfsr_a_short``
+  below ``CodeLenMin``, several reloads within one group), four channels of 6 to 60 chips in
+  the traffic of ``codegen_random``.
 
 Correlator lane (``acg_lane``)
 ------------------------------
@@ -739,7 +742,10 @@ samples a test reads, the writer moves at the lane's rate instead of standing st
 * ``lane_overrun``: a channel lagging across the buffer wraparound is stopped as overrun, its
   epoch cut at the overrun group.
 * ``lane_short_code``: code lengths 2 to 5 (legal in :doc:`architecture`).
-* ``lane_saturation``: accumulators saturating at +-(2^31 - 1) with ``acc_overflow``.
+* ``lane_saturation``: accumulators saturating at +(2^31 - 1) with ``acc_overflow``, the
+  carrier held near 45 degrees.
+* ``lane_saturation_neg``: the same with the carrier held near 225 degrees: the prompt
+  accumulator stops at -(2^31 - 1), not at -2^31.
 * ``lane_loop_update``: loop updates on ``loop_upd_i`` for boundary e+2 written after epoch e
   left the lane and the slot opening e+1 was loaded; epochs without an update, stale updates
   for a boundary already passed (never applied), and host commits landing for the same
@@ -761,6 +767,23 @@ samples a test reads, the writer moves at the lane's rate instead of standing st
   with only the current-generation updates of its run; each update is taken before the slot
   load that opens its target; every case occurs and every run has epochs with
   ``shadow_loop``.
+* ``lane_late_update``: the traffic of ``lane_loop_update`` with every channel loop-closed:
+  the boundaries whose update was withheld or came after its boundary carry ``late_update``
+  from epoch 2 on, never before, not at a host commit's boundary nor at the one after it
+  (both required to occur).
+* ``lane_restart_closed``: the traffic of ``lane_stale_update`` with both channels loop-closed;
+  before each restart the channel is stopped inside an epoch (a last slot shorter than its
+  epoch) and given a host commit; the new run starts from its START alone (no stored
+  accumulators, commit or update of the old run), ``late_update`` from its epoch 2 on.
+* ``lane_overrun_restart``: a loop-closed channel stopped by an overrun (the traffic of
+  ``lane_overrun``), given a host commit and started again behind the writer: both runs, and
+  the other channel, equal the model; the new run from epoch 0 at its start index, late from
+  its epoch 2 on, no overrun.
+* ``lane_preint_loss``: two C/A satellites with carriers at the residual-carrier limit in
+  both directions, each tracked by a channel aligned in code and carrier; every epoch
+  bit-exact, then the design's prompt power against ``acg_indep.preint_float`` (mixed per
+  sample; and per window at the exact centre, which must lose what the theory gives):
+  ``FIGURE lane_preint_loss`` against the specification's 0.29 dB (pre-integration and table).
 
 Tracking-loop engine (``acg_loop``)
 -----------------------------------

@@ -512,7 +512,8 @@ TESTS += [
     *[unit_test(f"codegen_{t}", "acg_tb_codegen", CODEGEN_TB, CG + f"test_codegen_{t}.py", cfg,
                 timeout=600)
       for cfg in CONFIG_FILES
-      for t in ("gps_ca", "gps_l5", "gal_e5a", "boc_sec", "fingers", "random", "mcode")],
+      for t in ("gps_ca", "gps_l5", "gal_e5a", "boc_sec", "fingers", "random", "mcode",
+                "short_reload")],
 ]
 
 # ==== Results DMA (acg_dma) in its unit harness dv/tb/dma/acg_tb_dma.sv ========================
@@ -582,9 +583,12 @@ TESTS += [
       for cfg in CONFIG_FILES
       for t in ("single", "interleaved", "shadow_same_cycle", "partial_start", "back_to_back",
                 "overrun", "short_code", "loop_update", "loop_update_early",
-                "stale_update")],
+                "stale_update", "late_update", "restart_closed", "overrun_restart",
+                "preint_loss")],
     # Saturation needs full-scale 5-bit samples to reach the limit within a short run.
     unit_test("lane_saturation", "acg_tb_lane", LANE_TB, LN + "test_lane_saturation.py",
+              "handset", timeout=900),
+    unit_test("lane_saturation_neg", "acg_tb_lane", LANE_TB, LN + "test_lane_saturation_neg.py",
               "handset", timeout=900),
 ]
 

@@ -30,7 +30,7 @@ class CodegenRandomTest(CodegenTestBase):
         await self.reset()
         channels = []
         for n in range(4):
-            cfg, start = random_channel_fields(self.rng)
+            cfg, start = self.channel_fields(n)
             changes = [{"code_rate": random_rate(self.rng),
                         "tap_spacing": self.rng.randrange(4),
                         "fingers": random_fingers(self.rng, self.NF)} for _ in range(200)]
@@ -47,5 +47,10 @@ class CodegenRandomTest(CodegenTestBase):
         nulls = sum(1 for run in runs for s in run if s["null"])
         assert cuts >= 20, f"only {cuts} epoch cuts in {count} steps"
         assert nulls >= 20, f"only {nulls} null steps in {count} steps"
-        self.logger.info(f"{len(plan)} slots, {count} steps, {cuts} cuts, {nulls} null steps")
+        self.logger.info(f"{len(plan)} slots, {count} steps, {cuts} cuts, {nulls} null steps; "
+                         f"register-A intervals {[ch.cfg['lfsr_a_short'] for ch in channels]}")
         self.drop_objection()
+
+    def channel_fields(self, n: int):
+        """(chan_cfg_t fields, start) of channel n."""
+        return random_channel_fields(self.rng)

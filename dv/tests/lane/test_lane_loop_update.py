@@ -27,6 +27,7 @@ RATE_HI = 0x6000_0000
 @pyuvm.test()
 class LaneLoopUpdateTest(LaneTestBase):
     EARLY = False       # write each update as soon as its epoch leaves the lane
+    LOOP_CLOSED = 0     # chan_cfg_t loop_closed of every channel
 
     def build_phase(self):
         super().build_phase()
@@ -106,6 +107,7 @@ class LaneLoopUpdateTest(LaneTestBase):
             ch = self.random_channel(k, 2000 + 150 * k, band=k % self.nb, code_len=(100, 200),
                                      periods=(2, 4))
             ch.shadow["code_rate"] = self.rng.randrange(RATE_LO, RATE_HI)
+            ch.cfg["loop_closed"] = self.LOOP_CLOSED
             ch.min_epochs = 6
             self.by_chan[ch.chan] = ch
             await self.start_channel(ch)
@@ -115,7 +117,7 @@ class LaneLoopUpdateTest(LaneTestBase):
                                for i in range(CHANNELS * slots)])
         await self.wait_done(1_000_000)
         self.check()
-        flags = {"shadow_loop": 0, "shadow_host": 0}
+        flags = {"shadow_loop": 0, "shadow_host": 0, "late_update": 0}
         for e in self.monitor.epochs:
             for name in flags:
                 flags[name] += int(e["flags"][name])
@@ -137,4 +139,9 @@ class LaneLoopUpdateTest(LaneTestBase):
             assert all(self.kinds.values()), f"a case did not occur: {self.kinds}"
             assert flags["shadow_host"] > 0, f"flags {flags}"
         assert flags["shadow_loop"] > 0, f"flags {flags}"
+        self.check_late(flags)
         self.drop_objection()
+
+    def check_late(self, flags):
+        """An open-loop channel is never late (the scoreboard has checked every flag)."""
+        assert flags["late_update"] == 0, f"flags {flags}"

@@ -20,36 +20,46 @@ from lane_test_base import LaneTestBase
 @pyuvm.test()
 class LaneOverrunTest(LaneTestBase):
 
-    async def run_phase(self):
-        self.raise_objection()
-        await self.reset()
-        await self.load_stimulus()
-        self.set_profiles({p: self.random_profile() for p in range(self.cfg["num_profiles"])})
+    def make_channels(self, wr0):
+        """(victim, other): the victim starts close to the window's far end."""
+        victim = self.random_channel(0, wr0 - self.window + 6000, code_len=(100, 200))
+        other = self.random_channel(1, wr0 - 2000, code_len=(100, 200))
+        return victim, other
+
+    async def lag_to_overrun(self):
+        """The two channels started and played until the victim is lapped; returns (victim,
+        other, the overrun group's first sample, buffer size, first write index)."""
         size = SBUF_WORD_SAMPLES * self.cfg["sbuf_words"]
         wr0 = size - 4000
         # The writer moves at the lane's full rate (eight samples per cycle at L = 8); at L = 4
         # a writer of 8/3 samples per cycle keeps the other channel within the window.
         period = 1 if self.L == SBUF_WORD_SAMPLES else 3
         await self.setup_writers([wr0] * self.nb, [period] * self.nb)
-        victim = self.random_channel(0, wr0 - self.window + 6000, code_len=(100, 200))
-        other = self.random_channel(1, wr0 - 2000, code_len=(100, 200))
+        victim, other = self.make_channels(wr0)
         victim.min_epochs = 1
         other.min_epochs = 3
         await self.start_channel(victim)
         await self.start_channel(other)
-        script = []
+        self.script = []
         for _ in range(60):
-            script += [(victim.chan, 16)] + [(other.chan, 256)] * 4
-        await self.run_script(script)
+            self.script += [(victim.chan, 16)] + [(other.chan, 256)] * 4
+        await self.run_script(self.script)
         await self.wait_done(400_000)
         bad = (int(self.dut.first_bad_idx_o.value)) & ((1 << 48) - 1)
         assert bad != (1 << 48) - 1, "no group came back as overrun: the victim did not lag"
         victim.overrun_idx = bad
-        mon = self.monitor
-        vd = [d for d in mon.dones if d["chan"] == victim.chan]
+        vd = [d for d in self.monitor.dones if d["chan"] == victim.chan]
         assert vd and vd[-1]["overrun"] and vd[-1]["next_idx"] == bad, \
             f"victim's last slot_done {vd[-1:]} (overrun group at {bad})"
-        ve = [e for e in mon.epochs if e["chan"] == victim.chan]
+        return victim, other, bad, size, wr0
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.reset()
+        await self.load_stimulus()
+        self.set_profiles({p: self.random_profile() for p in range(self.cfg["num_profiles"])})
+        victim, other, bad, size, wr0 = await self.lag_to_overrun()
+        ve = [e for e in self.monitor.epochs if e["chan"] == victim.chan]
         assert ve and ve[-1]["flags"]["overrun"] and ve[-1]["end_idx"] == bad, \
             f"victim's last epoch {ve[-1:]}"
         assert not any(e["flags"]["overrun"] for e in ve[:-1]), "overrun flagged twice"

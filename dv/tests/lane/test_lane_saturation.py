@@ -23,6 +23,8 @@ from lane_test_base import STIM_SAMPLES, LaneTestBase
 @pyuvm.test()
 class LaneSaturationTest(LaneTestBase):
     MAX_CYCLES = 3_000_000
+    CARR_PHASE = 0x1E00_0000    # table entry 7: 42.2 degrees, m_I = u (c + s) > 0
+    SIGN = 1                    # the sign of the limit the prompt accumulators reach
 
     async def run_phase(self):
         self.raise_objection()
@@ -32,7 +34,7 @@ class LaneSaturationTest(LaneTestBase):
                "lfsr_b_init": 0x155, "boc_en": 0, "sec_len": 0, "sec_code": 0,
                "epoch_periods": 64, "loop_closed": 0}
         start = {"start_idx": 0, "code_chip": 0, "code_frac": 0, "sec_idx": 0, "period_idx": 0,
-                 "carr_phase": 0x1E00_0000}
+                 "carr_phase": self.CARR_PHASE}
         rate = 0x2000_0000                    # 8 samples per chip, 8,192 per period
         shadow = {"code_rate": rate, "carr_rate": 0, "profile": 0, "tap_spacing": 0}
         main = [2, 2, 2, 2] + [0] * 12
@@ -70,8 +72,8 @@ class LaneSaturationTest(LaneTestBase):
         self.check()
         first = self.monitor.epochs[0]
         assert first["flags"]["acc_overflow"], "no acc_overflow in the saturating epoch"
-        assert max(abs(v) for v in first["acc_i"] + first["acc_q"]) == ACC_MAX, \
-            f"accumulators {first['acc_i']} did not stop at the limit"
+        assert self.SIGN * ACC_MAX in first["acc_i"] + first["acc_q"], \
+            f"accumulators {first['acc_i']} did not stop at the limit {self.SIGN * ACC_MAX}"
         later = [e for e in self.monitor.epochs[2:]]
         assert later and not any(e["flags"]["acc_overflow"] for e in later), \
             "acc_overflow set in an epoch after the carrier spins"
