@@ -23,9 +23,10 @@ Parameters and ports
 The ports are those of :doc:`../interfaces` ("Correlator lane"): ``Cfg`` and the struct types
 of ``ACG_TYPEDEF_CORE(Cfg)`` as type parameters. ``loop_upd_ready_o`` and
 ``mcode_wr_ready_o`` are always 1; ``busy_o`` is high in every cycle in which a group, a pad
-cycle or a mixer step of a window is in stages F to A. Latency from the last group of a slot
-entering stage F to the write-back of its slot: ``7 + W`` cycles after the end of its window
-frame (below), W = N / L; ``slot_done`` and the epoch output follow one cycle later.
+cycle or a mixer step of a window is in stages F to A. Latency from the last cycle of a slot's
+last window frame in stage F (its last group, or the last pad cycle) to the write-back of the
+slot: ``6 + W`` cycles, W = N / L (7 with one-group windows); ``slot_done`` and the epoch
+output follow one cycle later.
 
 The configuration fields the arithmetic uses: ``lane_samples`` L (4 or 8),
 ``preint_samples`` N (``N = L * W`` with W a power of two from 1 to ``num_fingers``; handset
