@@ -55,7 +55,7 @@ Clock domains and crossings
        acquisition, loop engine, record assembly, ring engine, register file, power control
    * - bus
      - ``clk_bus_i``, ``rst_bus_ni``; 400 MHz
-     - AXI4-Lite subordinate front, AXI4 manager channels
+     - AXI4-Lite subordinate front, AXI4 manager channels, power control's wake flop
 
 Every crossing uses a common cell (:doc:`common_cells`):
 
@@ -89,6 +89,12 @@ Every crossing uses a common cell (:doc:`common_cells`):
    * - asynchronous -> core
      - ``acg_sync``
      - Q-Channel ``qreq_ni``
+   * - core -> bus
+     - ``acg_sync``
+     - the quiesced level, for the wake flop (:doc:`units/pwr`)
+   * - bus -> core
+     - ``acg_sync``
+     - the synchronized bus reset level, a clock-gate activity term of the DMA
    * - resets
      - ``acg_rst_sync`` per domain
      - asynchronous assert, synchronous deassert; bypassed in ``test_mode_i``
@@ -142,9 +148,13 @@ Each unit is a folder of ``rtl/``. Interfaces are valid/ready unless a latency i
    * - results DMA (``dma``)
      - ring state, the core-to-bus FIFOs
      - records in, AXI4 manager out, ring registers
-   * - registers and power control (``regs``)
+   * - registers (``regs``)
      - register file, shadow staging, interrupt status
-     - AXI4-Lite subordinate, configuration and status of every unit, Q-Channel, clock gates
+     - AXI4-Lite subordinate, configuration and status of every unit
+   * - power control (``pwr``)
+     - Q-Channel device and drain sequence, clock-gate enables, gated-cycle counters
+     - Q-Channel pins, drain hooks of the units, clock-gate enables to ``acg_top``'s gates,
+       register window 0x07000
 
 Sample path
 -----------
@@ -450,6 +460,7 @@ Unit pages
    units/loop
    units/dma
    units/regs
+   units/pwr
 
 Memory ownership
 ----------------

@@ -147,9 +147,11 @@ The handshake, as states ``(QREQn, QACCEPTn, QDENY)``:
 
 Rules the controller must keep: QREQn falls only in Q_RUN and rises only in Q_STOPPED or
 Q_DENIED (a request is never withdrawn before its answer); each level is held long enough for
-the device's synchronizer (at least two core-clock periods); QREQn is high while the core reset
-is asserted, since the device leaves reset in Q_RUN. The device keeps its answer until QREQn
-rises and answers every change of QREQn about 3 core cycles later. QACCEPTn low together with
+the device's synchronizer (at least two core-clock periods); QREQn is held stable while the
+core reset is asserted: low, the device leaves reset in Q_STOPPED; high, it leaves reset in
+Q_STOPPED and makes the Q_EXIT transition to Q_RUN on its own 3 core cycles later. The device
+keeps its answer until QREQn rises and answers every change of QREQn about 3 core cycles later
+(a request: after its drain, below). QACCEPTn low together with
 QDENY high never occurs. QACTIVE is high whenever the block has work (see idle below); it is a
 hint with no handshake of its own, which the controller may use to end Q_STOPPED or to defer a
 request.
@@ -159,8 +161,8 @@ in flight or a queued grant is running), no lane computes or holds an epoch, the
 no epoch in its pipeline, record buffer or update queues and no register command running, the
 results DMA has no record queued and no burst or read in flight on either clock, and the
 register file has no work-starting write (below) waiting, executed in the last 8 core cycles,
-or still running (a channel command, a memory-code transfer). A request is accepted only if the
-block is idle in the cycle the device sees it, and denied otherwise; the accept means the block
+or still running (a channel command, a memory-code transfer). A request is accepted once the
+drain below has made the block idle, and denied when it cannot; the accept means the block
 is idle and stays idle until Q_EXIT. While accepted (Q_STOPPED and Q_EXIT) the register file
 refuses with SLVERR, changing nothing, the writes that would give a unit work: ``BAND_CTRL``
 with enable set, every ``CHAN_CMD``, ``MCODE_DATA``, ``RING_CTRL`` with enable set and every
@@ -169,8 +171,22 @@ clocks run. Such a refused write also raises QACTIVE in Q_STOPPED, and QACTIVE s
 until the device leaves Q_STOPPED: the block asks the controller to exit; software that needs
 the block again lets the controller leave Q_STOPPED and repeats the write.
 
-The quiesce sequence that drains the DMA, closes open epochs and parks the lanes is part of
-power control, not yet built (see :doc:`known_issues`): a busy block denies.
+Quiesce sequence (power control, :doc:`units/pwr`). On QREQn low the device denies at once
+when a drain cannot complete (a ring stopped by an error, a ring full with records waiting; the
+reason in ``PWR_STATUS``), and otherwise drains: the register file refuses the work-starting
+writes as while quiesced, the schedulers refuse START and handover commands, the acquisition
+unit takes no new descriptor and finishes its job, every running channel completes its open
+epoch and its lane parks at the boundary, the DMA flushes its partial bursts, raises the
+threshold interrupt for what it exposed, and receives every write response. Then the parked
+channels stop (``PWR_QSTOP``), the running bands stop with cause quiesce (``BAND_STATUS`` bit
+4) and the device accepts. A drain that does not complete within ``PWR_DRAIN_LIMIT`` core cycles
+is denied and the block resumes exactly as before. After Q_EXIT, software restarts the bands
+and then the channels with new start values. An AXI4-Lite access while quiesced raises QACTIVE
+from a bus-clock flop and waits in the register crossing while the core clock is stopped.
+Until the scheduler's drain ports are on this tree, a drain with running channels is denied at
+the limit (:doc:`units/pwr`, "Scheduler ports and today's wiring"). The idle rules above still
+describe what "drained" means for the other units; the device leaves reset in Q_STOPPED when
+QREQn is low (and passes through Q_EXIT when it is high).
 
 Synthesis
 ---------

@@ -170,6 +170,60 @@ waits for their answer; each window answers every forwarded access, across its o
    evt_acq_error_i, evt_job_done_i              event pulses: IRQ_STATUS[5], [16]
    irq_job_done_o, irq_ring_o, irq_lock_o, irq_error_o
 
+Power control: ``acg_pwr``
+--------------------------
+
+Core clock; one flop on the bus clock (the wake request). Quiesce sequence, clock-gate
+enables and the register window 0x07000 .. 0x07FFF (decoded here; ``acg_regs`` forwards it
+unchanged): :doc:`units/pwr`. ``NU`` = ``8 + NL`` clock-gate units, indexed as the bits of
+``PWR_CG_EN`` (0, 1 band buffers, 2 acquisition, 3 loop engine with lock unit, 4 DMA core
+side, 8 + l lane l; 5 .. 7 and absent bands unused).
+
+.. code-block:: text
+
+   clk_i, rst_ni                                core clock, core reset
+   clk_bus_i, rst_bus_ni                        bus clock, bus reset (wake flop; the bus reset
+                                                is also a DMA clock-gate activity term)
+   test_mode_i                                  scan: every clock-gate enable forced on
+   qreq_ni, qaccept_no, qdeny_o, qactive_o      Q-Channel pins (qactive_o: core OR bus flop)
+   axil_aw_valid_i, axil_ar_valid_i             AXI4-Lite address valids at the pins (bus)
+   drain_o                                      level: drain, flush or stop step
+   quiesced_o                                   level: Q_STOPPED (and Q_EXIT)
+   refuse_work_o                                drain_o or quiesced_o: acg_regs quiesced_i,
+                                                acg_acq drain_i, handover refusal
+   dma_drain_o                                  level: flush step to Q_EXIT, acg_dma drain_i
+   work_refused_i                               pulse: acg_regs refused a work-starting write
+   regs_idle_i                                  acg_regs idle_o
+   block_idle_i                                 registered block idle (QACTIVE's core term)
+   acq_idle_i, lock_idle_i, loop_idle_i         drained terms (idle_o of each unit)
+   parked_i                                     lanes parked (registered)
+   dma_drained_i, dma_drain_blocked_i           acg_dma drained_o, drain_blocked_o
+   chan_state_i[NL][NC/NL] : chan_state_e       channel states (PWR_QSTOP, stop step)
+   band_running_i[NB]                           band running levels (stop step)
+   park_stop_o                                  pulse: stop the parked channels
+   band_stop_o                                  pulse: stop every running band (quiesce)
+   cg_act_i[NU], cg_pulse_i[NU]                 per unit: activity terms, pulse-only inputs
+   cg_en_o[NU]                                  per unit: clock-gate enable
+   reg_req_valid_i, reg_req_i, reg_rsp_valid_o, reg_rsp_o   window, pulses, answer in 1 cycle
+
+The DMA, acquisition and front-end hooks:
+
+.. code-block:: text
+
+   acg_dma       drain_i                        level: send partial bursts now, raise the
+                                                threshold event for records exposed and not
+                                                yet covered by one
+                 drained_o                      nothing held, queued or in flight, every B
+                                                received (core and bus side)
+                 drain_blocked_o                a ring stopped on an error, or a running ring
+                                                with no free slot and a record offered
+   acg_acq       drain_i                        level: start no descriptor fetch; idle_o is
+                                                the drained term
+   acg_frontend  quiesce_stop_i                 pulse: every running band stops,
+                                                band_stop_e BandStopQuiesce
+   acg_regs      pwr_req_valid_o, pwr_req_o     window 0x07000..0x07FFF to acg_pwr, pulse
+                 pwr_rsp_valid_i, pwr_rsp_i     its answer, pulse (one cycle later)
+
 Results DMA: ``acg_dma``
 ------------------------
 

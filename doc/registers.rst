@@ -45,6 +45,9 @@ Address bits [19:12] select a 4 KiB region; a region not listed here answers SLV
    * - 0x06000
      - scheduler and performance
      - register file
+   * - 0x07000
+     - power control: Q-Channel drain, clock-gate enables, gated-cycle counters
+     - power control (forwarded unchanged; :doc:`units/pwr`)
    * - 0x08000
      - DMA ring registers
      - results DMA (forwarded unchanged)
@@ -74,6 +77,8 @@ Quiesced
    ``BAND_CTRL`` with [0] = 1, every ``CHAN_CMD``, ``MCODE_DATA``, ``RING_CTRL`` with [0] = 1,
    every ``LOOP_CMD``, ``ACQ_CTRL`` with [0] = 1, every ``ACQ_HEAD`` write (it publishes
    descriptors) and ``SNAP_CMD`` with [0] = 1. Reads and all other writes, disables included, are executed.
+   The same writes are refused in the same way while a quiesce drains (``PWR_STATUS.state``
+   1 to 3, :doc:`units/pwr`); after a deny they are executed again.
 
 Identification and interrupts (0x00000)
 ---------------------------------------
@@ -208,7 +213,8 @@ Bands (0x02000 + 0x40 * b)
      - BAND_STATUS = 0
      - RO / W1C
      - [0] running (RO), [1] configuration refused (W1C), [2] stopped by FIFO overflow (W1C),
-       [3] stopped by a reset of its port (W1C)
+       [3] stopped by a reset of its port (W1C), [4] stopped by a quiesce (W1C;
+       :doc:`units/pwr`)
    * - +0x08, +0x0C
      - WR_IDX_LO, _HI
      - RO
@@ -343,6 +349,63 @@ Scheduler and performance (0x06000)
      - LANE_SLOTS[l]
      - RO
      - slots granted on lane l
+
+Power control (0x07000)
+-----------------------
+
+Decoded by power control (:doc:`units/pwr`), forwarded unchanged by the register file; the
+answer comes one core cycle after the access reaches the unit. Offsets not listed, and lanes
+beyond ``num_lanes``, answer SLVERR; a write to an RO register answers SLVERR and changes
+nothing. Counters are read LO then HI as every 48-bit pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - fields
+   * - 0x07000
+     - PWR_CTRL = 0
+     - WO
+     - writing [0] = 1 clears every gated-cycle counter and PWR_CYCLES (the clear wins over a
+       count in the same cycle); other bits ignored
+   * - 0x07004
+     - PWR_STATUS = 0x00000004 (state 4 in reset; 0 once QREQn high is seen)
+     - RO / W1C
+     - [2:0] state (0 run, 1 drain, 2 flush, 3 stop, 4 stopped, 5 denied; RO), [3] draining
+       (state 1 to 3, RO), [5:4] deny reason of the last denied request (0 none, 1 ring
+       stopped on an error, 2 ring full with records waiting, 3 drain limit; RO, 0 after an
+       accept), [8] acquisition drained, [9] lanes parked,
+       [10] lock unit and loop engine idle, [11] DMA drained, [12] DMA drain blocked (RO, live
+       terms), [16] a request was accepted, [17] a request was denied (W1C, sticky)
+   * - 0x07008
+     - PWR_DRAIN_LIMIT = 0x0009C000
+     - RW
+     - drain bound in core cycles (32 bits)
+   * - 0x0700C
+     - PWR_DRAIN_CYCLES = 0
+     - RO
+     - core cycles of the last drain, from its start to its accept or deny (saturating)
+   * - 0x07010
+     - PWR_CG_EN = 0
+     - RW
+     - hardware clock gating allowed: [0] band buffer 0, [1] band buffer 1, [2] acquisition,
+       [3] loop engine with the lock unit, [4] DMA core side, [8 + l] lane l (with its code
+       generator and channel RAM); bits of absent bands or lanes read 0
+   * - 0x07020, 0x07024
+     - PWR_CYCLES_LO, _HI
+     - RO
+     - core cycles since the last clear (48 bits)
+   * - 0x07040 + 8 l, +4
+     - PWR_GATED_LO[l], _HI[l]
+     - RO
+     - core cycles with lane l's clock gated since the last clear (48 bits)
+   * - 0x07100 + 4 w
+     - PWR_QSTOP[w] = 0
+     - W1C
+     - bit j: channel 32 w + j was stopped by an accepted quiesce (its stop cause), w below
+       ceil(num_channels / 32)
 
 Results DMA rings (0x08000 + 0x40 * r)
 --------------------------------------

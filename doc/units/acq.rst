@@ -421,6 +421,17 @@ Statuses
    is in ``ChanCfgError``), ``BadRate`` 16, ``BadMode`` 17, ``BadBand`` 18,
    ``BadCount`` 19, ``BadRange`` 20, ``BadCode`` 21.
 
+Quiesce drain
+-------------
+
+``drain_i`` (level, from power control, :doc:`pwr`): while it is high the job queue starts no
+descriptor fetch (ACQ_TAIL stays; a fetch in flight completes into the queue). Dispatch goes
+on, so the descriptors already in the queue and the job in progress run to their end with
+their records; a handover such a job makes while draining is refused before the scheduler
+(:doc:`pwr`, "Scheduler ports and today's wiring"), so the job tries its other candidates and
+ends with ``NoChannel``. ``idle_o`` (ACQ_STATUS idle) is power control's drained term. When
+``drain_i`` falls the queue fetches again from ACQ_TAIL.
+
 Throughput and busy fraction
 ----------------------------
 

@@ -396,6 +396,25 @@ the ring stays stopped. Other rings keep their state, their queue and their burs
 issue never waits on a stopped ring, and a stopped ring's writes stay inside its own slots. The
 host clears bit 1 and enables the ring again.
 
+Quiesce drain
+-------------
+
+Ports for power control (:doc:`pwr`): ``drain_i`` (level, high from the drain's flush step
+until Q_EXIT), ``drained_o`` and ``drain_blocked_o``.
+
+* With ``drain_i`` the epoch ring's burst plan takes the beats it holds as a shorter burst at
+  once (the plan's pause rule, which otherwise needs a cycle without an input beat, holds
+  whenever ``drain_i`` is high). The correlation-map and snapshot rings already send every
+  record as soon as it is complete. Each ring's coalescing raises its threshold event whenever
+  records are exposed and no event has covered them yet (the timeout rule with a zero wait):
+  one event may follow another as records keep being exposed during the flush.
+* ``drained_o`` is ``idle_o``: nothing held, queued or in flight on either clock, every B and
+  every read beat received.
+* ``drain_blocked_o`` (registered): some ring is stopped on an error (RING_STATUS bit 1 set,
+  the ring in ``Drain`` or ``Idle``: its records can never be written), or a running ring has no
+  free slot (``slot_room`` clear) while a record is offered at its input (the epoch stream or
+  the map input valid). A quiesce request is then denied, with that reason, instead of waiting.
+
 Clocks, resets and crossings
 ----------------------------
 

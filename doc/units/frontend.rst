@@ -256,6 +256,16 @@ does, with its own cause:
 * The port's crossings empty through their clear handshakes; the stop message the stop causes
   reaches the port once its reset is released. Re-enabling the band starts a new stream.
 
+Quiesce stop
+------------
+
+``quiesce_stop_i`` (one-cycle pulse from power control, :doc:`pwr`) stops every running band
+in the next cycle with the stop cause ``BandStopQuiesce`` (``band_stop_e``, BAND_STATUS bit 4),
+as a disable would, but ``BAND_CTRL.enable`` stays set: like a band stopped by a FIFO overflow,
+the band runs again only after software writes the enable 0 and then 1. A port reset, an
+overflow stop or a disable of the same cycle is the cause shown instead. The conditioners on
+the sample clocks are not stopped or gated: they keep counting port samples.
+
 Interfaces and assumptions
 --------------------------
 

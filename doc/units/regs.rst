@@ -8,10 +8,10 @@ Files: ``rtl/regs/acg_axil_sub.sv`` (bus side, both crossings, core side),
 ``rtl/regs/acg_regs.sv`` (request register, region decode, response), and one block per region:
 ``acg_regs_irq.sv`` (0x00000), ``acg_regs_fe.sv`` (0x01000), ``acg_regs_band.sv`` (0x02000),
 ``acg_regs_chan.sv`` (0x03000), ``acg_regs_code.sv`` (0x04000 and 0x05000),
-``acg_regs_perf.sv`` (0x06000); the windows 0x08000 (ring registers), 0x0A000 (loop engine)
-and 0x0C000 (acquisition) are forwarded from ``acg_regs.sv`` to ``acg_dma``, ``acg_loop`` and
-``acg_acq``. ``rtl/pwr/acg_qch.sv`` is the
-Q-Channel device interface (below).
+``acg_regs_perf.sv`` (0x06000); the windows 0x07000 (power control), 0x08000 (ring
+registers), 0x0A000 (loop engine), 0x0B000 (lock unit) and 0x0C000 (acquisition) are forwarded
+from ``acg_regs.sv`` to ``acg_pwr``, ``acg_dma``, ``acg_loop``, ``acg_lock`` and ``acg_acq``.
+The Q-Channel device is part of power control (:doc:`pwr`).
 
 AXI4-Lite subordinate (``acg_axil_sub``)
 ----------------------------------------
@@ -82,7 +82,8 @@ Pipeline
 
 Decode
    Address bits [19:12] select the block; bits [11:0] (bits [12:0] for the code block) go to
-   it. Regions 0x08, 0x0A and 0x0C are forwarded windows (below). An access is answered with ``error`` (SLVERR), and changes nothing, when its region is not
+   it. Regions 0x07, 0x08, 0x0A, 0x0B and 0x0C are forwarded windows (below). An access is
+   answered with ``error`` (SLVERR), and changes nothing, when its region is not
    listed, its address is not 32-bit aligned, it is a write with ``wstrb != 0xF``, or the block
    refuses it: an unmapped offset, a port, band, lane, profile or finger beyond the
    configuration, a write to a read-only register, a finger function that breaks the weight
@@ -90,8 +91,10 @@ Decode
    its block's stall, so that no answer overtakes the effect of an earlier access.
 
 Forwarded windows
-   An aligned, full-strobe access to 0x08000..0x08FFF, 0x0A000..0x0AFFF or 0x0C000..0x0CFFF is
-   sent, in the cycle after it executes, as a one-cycle ``dma_req_valid_o`` /
+   An aligned, full-strobe access to 0x08000..0x08FFF, 0x0A000..0x0AFFF or 0x0C000..0x0CFFF
+   (and likewise 0x0B000..0x0BFFF to ``acg_lock`` and 0x07000..0x07FFF to ``acg_pwr`` on
+   ``pwr_req_valid_o`` / ``pwr_req_o``, answered one cycle after its request) is sent, in the
+   cycle after it executes, as a one-cycle ``dma_req_valid_o`` /
    ``loop_req_valid_o`` / ``acq_req_valid_o`` with the request register as ``dma_req_o`` /
    ``loop_req_o`` / ``acq_req_o`` (the full address, unchanged; the register holds
    until the next access, which comes only after the answer). The register file then waits,
@@ -107,8 +110,9 @@ Forwarded windows
    is answered within ``WinAnswerMax`` = 4 cycles of its request pulse, since a lost answer
    would hold the register interface until a core reset.
 
-Quiesced (Q_STOPPED)
-   While ``quiesced_i`` is high (``acg_qch`` has accepted a quiesce), the writes that would give
+Quiesced (Q_STOPPED) and draining
+   While ``quiesced_i`` is high (power control drains a quiesce or has accepted one: its
+   ``refuse_work_o``, :doc:`pwr`), the writes that would give
    a unit work are refused with SLVERR and change nothing (no block or window sees them, no
    status bit moves): ``BAND_CTRL`` with bit 0 (enable) set, every ``CHAN_CMD``,
    ``MCODE_DATA``, ``RING_CTRL`` with bit 0 (enable) set, every ``LOOP_CMD``, ``ACQ_CTRL``
@@ -119,8 +123,8 @@ Quiesced (Q_STOPPED)
    refused, for ``StartSettle`` = 8 cycles after one executes (until the unit's own busy or
    running indication has reached the Q-Channel's registered idle: 4 cycles for a band
    enable), while a channel command is busy, and while a memory-code transfer is offered to
-   the lanes. A write held in the cycle the Q-Channel decides therefore makes it deny, and one
-   that arrives later is refused: an accept never races a start.
+   the lanes. The drain waits for ``idle_o`` and a write that arrives once the refusal has
+   begun is refused: an accept never races a start.
 
 Stalls
    * ``acg_regs_chan``: a staging write while ``host_cmd`` is offered and not yet taken, so the
@@ -245,40 +249,12 @@ Performance (``acg_regs_perf``)
    ``slot_granted_o``) are 32-bit counters that saturate at 2^32 - 1 (an overflowed measurement
    reads as such); an event is counted one cycle after it, while enabled.
 
-Q-Channel device (``acg_qch``)
-------------------------------
+Q-Channel device
+----------------
 
-The device side of the Q-Channel handshake of :doc:`../integration`. ``qreq_ni`` passes a
-two-stage ``acg_sync``; the state register is three states encoded as ``{qaccept_n, qdeny}``,
-so that both answer pins come straight from flops (no decode glitch reaches the power
-controller's clock domain):
-
-.. list-table::
-   :header-rows: 1
-
-   * - state (``{qaccept_n, qdeny}``)
-     - Q-Channel states covered
-     - next
-   * - ``QchRun`` (10)
-     - Q_RUN, Q_REQUEST until the synchronized request is seen
-     - synchronized ``qreq_n`` low: ``QchStopped`` if ``idle_i``, else ``QchDenied``
-   * - ``QchStopped`` (00)
-     - Q_STOPPED, Q_EXIT until the withdrawal is seen
-     - synchronized ``qreq_n`` high: ``QchRun`` (``qaccept_no`` rises)
-   * - ``QchDenied`` (11)
-     - Q_DENIED, Q_CONTINUE until the withdrawal is seen
-     - synchronized ``qreq_n`` high: ``QchRun`` (``qdeny_o`` falls)
-
-``idle_i`` is computed in ``acg_top`` (:doc:`../integration`, "Q-Channel"): the registered AND of
-no band running, no channel starting or running, no lane computing or holding an epoch, the loop
-engine's ``idle_o`` and the DMA's ``idle_o`` (both clocks), and, not registered, the register
-file's ``idle_o``. ``qactive_o`` is ``!idle_i`` through a flop, or high from a ``wake_i`` pulse
-(the register file's ``work_refused_o``: a work-starting write refused while quiesced) until the
-device leaves ``QchStopped``, the Q-Channel's request to exit. ``quiesced_o`` is high in
-``QchStopped`` and makes the register file refuse the work-starting writes (above), so the block
-stays idle while the accept stands (asserted: ``quiesced_o |-> idle_i``). Every change of
-``qreq_ni`` is answered 3 core cycles later (two synchronizer stages and the state register), plus
-up to one cycle of sampling uncertainty. Reset state: ``QchRun``.
+The Q-Channel device (``acg_qch``) and the drain it runs are part of power control
+(:doc:`pwr`); the register file takes its ``refuse_work_o`` as ``quiesced_i`` and gives it
+``idle_o`` and ``work_refused_o``.
 
 Choices where the specification is silent
 -----------------------------------------
@@ -297,9 +273,6 @@ Choices where the specification is silent
 * A read of a CMD register returns 0, as a WO register does.
 * A forwarded window gets no timeout (the window units always answer); a misaligned or
   partial-strobe window access is refused by the register file before it reaches the window.
-* The Q-Channel device decides on the idle state of the cycle it sees the request and does not
-  wait for the block to become idle: a busy block denies at once.
-* The device leaves reset in Q_RUN only; the controller holds ``qreq_ni`` high during reset.
 
 Assertions
 ----------
@@ -314,9 +287,7 @@ accepted while an access is in flight, AW with W, B and R held until taken, an a
 the access in flight, and the core-side flow (one pending access, no answer overwritten); assumed of the manager: AW, W
 and AR held and stable until taken. In ``acg_regs``, for the windows: one window selected, one
 waited for, a one-cycle request, answers only when owed (assumed of the windows), no local answer
-while a window owes one. In ``acg_qch``: legal states, accept and deny exclusive, each given only
-to a request (accept only when idle), held until the request is withdrawn, a request seen in
-Q_RUN answered in the next cycle, and the block idle for as long as the accept stands. In
+while a window owes one (the Q-Channel device's assertions are on :doc:`pwr`). In
 ``acg_regs`` also: every forwarded access answered within ``WinAnswerMax`` cycles, and no
 work-starting write executed while quiesced.
 
