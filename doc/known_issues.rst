@@ -37,15 +37,6 @@ Features not yet built
 Failing tests
 -------------
 
-- ``pulse_sync_reset_core_to_sample``: the test still voids a pulse sent before a reset at the
-  assertion (the rule before the clear handshake); the design gives ``dst_pulse_o`` at
-  201,614 ps for a pulse sent at 172,302 ps, after the reset at 190,913 ps, which the reset-
-  crossing rule of :doc:`common_cells` allows for ``Stages + 1`` destination edges. Test out of
-  date with the page (its check was not updated). test: pulse_sync_reset_core_to_sample
-- ``pulse_sync_reset_sample_to_core``: the design's assertion ``src_pulse_not_busy``
-  (``acg_pulse_sync``) fails at 2,108,000 ps: a source pulse while ``src_busy_o`` is high.
-  Whether the test's source ignored busy around a reset or busy fell early was not analysed.
-  test: pulse_sync_reset_sample_to_core
 - Sample-path tests that do not show their fault on the design before the fixes (commit
   ``23d75e2``, the tests of the current tree): ``sbuf_boundary_w`` (sample-buffer boundary)
   and ``fe_w_restart_burst`` (run-generation aliasing) pass there, so they do not reproduce the
@@ -88,15 +79,6 @@ Failing tests
   35 dB-Hz on), and this seed's reading is outside it. The bound stays the page's 1 dB; a reading
   that meets it with a higher probability needs a larger A. test: lock_cn0
 
-- ``loop_readback``, ``loop_readback_w``: the loop engine page was changed so that the
-  false-lock correction enters the carrier base only when applied (``enable`` set, no
-  override); the reference model still adds it with ``enable = 0`` (channel 102: RTL
-  ``0xbaf5f42f``, model ``0xbba2502f``, the difference the previous epoch's ``carr_corr``). The
-  model has not yet followed the page. test: loop_readback, test: loop_readback_w
-- ``loop_cmd_traffic``, ``loop_cmd_traffic_w``: the page now counts an epoch claimed before a
-  command write as in flight (it is taken up to 4 cycles after the write); the test still allows
-  2 cycles. The test has not yet followed the page. test: loop_cmd_traffic,
-  test: loop_cmd_traffic_w
 - ``loop_aiding_w``: after the override is released the carrier is 3.4 Hz off against the
   test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
   the handset variant passes). Not analysed further. test: loop_aiding_w

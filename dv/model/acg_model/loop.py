@@ -625,7 +625,10 @@ class LoopEngine:
         new["full"] = full
         state_known = {GROUP_CTRL, GROUP_PROF, GROUP_AID} <= written
         if init:
-            corr = signed32(lk["carr_corr"]) if fll_corr else 0
+            # The correction enters the base only where the carrier loop applies it (unit page,
+            # "Carrier re-base": corr = fll_corr and enable and not override).
+            applied = bool(fll_corr) and bool(enable) and not bool(override)
+            corr = signed32(lk["carr_corr"]) if applied else 0
             new["bc"] = wrap(int(ep["carr_rate"]) - hc + corr, 32)
             new.update(p=0, w=0, a=0, yp=0, s=0, q=0, c=0)
         else:

@@ -16,16 +16,25 @@ RESETS = 80
 async def pulse_sync_reset(dut):
     """Random pulses sent whenever src_busy_o is low, with resets of one side at random instants.
 
-    The reset scheme of the crossing cells: a reset of either side empties the crossing, so a
-    pulse in flight at an assertion is lost, none is created or duplicated. Checks: every
-    dst_pulse_o lasts one destination cycle and answers a source pulse still in flight (sent
-    and not voided by a reset asserted before the destination edge); a pulse not voided by a
-    reset arrives exactly once; dst_pulse_o never rises between destination edges while the
-    destination reset is high (a consumer flop would see a pulse that was never sent);
-    src_busy_o falls within a bound after every pulse and after every reset release; pulses
-    cross again after each reset.
-    The source holds its pulses from three source cycles before each assertion until the
-    release, so no pulse meets the reset on the input (that would be a protocol error).
+    The reset scheme of the crossing cells (common cells page, "Reset scheme of the crossing
+    cells", "Consequences"): a reset of either side empties the crossing, none is created or
+    duplicated; a pulse in flight at a destination reset is lost; one in flight at a source
+    reset is delivered once if it reaches the destination before the destination sees the clear
+    (Stages to Stages + 1 destination edges after the assertion), and lost otherwise. Checks:
+    every dst_pulse_o lasts one destination cycle and answers a source pulse still in flight
+    (sent and not voided: no destination reset asserted between the send and the destination
+    edge, no source reset asserted more than Stages + 1 destination periods, plus one period for
+    the phase of the first edge, before that edge); a pulse not voided by a reset arrives
+    exactly once (a pulse the source takes in the Stages + 1 source cycles, plus one, after a
+    destination reset, before it sees the clear, may be dropped: "a source may still accept, in
+    those cycles after a destination reset, words that the clear then drops"); dst_pulse_o never
+    rises between destination edges while the destination reset is high (a consumer flop would
+    see a pulse that was never sent); src_busy_o falls within a bound after every pulse and
+    after every reset release; pulses cross again after each reset. The source holds its pulses
+    from three source cycles before each assertion until the release, so no pulse meets the
+    reset on the input (that would be a protocol error), and drives a pulse in the source cycle
+    in which it sees src_busy_o low (the handshake rule: a pulse only while src_busy_o is low,
+    also while the crossing is not linked).
     """
     src_ps = int(cocotb.plusargs["src_clk_period_ps"])
     dst_ps = int(cocotb.plusargs["dst_clk_period_ps"])
@@ -41,13 +50,27 @@ async def pulse_sync_reset(dut):
     dut.dst_rst_ni.value = 1
 
     # A pulse in flight: its send time; None when nothing is outstanding.
-    state = {"sent_ps": None, "last_reset_ps": -1, "arrived": 0, "lost": 0, "dst_edge_ps": -1,
+    state = {"sent_ps": None, "last_reset_ps": -1, "last_reset": {"src": -1, "dst": -1},
+             "arrived": 0, "lost": 0, "dst_edge_ps": -1,
              "resets": {"src": 0, "dst": 0}, "hold": False}
 
-    async def reset_watch(rst):
+    async def reset_watch(rst, side):
         while True:
             await FallingEdge(rst)
             state["last_reset_ps"] = int(get_sim_time("ps"))
+            state["last_reset"][side] = state["last_reset_ps"]
+
+    # A source reset reaches the destination as a clear Stages to Stages + 1 destination edges
+    # after its assertion; the first of those edges comes up to one period after it.
+    src_reset_reach_ps = (stages + 2) * dst_ps
+
+    # A destination reset reaches the source the same way, in source periods.
+    dst_reset_reach_ps = (stages + 2) * src_ps
+
+    def voided_at(sent, edge_ps):
+        dst_r = state["last_reset"]["dst"]
+        src_r = state["last_reset"]["src"]
+        return (sent < dst_r < edge_ps) or (sent < src_r and edge_ps > src_r + src_reset_reach_ps)
 
     async def dst_edges():
         last = False
@@ -61,9 +84,8 @@ async def pulse_sync_reset(dut):
             if pulse:
                 sent = state["sent_ps"]
                 assert sent is not None, f"dst_pulse_o at {edge_ps} ps with no pulse in flight"
-                voided = sent < state["last_reset_ps"] < edge_ps
-                assert not voided, f"dst_pulse_o at {edge_ps} ps for a pulse sent at {sent} ps " \
-                    f"and voided by the reset at {state['last_reset_ps']} ps"
+                assert not voided_at(sent, edge_ps), f"dst_pulse_o at {edge_ps} ps for a pulse " \
+                    f"sent at {sent} ps and voided by a reset (last resets {state['last_reset']})"
                 state["sent_ps"] = None
                 state["arrived"] += 1
             last = pulse
@@ -77,8 +99,8 @@ async def pulse_sync_reset(dut):
                 assert t == state["dst_edge_ps"], \
                     f"dst_pulse_o rose at {t} ps, between destination edges"
 
-    cocotb.start_soon(reset_watch(dut.src_rst_ni))
-    cocotb.start_soon(reset_watch(dut.dst_rst_ni))
+    cocotb.start_soon(reset_watch(dut.src_rst_ni, "src"))
+    cocotb.start_soon(reset_watch(dut.dst_rst_ni, "dst"))
     cocotb.start_soon(dst_edges())
     cocotb.start_soon(dst_rise_watch())
 
@@ -131,11 +153,18 @@ async def pulse_sync_reset(dut):
             "both resets released"
         if state["hold"] or busy or in_reset:
             continue
-        await RisingEdge(dut.src_clk)
-        # busy was low in the cycle ending at this edge: the pulse is driven now.
+        # busy is low in this source cycle: the pulse is driven in it and taken at its end.
+        await Timer(1, "ps")
         if state["sent_ps"] is not None:
-            voided = state["sent_ps"] < state["last_reset_ps"]
-            assert voided, "src_busy_o low while a pulse is in flight and no reset came"
+            # Lost to a reset after its send, or sent in the source cycles after a destination
+            # reset before the source saw the clear (the page: a source may still accept then,
+            # and the clear drops it).
+            after_dst = state["sent_ps"] - state["last_reset"]["dst"]
+            voided = state["sent_ps"] < state["last_reset_ps"] or \
+                0 <= after_dst <= dst_reset_reach_ps
+            assert voided, f"src_busy_o low at {get_sim_time('ps')} ps while the pulse sent at " \
+                f"{state['sent_ps']} ps is in flight and no reset came (last resets " \
+                f"{state['last_reset']})"
             state["lost"] += 1
         dut.src_pulse_i.value = 1
         state["sent_ps"] = int(get_sim_time("ps"))

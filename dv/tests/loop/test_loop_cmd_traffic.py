@@ -7,9 +7,11 @@ override parameters (now, at the next host commit and at an epoch), READ_PENDING
 commands, on channels in the traffic. The specification: every
 command first lets the epochs in flight finish while new epochs wait, then acts in one cycle,
 so an epoch sees a channel's parameters and state entirely before or after the command. The
-test takes the epochs accepted up to two cycles after the command reached the engine as
-before it and checks that no epoch is accepted from then until the command is seen done;
-the model applies the command between the two groups, and every record and update must match.
+test takes the epochs accepted up to TAccept = 4 cycles after the command reached the engine
+as before it (an epoch claimed in or before that cycle is taken TAccept cycles after its claim,
+unit page "Register window") and checks that no epoch is accepted from then until the
+command is seen done; the model applies the command between the two groups, and every record
+and update must match.
 """
 
 import pyuvm
@@ -20,6 +22,8 @@ from loop_test_base import LoopTestBase
 
 COMMANDS = 12
 BUSY_LIMIT = 400
+# Cycles from an epoch's claim to its acceptance (unit page, "Ports": TAccept).
+T_ACCEPT = 4
 
 
 @pyuvm.test()
@@ -38,7 +42,7 @@ class LoopCmdTrafficTest(LoopTestBase):
         _, err = await port.access(loop.REG_LOOP_CMD, True, word)
         t_req = port.req_cycle          # the cycle the access reaches the engine (as logged)
         assert not err, f"LOOP_CMD {word:#x} answered SLVERR"
-        self.sb.add_event(t_req + 2, model_fn)
+        self.sb.add_event(t_req + T_ACCEPT, model_fn)
         t_busy = t_req
         while True:
             status, _ = await port.access(loop.REG_LOOP_CMD_STATUS, False)
@@ -100,7 +104,7 @@ class LoopCmdTrafficTest(LoopTestBase):
                 staging))
         await self.drain(300_000)
         for t_req, t_busy in windows:
-            during = [e for e in self.log.epochs if t_req + 2 < e["cycle"] < t_busy]
+            during = [e for e in self.log.epochs if t_req + T_ACCEPT < e["cycle"] < t_busy]
             assert not during, f"{len(during)} epochs accepted while a command was busy " \
                 f"(cycles {t_req} .. {t_busy})"
         self.final()
