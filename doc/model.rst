@@ -67,9 +67,15 @@ Scope
      - the group-correlator acquisition unit of :doc:`units/acq`: descriptor, checks, dwell,
        job with confirmation and handover, job queue, correlation-map and job-done records
        (section "Acquisition" below)
+   * - ``snap``
+     - snapshot capture (:doc:`units/snap`, :doc:`formats` "Snapshot record"): every beat of
+       every record of a snapshot from the band samples, for a given end (status and samples
+       delivered), the markers of lost samples, the closing record of an early end at a record
+       boundary; the strobe mode's start index, the arm and past checks, SNAP_STATUS after an
+       end and which statuses raise the error event (section "Snapshot capture" below)
 
 Not modelled yet: slot scheduling and deadlines (the model is stated in epochs, never cycles,
-as the timing contract is), DMA rings, snapshot records, the register file,
+as the timing contract is), DMA rings, the register file,
 time capture, FIFO overflow. The lock unit's model is stated in epochs; the cycle timing of its
 interrupt event and commands is checked by the tests.
 
@@ -174,6 +180,30 @@ API
 ``records``
    ``pack_epoch_record(epoch_out, num_fingers, *, band=0, lock_status=0, cn0=0,
    pll_disc=0, fll_disc=0, dll_disc=0) -> bytes``; ``unpack_epoch_record(data, num_fingers)``.
+
+Snapshot capture
+----------------
+
+``snap`` gives what the snapshot unit writes into the snapshot ring, bit for bit, from the
+stored band samples (the ``FrontEnd`` result's ``i`` and ``q``, indexed by band sample). Where
+a snapshot that ends early stops is decided by timing (when the writer overtakes it, when the
+band stops or an ABORT arrives), so the end is an input, as ``overrun_idx`` is for the lane:
+``SnapEnd(status, delivered)``, which a test reads from the design's last trailer and bounds
+independently (the first lost index on a read-port group, the writer past it by the buffer's
+depth).
+
+Entry points
+   ``snapshot_records(samples_i, samples_q, n0, length, *, band, seq, comp_bits,
+   base_idx=0, end=None) -> list[list[int]]``: the records, each a list of 128-bit beats
+   (header, ``A / 8`` data beats, trailer); none for a refusal. ``header_beat``,
+   ``trailer_beat``, ``data_beat``, ``decode_header``, ``decode_trailer``;
+   ``strobe_start(capture, start_tag, decim, offset)`` (``None`` when refused with
+   ``SnapRefusedBefore``), ``arm_refusal``, ``past_refused``; ``status_after(prev, end, seq)``
+   (SNAP_STATUS once a snapshot has ended), ``raises_error_event(status)``. Constants: record
+   and beat sizes, ``MARKER``, the ``SNAP_*`` statuses and the SNAP_STATUS bits.
+
+Not modelled: cycle timing (``busy`` and ``waiting`` are checked by the tests against the
+page), the read bursts, the ring's back-pressure.
 
 Acquisition
 -----------
@@ -385,6 +415,11 @@ model against values that do not come from it:
        unit page's detector below about 45 dB-Hz, :doc:`known_issues`)
    * - ``test_quantize``
      - port codes worked by hand
+   * - ``test_snap_records``
+     - header, data and trailer bytes assembled with ``struct`` from the formats table (both
+       stored widths); framing worked by hand: full and short records, an overrun inside a
+       beat, early ends at record boundaries and before the first sample, an abort, refusals,
+       the strobe start's rounding and refusals, the arm and past checks, SNAP_STATUS
    * - ``test_acq_vs_slow``
      - ``slow_acq.py``, a scalar re-derivation of the acquisition dwell that imports nothing
        from the model: correlator samples, coherent values of every interval, final map, peaks,

@@ -4,11 +4,11 @@ Modules: params (constants), codes (spreading codes), signals (composite stimulu
 (sample path), sbuf (buffer words and read status), codegen (code NCO, replica, finger
 functions), lane (correlator lane, epoch outputs), loop (tracking-loop engine), lock (lock, C/N0
 and bit-sync unit), records (epoch records), acq (group-correlator acquisition: descriptor,
-dwell, job, queue, records; its docstring lists the API).
+dwell, job, queue, records; its docstring lists the API), snap (snapshot records and status).
 """
 
 from . import (acq, codegen, codes, frontend, lane, lock, loop, params,  # noqa: F401
-               records, sbuf, signals)
+               records, sbuf, signals, snap)
 from .codegen import (ReplicaGen, chan_cfg_errors, decode_finger_func,  # noqa: F401
                       encode_finger_func, finger_weights_from_profile, profile_regs,
                       strobe_weights)
