@@ -55,23 +55,6 @@ Failing tests
   the shortest a confirmation allows (4 and 9 blocks), still waits for the front end's prefill
   (same figures at ``21073de``). test: acq_busy_handover_w, test: acq_busy_handover
 
-- ``dma_random_errors``, ``dma_random_errors_w``: fewer error events than causes. The
-  specification raises ``evt_error_o`` once per ring run stopped by a write error and once per
-  read burst with a beat not OKAY (:doc:`units/dma`, "Error stop" and "Read path"); when a ring
-  stop and a read error reach the core side together, one ``evt_error_o`` cycle comes for the
-  two. Handset: 8,862 events for 2,051 stopped runs and 6,934 failing read bursts (123 short);
-  the first: a read burst at ``0x00000c63a0`` answered SLVERR (RLAST at bus cycle 645) and the
-  snapshot ring stopped by SLVERR on its burst at ``0x010f081000`` (B at bus cycle 646) gave one
-  event where two were expected. Wearable: 8,904 events for 2,000 runs and 7,004 bursts (100
-  short); the first: a read burst at ``0x00000cf540`` (DECERR, RLAST at bus cycle 390) and the
-  snapshot ring's stop (DECERR, B at bus cycle 391). On the wearable run's record of causes and
-  events, an isolated ring stop gives its event 4.0 to 5.0 core cycles after its B handshake and
-  an isolated read error 5.0 to 6.0 after its RLAST; every one of the 99 clusters short of an
-  event holds a read error and a ring stop whose events fall in the same core cycle. IRQ_STATUS
-  bit 3 is sticky, so software loses no interrupt; RD_ERR_COUNT counted every failing burst and
-  every other check of the test passed (records lost 0, no index ahead of its data, no ring
-  stopped by another's error). test: dma_random_errors, test: dma_random_errors_w
-
 - ``lock_cn0`` (handset), on the RTL of commit ``0bcf41d``: ``FIGURE lock_cn0_err_30dbhz 1.07 dB
   target <=1``; every output matches the model, so this is the page's estimator, whose standard
   deviation at 30 dB-Hz is about 0.45 dB: :doc:`units/lock`, "Accuracy", puts a single reading

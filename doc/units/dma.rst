@@ -320,6 +320,12 @@ read-error crossing to the core clock. There the DMA:
   (saturating);
 * pulses ``evt_error_o`` (IRQ_STATUS bit 3), once per failing burst.
 
+Ring stops and read errors may reach the core side in the same cycle (a stop on one ring, a
+failing read burst, or stops on several rings). Each is an event of its own: the unit counts the
+events of a cycle and gives them out one per cycle, so ``evt_error_o`` pulses once per ring run
+stopped by a write error and once per failing read burst, in consecutive cycles when they come
+together (a lone event leaves in the cycle it arrives; the count is asserted never to overflow).
+
 The read client is the acquisition unit (descriptor and memory-code reads); it sees the RRESP of
 each beat and stops its queue, logging the request address and raising its own error event
 (:doc:`acq`, job queue). So a read error stops the descriptor reader (in the acquisition unit),
@@ -623,5 +629,8 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   above (before the changes: 107,324 cells, 19,380 flops). ``make synth CONFIG=handset
   UNIT=acg_dma``: 64,155 cells, 11,316 flops, the same macros (before: 109,133 cells, 19,675
   flops).
+* After the error events were counted out one per cycle: ``dma_random_errors`` (8,985 error
+  events for 2,051 stopped runs and 6,934 failing read bursts) and ``dma_random_errors_w``
+  (9,004 for 2,000 and 7,004) pass; every other check of the two runs passed as before.
 * Not run: ``make pnr``, formal proofs, coverage and mutation runs; the enable refusal of a
   ring that would pass 2^40 is not yet covered by a unit test.

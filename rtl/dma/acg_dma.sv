@@ -4,8 +4,8 @@
 // issue, read client side. Bus clock: AXI4 channel engines. Crossings: burst commands and read
 // requests core -> bus, write responses and read-burst errors bus -> core (acg_fifo_async);
 // write beats and read beats (acg_fifo_async_ram, RAM storage). Bursts in flight:
-// Cfg.dma_ring_bursts per ring, three times that in all. evt_error_o: a ring stopped on a write
-// error, or a read burst returned an error.
+// Cfg.dma_ring_bursts per ring, three times that in all. evt_error_o: one pulse per ring stop on
+// a write error and per failing read burst, simultaneous ones in consecutive cycles.
 // Reset: a bus reset resets the whole unit but the register window (the core side takes it
 // through acg_rst_sync: the bursts in flight are lost with the interconnect). The window is on
 // the core reset only, so an access acg_regs forwards is always answered (with error while the
@@ -79,6 +79,8 @@ module acg_dma #(
   localparam int unsigned MapSlotBeats = map_slot_beats(Cfg.gc_sections, Cfg.gc_taps);
   localparam int unsigned EpochFreeWidth = $clog2(EpochQueueBeats + 1);
   localparam int unsigned RdCountWidth = $clog2(RdReqsMax + 1);
+  // Error events waiting to be given out: at most NR + 1 arrive per cycle, one leaves.
+  localparam int unsigned ErrCountWidth = 3;
   localparam int unsigned RingBursts = Cfg.dma_ring_bursts;
   localparam int unsigned WrBursts = NR * RingBursts;
 
@@ -149,6 +151,9 @@ module acg_dma #(
   logic                               rd_err_clear;
   rd_err_rdata_t                      rd_err_rdata;
   logic                               rd_err_evt;
+  logic          [ ErrCountWidth-1:0] err_new;  // error events arriving this cycle
+  logic          [ ErrCountWidth-1:0] err_pending_d;
+  logic          [ ErrCountWidth-1:0] err_pending_q;  // error events not yet given out
   // AXI4 halves
   axi_req_t                           axi_wr_req;
   axi_req_t                           axi_rd_req;
@@ -324,7 +329,19 @@ module acg_dma #(
     end
   end
 
-  assign evt_error_o = (|ring_error) || rd_err_evt;
+  // Error events: ring stops and a read error may reach the core side in the same cycle, and
+  // each is an event of its own (one per stopped run, one per failing read burst). They are
+  // counted and given out one per cycle; a lone event leaves in the cycle it arrives.
+  always_comb begin : error_events
+    err_new = ErrCountWidth'(rd_err_evt);
+    for (int unsigned r = 0; r < NR; r++) begin
+      err_new = err_new + ErrCountWidth'(ring_error[r]);
+    end
+    evt_error_o   = (err_pending_q != '0) || (err_new != '0);
+    err_pending_d = err_pending_q + err_new - ErrCountWidth'(evt_error_o);
+  end
+
+  `ACG_FF(err_pending_q, err_pending_d, '0, clk_core_i, core_rst_n)
 
   // Only the epoch input uses its ring's slot-room and stopped flags (the other rings count
   // their drops themselves).
@@ -594,6 +611,9 @@ module acg_dma #(
               clk_core_i, core_rst_n)
   `ACG_ASSERT(rd_count_no_underflow, rd_done |-> (rd_count_q != '0), clk_core_i, core_rst_n)
   `ACG_ASSERT(map_valid_known, !$isunknown({map_valid_i, snap_valid_i}), clk_core_i, core_rst_n)
+  // Error events wait at most a few cycles: the counter never overflows.
+  `ACG_ASSERT(err_pending_bound, 32'(err_pending_q) + 32'(err_new) < (1 << ErrCountWidth),
+              clk_core_i, core_rst_n)
 `endif
 
 endmodule

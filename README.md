@@ -137,7 +137,7 @@ in `doc/known_issues.rst`.
 | bit sync at 35 dB-Hz (energy search, 20 channels, each edge offset), worst time; symbol errors | 2.44 s handset, 2.92 s wearable; 0 errors | the page's 3.4 s | `make test TESTS='lock_bitsync*'` |
 | epoch-record DMA write-data utilization, coalesced (DMA harness) | 96.3 % handset, 86.7 % wearable | at least 80 % | `make test TESTS='dma_utilization*'` |
 | epoch-record DMA write-data utilization at a 256-cycle write-response latency, adversarial memory | 96.3 % handset, 85.6 % wearable | at least 80 % | `make test TESTS='dma_util_latency*'` |
-| DMA random error test: 10,000 injected SLVERR/DECERR on all rings and reads | 0 records lost, 0 indices exposing unacknowledged data, 0 other rings stopped (the error-event count is short: known issue) | | `make test TESTS='dma_random_errors*'` |
+| DMA random error test: 10,000 injected SLVERR/DECERR on all rings and reads | 0 records lost, 0 indices exposing unacknowledged data, 0 other rings stopped; one error event per stopped ring run and per failing read burst (handset 8,985 = 2,051 + 6,934, wearable 9,004 = 2,000 + 7,004) | | `make test TESTS='dma_random_errors*'` |
 | main scenario: four channels, 76 epoch records, all bit-exact with the model (lane, lock unit on its reset parameters, loop engine) | passed | | `make scenario` |
 | lock, C/N0, bit sync and symbols at `acg_top` (wearable, 41 to 45 dB-Hz, 80 epochs of 249 us) | every record bit-exact with the model; bit sync in 11 to 19 epochs, 15 to 17 symbols per channel equal to the bits; C/N0 within 1.0 dB of the floating-point estimate | `doc/testplan.rst`, `top_lock_wearable` | `make test TESTS=top_lock_wearable` |
 | acquisition detection against an independent floating-point search (model Monte-Carlo, handset, GPS L1 C/A, 1 ms x 10, eight 500 Hz bins) | 100 % at 45 and 40 dB-Hz, 21.7 % at 35 dB-Hz (float search 33.3 %), 0 % at 30 dB-Hz; false alarms 0 %; implementation loss 0.76 dB | targets in `doc/testplan.rst`, "Acquisition sensitivity" | `make test` (pytest `test_acq_sensitivity`) |
