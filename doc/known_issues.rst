@@ -361,13 +361,12 @@ Targets not yet measured
   error responses are in flight. Interleaved read data cannot be exercised against the DMA, which
   reads with one ID: the memory agent's interleaving is checked against cocotbext-axi's manager
   only (``axi_adversary_legal``).
-- Testbench, still to do: the ``dv/env`` folder is flat (one module per class) and is to be
-  grouped into folders per unit and agent once the units' environments are stable; at the top
-  level the memory stays ``SysMem`` (AxiRam with error windows) unless ``+axi_mem`` names an
-  adversarial profile, and ``RegAgent`` is a wrapper of cocotbext-axi's AxiLiteMaster without a
-  monitor or sequences (the unit harnesses' register port is an agent); the adversarial memory
-  runs at the top in ``top_open_loop_wearable_adv`` and ``top_regs_irq_dma_wearable_adv`` only
-  (no handset top-level run against it).
+- Testbench, still to do: at the top level ``RegAgent`` is a wrapper of cocotbext-axi's
+  AxiLiteMaster without a monitor or sequences (the unit harnesses' register port is an agent);
+  the adversarial memory runs at the top in ``top_open_loop_wearable_adv``,
+  ``top_open_loop_handset_adv`` and ``top_regs_irq_dma_wearable_adv``, the other top-level
+  tests against the memory agent's cooperative subordinate (AxiRam), whose monitor feeds the
+  ring hosts' written-and-acknowledged check in every tracking test.
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 
 Fixed in the sample path

@@ -35,16 +35,20 @@ Agents and components (``dv/env/``, pyuvm on cocotb)
    RF-port agent (``RfPortAgent``: sequencer and playback driver, ``RfPortConfig``,
    ``RfSamples`` items, ``RfBlockSeq``); register agent ``RegAgent`` on cocotbext-axi's
    AxiLiteMaster with response checking, 48-bit pair reads and polling, register constants in
-   ``regmap.py`` typed from :doc:`registers`; system memory ``SysMem`` on AxiRam with SLVERR and
-   DECERR windows and back-pressure on all five channels; ``IrqMonitor``; ``QChannelAgent``
+   ``regmap.py`` typed from :doc:`registers`; ``IrqMonitor``; ``QChannelAgent``
    (controller side); ``CycleWatchdog`` (a cycle budget converted to one timer); the band write
    monitor ``SbufWrMonitor`` (passive, at ``gen_band[b].u_sbuf``'s write inputs or a unit
    harness's band writer outputs, sampled at the falling core-clock edge) with
    ``SbufScoreboard`` against the front-end model; ``SbufDriver`` (cycle driver and checker of
    the buffer's write and read ports). In ``dv/agents/``: the AXI4 memory agent ``AxiMemAgent``
-   (the cooperative AxiRam or the adversarial subordinate, see "Results DMA"; the default of the
-   top level stays ``SysMem`` unless ``+axi_mem`` names an adversarial profile) and the
-   register-port agent of the unit harnesses' core-clock register port.
+   (the cooperative AxiRam with SLVERR and DECERR windows and back-pressure on all five channels,
+   or the adversarial subordinate, see "Results DMA"; the system memory of every top-level test,
+   adversarial where ``+axi_mem`` names that profile; its passive monitor takes the harnesses'
+   transfer counters through ``AxiCountTap`` and feeds ``WriteAckTracker``, the ring hosts'
+   check that every exposed record was written and acknowledged OKAY) and the register-port
+   agent of the unit harnesses' core-clock register port. The environments are grouped by unit
+   (``dv/env/<unit>/``), with the shared helpers in ``dv/env/common`` and the RF-port agent in
+   ``dv/env/rf``.
 
 Alignment of a band stream
    The band stream begins at a sample the test cannot time exactly (the enable crosses clock

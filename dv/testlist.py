@@ -413,6 +413,9 @@ TESTS += [
     # The same record path against the adversarial memory agent (dv/agents/axi_mem/).
     top_test("top_open_loop_wearable_adv", "test_top_open_loop.py", "wearable",
              plusargs=[*RF_BAND_RATE, "+axi_mem=adversarial"], timeout=900),
+    top_test("top_open_loop_handset_adv", "test_top_open_loop.py", "handset",
+             plusargs=[*RF_TWICE_BAND_RATE, "+decim=1", "+code_bits=4", "+axi_mem=adversarial"],
+             timeout=1500),
     *[top_test(f"top_closed_loop_{bits}bit", "test_top_closed_loop.py", "handset",
                plusargs=[*RF_BAND_RATE, f"+code_bits={bits}"], timeout=1200) for bits in (2, 4)],
     top_test("top_closed_loop_wearable", "test_top_closed_loop.py", "wearable",
@@ -446,14 +449,16 @@ TESTS += [
 ]
 
 # Lock unit and loop engine through the top: lock, C/N0, bit sync and symbols at the tracking
-# tests' clocks (dv/tests/top/test_top_lock.py, 80 epochs of 249 us: the wearable top only, the
-# handset's would run about three times longer); epoch close to NCO write-back with all 128
+# tests' clocks (dv/tests/top/test_top_lock.py, 80 epochs of 249 us, on both tops; the handset's
+# runs about three times longer); epoch close to NCO write-back with all 128
 # channels closing their epochs together, at the nominal clocks with port 0 at 61.1 ns per
 # sample (dv/tests/top/test_top_loop_latency.py).
 LATENCY_CLOCKS = ["+rf0_period_ps=61100", *[f"+rf{p}_period_ps=244379" for p in (1, 2, 3)]]
 TESTS += [
     top_test("top_lock_wearable", "test_top_lock.py", "wearable", plusargs=RF_BAND_RATE,
              timeout=2400),
+    top_test("top_lock_handset", "test_top_lock.py", "handset", plusargs=RF_BAND_RATE,
+             timeout=5400),
     top_test("top_loop_latency", "test_top_loop_latency.py", "handset", plusargs=LATENCY_CLOCKS,
              timeout=2400),
 ]

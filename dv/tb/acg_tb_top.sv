@@ -9,6 +9,10 @@
 // Outputs towards the test's bus models are delayed by OutputDelayPs: the clocks are generated
 // here, so a model woken at a clock edge would otherwise read values already updated by that
 // edge; the delayed copies hold the values the design presented at the edge.
+// Transfer monitors: every AW, W, B, AR and R handshake of the AXI4 manager port outside the bus
+// reset increments a counter next to a copy of its payload (address and B payloads packed in
+// the field order of the acg AXI4 structs) and its bus cycle, so that the memory agent's monitor
+// wakes once per transfer, not once per cycle.
 // Handshakes: those of acg_top's AXI4-Lite, AXI4 and Q-Channel ports, on the test side.
 `include "acg/assertions.svh"
 
@@ -22,7 +26,11 @@ module acg_tb_top #(
   localparam int unsigned       AxiAw         = acg_pkg::AxiAddrWidth,
   localparam int unsigned       AxiDw         = acg_pkg::AxiDataWidth,
   localparam int unsigned       AxiIw         = acg_pkg::AxiIdWidth,
-  localparam int unsigned       AxiSw         = acg_pkg::AxiStrbWidth
+  localparam int unsigned       AxiSw         = acg_pkg::AxiStrbWidth,
+  localparam int unsigned       NumXfer       = 5,
+  // Packed AW/AR payload: id, addr, len, size, burst, lock, cache, prot, qos.
+  localparam int unsigned       AxiAxBits     = AxiIw + AxiAw + 8 + 3 + 2 + 1 + 4 + 3 + 4,
+  localparam int unsigned       AxiBBits      = AxiIw + 2  // packed B payload: id, resp
 ) (
   // ---- Clocks (generated here) ------------------------------------------------------------
   output logic                      clk_core_o,        // core clock
@@ -108,7 +116,18 @@ module acg_tb_top #(
   output logic                      irq_job_done_o,
   output logic                      irq_ring_o,
   output logic                      irq_lock_o,
-  output logic                      irq_error_o
+  output logic                      irq_error_o,
+  // ---- Transfer monitors of the AXI4 manager port (index: 0 AW, 1 W, 2 B, 3 AR, 4 R) --------
+  output logic [ NumXfer-1:0][31:0] xfer_count_o,      // handshakes per channel
+  output logic [ NumXfer-1:0][31:0] xfer_cycle_o,      // bus cycle of the last one
+  output logic [AxiAxBits-1:0]      aw_mon_o,          // payload of the last AW
+  output logic                      w_last_mon_o,      // of the last W
+  output logic [   AxiSw-1:0]       w_strb_mon_o,
+  output logic [ AxiBBits-1:0]      b_mon_o,           // of the last B
+  output logic [AxiAxBits-1:0]      ar_mon_o,          // of the last AR
+  output logic [   AxiIw-1:0]       r_id_mon_o,        // of the last R beat
+  output logic [         1:0]       r_resp_mon_o,
+  output logic                      r_last_mon_o
 );
 
   // Design outputs before the delay towards the test.
@@ -345,6 +364,66 @@ module acg_tb_top #(
   assign                        irq_ring_o       = dut_out_dly.irq_ring;
   assign                        irq_lock_o       = dut_out_dly.irq_lock;
   assign                        irq_error_o      = dut_out_dly.irq_error;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI4 transfer monitors (bus clock; the design's outputs before the delay, the test's inputs)
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned XferAw = 0;
+  localparam int unsigned XferW = 1;
+  localparam int unsigned XferB = 2;
+  localparam int unsigned XferAr = 3;
+  localparam int unsigned XferR = 4;
+
+  logic [NumXfer-1:0] xfer_hs;
+  logic [     31:0]   bus_cycle_q;
+
+  initial begin
+    bus_cycle_q  = '0;
+    xfer_count_o = '0;
+  end
+
+  always @(posedge clk_bus_o) bus_cycle_q <= bus_cycle_q + 32'd1;
+
+  assign xfer_hs[XferAw] = dut_out.m_axi_awvalid && m_axi_awready_i;
+  assign xfer_hs[XferW]  = dut_out.m_axi_wvalid && m_axi_wready_i;
+  assign xfer_hs[XferB]  = m_axi_bvalid_i && dut_out.m_axi_bready;
+  assign xfer_hs[XferAr] = dut_out.m_axi_arvalid && m_axi_arready_i;
+  assign xfer_hs[XferR]  = m_axi_rvalid_i && dut_out.m_axi_rready;
+
+  for (genvar x = 0; x < NumXfer; x++) begin : gen_xfer
+    always @(posedge clk_bus_o) begin : count_xfer
+      if (rst_bus_ni && xfer_hs[x]) begin
+        xfer_count_o[x] <= xfer_count_o[x] + 32'd1;
+        xfer_cycle_o[x] <= bus_cycle_q;
+      end
+    end
+  end
+
+  // Payload copies of the last handshake of each channel, written with its count.
+  always @(posedge clk_bus_o) begin : capture_payloads
+    if (rst_bus_ni && xfer_hs[XferAw]) begin
+      aw_mon_o <= {dut_out.m_axi_awid, dut_out.m_axi_awaddr, dut_out.m_axi_awlen,
+                   dut_out.m_axi_awsize, dut_out.m_axi_awburst, dut_out.m_axi_awlock,
+                   dut_out.m_axi_awcache, dut_out.m_axi_awprot, dut_out.m_axi_awqos};
+    end
+    if (rst_bus_ni && xfer_hs[XferW]) begin
+      w_last_mon_o <= dut_out.m_axi_wlast;
+      w_strb_mon_o <= dut_out.m_axi_wstrb;
+    end
+    if (rst_bus_ni && xfer_hs[XferB]) begin
+      b_mon_o <= {m_axi_bid_i, m_axi_bresp_i};
+    end
+    if (rst_bus_ni && xfer_hs[XferAr]) begin
+      ar_mon_o <= {dut_out.m_axi_arid, dut_out.m_axi_araddr, dut_out.m_axi_arlen,
+                   dut_out.m_axi_arsize, dut_out.m_axi_arburst, dut_out.m_axi_arlock,
+                   dut_out.m_axi_arcache, dut_out.m_axi_arprot, dut_out.m_axi_arqos};
+    end
+    if (rst_bus_ni && xfer_hs[XferR]) begin
+      r_id_mon_o   <= m_axi_rid_i;
+      r_resp_mon_o <= m_axi_rresp_i;
+      r_last_mon_o <= m_axi_rlast_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks

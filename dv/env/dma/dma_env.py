@@ -16,7 +16,7 @@ from env.dma.dma_monitor import DmaMonitor
 from env.dma.dma_read_client import DmaReadClient
 from env.dma.dma_reg_port import DmaRegPort
 from env.dma.dma_scoreboard import DmaScoreboard
-from env.dma.dma_xfer_tap import DmaXferTap
+from agents.axi_mem.axi_count_tap import AxiCountTap
 from env.common.watchdog import CycleWatchdog
 
 
@@ -25,7 +25,7 @@ class DmaEnv(pyuvm.uvm_env):
         cdb = pyuvm.ConfigDB()
         dut = cdb.get(self, "", "dut")
         cdb.set(self, "mem*", "axi_mem_background", True)
-        cdb.set(self, "mem*", "axi_mem_tap", DmaXferTap(dut))
+        cdb.set(self, "mem*", "axi_mem_tap", AxiCountTap(dut))
         self.mem = AxiMemAgent("mem", self)
         self.regs = DmaRegPort("regs", self)
         cdb.set(self, "*", "mem", self.mem)

@@ -16,7 +16,7 @@ from env.regs import regmap as rm
 
 class EpochRingHost(pyuvm.uvm_component):
     """ConfigDB: "dma_cfg" (configuration dict); the test sets regs (RegAgent) and mem
-    (SysMem) in its connect phase."""
+    (the memory agent) in its connect phase."""
 
     POLL_NS = 4000
 

@@ -1,5 +1,6 @@
-"""An error window of the system memory (SysMem): the address range, the response and the
-directions of the accesses that answer an error, and how many bursts still get it."""
+"""An error window of the system memory (the memory agent, dv/agents/axi_mem): the address
+range, the response and the directions of the accesses that answer an error, and how many bursts
+still get it."""
 
 from __future__ import annotations
 

@@ -18,7 +18,7 @@ JOB_BEATS = 11
 
 class MapRingHost(pyuvm.uvm_component):
     """ConfigDB: "dma_cfg" (configuration dict); the test sets regs (RegAgent) and mem
-    (SysMem) in its connect phase. records: [(ring index, [beat, ...])] in ring order."""
+    (the memory agent) in its connect phase. records: [(ring index, [beat, ...])] in ring order."""
 
     POLL_NS = 2000
 

@@ -1,8 +1,9 @@
 """Environment of the acg_top tests: the register agent, system memory, interrupt monitor,
 Q-Channel agent, one RF-port agent per port, one band write monitor and scoreboard per band,
-and the cycle watchdog. The system memory is SysMem (cocotbext-axi's AxiRam), or with
-+axi_mem=<profile> other than "plain" the memory agent with the adversarial subordinate
-(dv/agents/axi_mem/), whose monitor's port `ap` the tests may connect."""
+and the cycle watchdog. The system memory is the memory agent (dv/agents/axi_mem/): the
+cooperative subordinate (cocotbext-axi's AxiRam) by default, with +axi_mem=<profile> the
+adversarial one; its monitor observes the harness's transfer counters (AxiCountTap) and its
+analysis port `ap` feeds the tests' scoreboards."""
 
 import pyuvm
 
@@ -13,8 +14,8 @@ from env.rf.rf_port_agent import RfPortAgent
 from env.rf.rf_port_config import RfPortConfig
 from env.sbuf.sbuf_scoreboard import SbufScoreboard
 from env.sbuf.sbuf_wr_monitor import SbufWrMonitor
+from agents.axi_mem.axi_count_tap import AxiCountTap
 from agents.axi_mem.axi_mem_agent import AxiMemAgent, cfg_from_plusargs
-from env.top.sys_mem import SysMem
 from env.common.watchdog import CycleWatchdog
 
 MEM_BYTES = 1 << 24
@@ -34,12 +35,9 @@ class TopEnv(pyuvm.uvm_env):
         cdb.set(self, "*", "mem_size", MEM_BYTES)
         self.watchdog = CycleWatchdog("watchdog", self)
         self.regs = RegAgent("regs", self)
-        mem_cfg = cfg_from_plusargs()
-        if mem_cfg.adversarial:
-            cdb.set(self, "mem*", "axi_mem_cfg", mem_cfg)
-            self.mem = AxiMemAgent("mem", self)
-        else:
-            self.mem = SysMem("mem", self)
+        cdb.set(self, "mem*", "axi_mem_cfg", cfg_from_plusargs())
+        cdb.set(self, "mem*", "axi_mem_tap", AxiCountTap(self.dut))
+        self.mem = AxiMemAgent("mem", self)
         self.irq = IrqMonitor("irq", self)
         self.qchan = QChannelAgent("qchan", self)
         self.rf = []

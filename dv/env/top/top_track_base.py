@@ -32,7 +32,6 @@ import acg_model
 import acg_model.params as mp
 from acg_model import lock as lkm
 from acg_model import loop as lm
-from agents.axi_mem.axi_mem_agent import cfg_from_plusargs
 from env.regs import regmap as rm
 from env.fe.band_align import stream_offset
 from env.top.epoch_ring_host import EpochRingHost
@@ -86,8 +85,8 @@ class TopTrackTestBase(TopTestBase):
         cdb.set(None, "*", "dma_cfg", self.cfg)
         self.ring_host = EpochRingHost("ring_host", self)
         self.rec_sb = RecordScoreboard("rec_sb", self)
-        # With the memory agent, its monitor feeds the ring host's exposure check.
-        self.acks = WriteAckTracker("acks", self) if cfg_from_plusargs().adversarial else None
+        # The memory agent's monitor feeds the ring host's exposure check.
+        self.acks = WriteAckTracker("acks", self)
 
     def connect_phase(self):
         super().connect_phase()

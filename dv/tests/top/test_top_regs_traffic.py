@@ -19,7 +19,7 @@ import pyuvm
 from env.regs import regs_spec as rs
 from env.regs.regs_bus import OKAY, SLVERR
 from env.regs.regs_test_base import RegsTestBase
-from env.top.sys_mem import pause_pattern
+from agents.axi_mem.pauses import pause_random
 
 THREADS = 3
 GAP_MAX = 20
@@ -66,7 +66,7 @@ class TopRegsTrafficTest(RegsTestBase):
                 channel.clear_pause_generator()
                 channel.pause = False
             else:
-                channel.set_pause_generator(pause_pattern(rng, BUSY))
+                channel.set_pause_generator(pause_random(rng, BUSY))
 
     async def thread(self, k: int, owned, n_ops: int, rng: random.Random):
         shadow = self.shadow

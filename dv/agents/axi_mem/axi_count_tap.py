@@ -1,6 +1,7 @@
-"""Observation of the results-DMA harness's AXI4 port for the memory agent's monitor: the
-harness counts every AW, W, B, AR and R handshake next to a copy of its payload and its bus
-cycle (xfer_count_o, xfer_cycle_o, aw_mon_o, w_*_mon_o, b_mon_o, ar_mon_o, r_*_mon_o), so the
+"""Observation of a harness's AXI4 manager port for the memory agent's monitor (the results-DMA
+harness and the acg_top harness): the harness counts every AW, W, B, AR and R handshake next to
+a copy of its payload and its bus cycle (xfer_count_o, xfer_cycle_o, aw_mon_o, w_*_mon_o,
+b_mon_o, ar_mon_o, r_*_mon_o; the address and B payloads packed as the acg AXI4 structs), so the
 monitor wakes once per handshake, not once per cycle. Within one edge the channels are handed
 on in the order AW, W, B, AR, R. A counter that moved by more than one between two wake-ups
 means a handshake was missed, which fails the test."""
@@ -16,7 +17,7 @@ from env.dma import dma_types as dt
 KINDS = ("aw", "w", "b", "ar", "r")
 
 
-class DmaXferTap:
+class AxiCountTap:
     def __init__(self, dut):
         self.dut = dut
         self.errors: list[str] = []
