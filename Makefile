@@ -6,6 +6,8 @@
 #                             or latch (the clock-gate model's latch excepted)
 #   make test [TESTS=glob]    cocotb tests of dv/testlist.py (dv/run_tests.py)
 #   make scenario             the main top-level scenario with its printed summary
+#   make regs                 the register map's generated files from rtl/regs/acg_regs.rdl
+#   make sw [SW_LIB=path]     the C driver of sw/ as a shared library (the tests load it)
 #   make synth [CONFIG=name] [UNIT=unit]
 #                             OpenROAD flow synthesis and timing on ASAP7 of one configuration
 #                             (wearable by default): the whole design (UNIT=acg_top, the
@@ -51,6 +53,7 @@ elab_checks     = hierarchy -top $(1); proc; check -assert; \
                   select -assert-none $(LATCHES) $(CLK_GATE_SRC) %d
 
 .PHONY: all venv lint lint-cells lint-asap7 lint-format lint-style elab elab-cells test scenario clean \
+        regs lint-regs sw \
         synth $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
@@ -64,7 +67,7 @@ $(VENV)/.installed: dv/requirements.txt
 	touch $@
 
 # ---- Lint --------------------------------------------------------------------------------------
-lint: lint-cells lint-asap7 $(addprefix lint-,$(CONFIGS)) lint-format lint-style
+lint: lint-cells lint-asap7 $(addprefix lint-,$(CONFIGS)) lint-format lint-style lint-regs sw
 
 # The configurations are verilated (C++ written, not compiled) rather than linted only: the
 # circular-logic check (UNOPTFLAT) runs in Verilator's scheduling, which --lint-only skips.
@@ -125,6 +128,39 @@ lint-style:
 	@echo "lint: verible-verilog-lint"
 	$(VLINT) --rules_config=lint/verible.rules --waiver_files=lint/verible.waiver $(SV_SRCS)
 
+# ---- Register description and driver ----------------------------------------------------------
+# rtl/regs/acg_regs.rdl is the register map's one description; rtl/regs/gen_regs.py writes the
+# files below from it (committed with it). lint-regs regenerates them into $(BUILD)/regs and
+# fails when a committed one differs.
+REGS_OUT := sw/include/acg_regs.h sw/include/acg_regs_enums.h doc/registers_reference.md \
+            dv/ral/acg_regs_map.py rtl/regs/ipxact/acg_regs_handset.xml \
+            rtl/regs/ipxact/acg_regs_wearable.xml
+
+regs: $(VENV)/.installed
+	$(VENV)/bin/python rtl/regs/gen_regs.py
+
+lint-regs: $(VENV)/.installed
+	@echo "lint: generated register files against rtl/regs/acg_regs.rdl"
+	@rm -rf $(BUILD)/regs
+	$(VENV)/bin/python rtl/regs/gen_regs.py --out $(BUILD)/regs
+	@fail=0; for f in $(REGS_OUT); do \
+	  cmp -s "$$f" "$(BUILD)/regs/$$f" \
+	    || { echo "regs: $$f differs from rtl/regs/acg_regs.rdl (run make regs)"; fail=1; }; \
+	done; exit $$fail
+
+# The driver, built as firmware would be (C11, every warning an error) into a shared library
+# that the top-level tests load.
+SW_CC     ?= gcc
+SW_CFLAGS := -std=c11 -Wall -Wextra -Werror -O2 -fPIC -Isw/include
+SW_SRCS   := $(sort $(wildcard sw/src/*.c))
+SW_LIB    ?= $(BUILD)/sw/libacg_drv.so
+
+sw: $(SW_LIB)
+
+$(SW_LIB): $(SW_SRCS) $(wildcard sw/include/*.h)
+	@mkdir -p $(dir $@)
+	$(SW_CC) $(SW_CFLAGS) -shared -o $@ $(SW_SRCS) -lm
+
 # ---- Elaboration -------------------------------------------------------------------------------
 elab: elab-cells $(addprefix elab-,$(CONFIGS))
 
@@ -145,7 +181,7 @@ elab-cells:
 
 # ---- Tests -------------------------------------------------------------------------------------
 test: $(VENV)/.installed
-	$(VENV)/bin/python -m pytest -q -p no:cacheprovider dv/model/tests
+	$(VENV)/bin/python -m pytest -q -p no:cacheprovider dv/model/tests dv/tests/sw
 	$(VENV)/bin/python dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test '$(TESTS)'
 
 # ---- Synthesis ---------------------------------------------------------------------------------

@@ -25,6 +25,7 @@ class Field:
     reset: int | None
     walk_zero: bool    # a register walk writes 0 here (an action or a checked value)
     encoding: str | None
+    hw: str            # hardware access: "r", "w", "rw" or "na" (a constant)
 
     @property
     def mask(self) -> int:
@@ -42,6 +43,15 @@ class Field:
     def stored(self) -> bool:
         """A software value that reads back."""
         return self.sw == "rw" and not self.w1c
+
+    @property
+    def config(self) -> bool:
+        """Stored, and never changed by the hardware: reads what software last wrote."""
+        return self.stored and "w" not in self.hw
+
+    @property
+    def constant(self) -> bool:
+        return self.sw == "r" and self.hw == "na"
 
 
 @dataclasses.dataclass(frozen=True)

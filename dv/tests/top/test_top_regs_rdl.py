@@ -21,6 +21,8 @@ of the map (the description then disagrees with the RTL) and must fail on it.
 
 from __future__ import annotations
 
+import dataclasses
+
 import cocotb
 import pyuvm
 
@@ -47,8 +49,7 @@ def with_reset_fault(regs: list[rdl_map.Reg], spec: str) -> list[rdl_map.Reg]:
             for f in reg.fields:
                 if f.name == name:
                     assert f.reset is not None, f"{spec} has no reset value to change"
-                    f = rdl_map.Field(f.name, f.lsb, f.width, f.sw, f.w1c,
-                                      f.reset ^ ((1 << f.width) - 1), f.walk_zero, f.encoding)
+                    f = dataclasses.replace(f, reset=f.reset ^ ((1 << f.width) - 1))
                     hit = True
                 fields.append(f)
             reg = rdl_map.Reg(reg.path, reg.addr, reg.command, tuple(fields))
@@ -80,7 +81,7 @@ class TopRegsRdlTest(RegsTestBase):
         await self.check_unmapped()
         await self.check_all_expected("at the end")
         self.report(f"{len(regs)} registers of the description walked, "
-                    f"{self.bus.accesses + self.env.regs.accesses} accesses")
+                    f"{self.env.regs.accesses} accesses")
 
     # ---- Steps ---------------------------------------------------------------------------------
     async def check_reset(self):
