@@ -40,4 +40,11 @@ VIOLATIONS = {
     "qchan_deny_only_on_request": _steps(RUN, (1, 1, 1)),
     # QDENY falls while QREQn is still low.
     "qchan_deny_release_on_continue": _steps(RUN, REQUEST, DENIED, REQUEST),
+    # Out of reset in Q_EXIT (QREQn high, QACCEPTn low): QACCEPTn not at the level of QREQn.
+    "qchan_reset_state": _steps(EXIT, RUN),
 }
+
+# Levels (QREQn, QACCEPTn, QDENY, QACTIVE) during reset: Q_RUN unless the violation is the state
+# out of reset.
+RESET_LEVELS = {"qchan_reset_state": (*EXIT, 0)}
+DEFAULT_RESET_LEVELS = (*RUN, 0)

@@ -9,7 +9,7 @@ import cocotb
 from cocotb.regression import SimFailure
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from qchannel_sequences import VIOLATIONS
+from qchannel_sequences import DEFAULT_RESET_LEVELS, RESET_LEVELS, VIOLATIONS
 from checker_drive import drive_levels, start_watchdog
 
 
@@ -20,7 +20,7 @@ async def test_qchannel_checker_fires(dut):
     assert name in VIOLATIONS, f"unknown violation {name!r}"
     start_watchdog(dut.clk_o, 2000)
     names = ("qreq_ni", "qaccept_ni", "qdeny_i", "qactive_i")
-    for sig, level in zip(names, (1, 1, 0, 0)):
+    for sig, level in zip(names, RESET_LEVELS.get(name, DEFAULT_RESET_LEVELS)):
         getattr(dut, sig).value = level
     dut.rst_ni.value = 0
     await ClockCycles(dut.clk_o, 4)
