@@ -24,9 +24,6 @@ Features not yet built
   the per-channel state RAMs are given unused words so that they exceed 4,096 bits and map to
   macros (:doc:`units/lock`, "Microarchitecture"); a mapping of such small arrays to the 32-word
   macros would make that unnecessary (not available in ``rtl/tech/asap7`` yet).
-- Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
-  the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
-  built and tested in the DMA's unit harness).
 - Power control (clock-gate enables, duty-cycled tracking idle, the draining Q-Channel
   quiesce): not yet built; the Q-Channel accepts a request only when the block is already idle,
   denies it otherwise, and while accepted refuses the register writes that would start work.
@@ -285,6 +282,13 @@ Limits of the implementation
 Verification gaps
 -----------------
 
+- Snapshot capture: the unit has been run only on the wearable top and outside the suite
+  (:doc:`units/snap`, "What was run"); not yet exercised: the handset configuration, a band stop
+  or an ABORT during a snapshot, the arm refusals for the band and the length, a strobe before
+  the stream's start, and the wearable's end inside a data beat (one group delivered, four
+  marker samples). The strobe start relies on the start tag having reached the core once the
+  band's write index is at 256 samples (the front-end page states no latency for it; see the
+  START_TAG entry below).
 - The bound checkers' known-value rules need a four-state simulator; Verilator is two-state,
   so they are not effective in these runs.
 - The lane harness reads the lane's internal slot-load request (``u_dut.ld_req``,

@@ -117,6 +117,14 @@ rtl/acq/acg_acq_handover.sv
 rtl/acq/acg_acq_rec.sv
 rtl/acq/acg_acq.sv
 
+// Snapshot capture
+rtl/snap/acg_snap_pkg.sv
+rtl/snap/acg_snap_div.sv
+rtl/snap/acg_snap_regs.sv
+rtl/snap/acg_snap_ctrl.sv
+rtl/snap/acg_snap_pack.sv
+rtl/snap/acg_snap.sv
+
 // Results DMA
 rtl/dma/acg_dma_pkg.sv
 rtl/dma/acg_dma_beat_fifo.sv

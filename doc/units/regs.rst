@@ -9,8 +9,9 @@ Files: ``rtl/regs/acg_axil_sub.sv`` (bus side, both crossings, core side),
 ``acg_regs_irq.sv`` (0x00000), ``acg_regs_fe.sv`` (0x01000), ``acg_regs_band.sv`` (0x02000),
 ``acg_regs_chan.sv`` (0x03000), ``acg_regs_code.sv`` (0x04000 and 0x05000),
 ``acg_regs_perf.sv`` (0x06000); the windows 0x07000 (power control), 0x08000 (ring
-registers), 0x0A000 (loop engine), 0x0B000 (lock unit) and 0x0C000 (acquisition) are forwarded
-from ``acg_regs.sv`` to ``acg_pwr``, ``acg_dma``, ``acg_loop``, ``acg_lock`` and ``acg_acq``.
+registers), 0x0A000 (loop engine), 0x0B000 (lock unit), 0x0C000 (acquisition) and 0x0D000
+(snapshot capture) are forwarded from ``acg_regs.sv`` to ``acg_pwr``, ``acg_dma``, ``acg_loop``,
+``acg_lock``, ``acg_acq`` and ``acg_snap``.
 The Q-Channel device is part of power control (:doc:`pwr`).
 
 AXI4-Lite subordinate (``acg_axil_sub``)
@@ -82,7 +83,7 @@ Pipeline
 
 Decode
    Address bits [19:12] select the block; bits [11:0] (bits [12:0] for the code block) go to
-   it. Regions 0x07, 0x08, 0x0A, 0x0B and 0x0C are forwarded windows (below). An access is
+   it. Regions 0x07, 0x08, 0x0A, 0x0B, 0x0C and 0x0D are forwarded windows (below). An access is
    answered with ``error`` (SLVERR), and changes nothing, when its region is not
    listed, its address is not 32-bit aligned, it is a write with ``wstrb != 0xF``, or the block
    refuses it: an unmapped offset, a port, band, lane, profile or finger beyond the
@@ -93,7 +94,9 @@ Decode
 Forwarded windows
    An aligned, full-strobe access to 0x08000..0x08FFF, 0x0A000..0x0AFFF or 0x0C000..0x0CFFF
    (and likewise 0x0B000..0x0BFFF to ``acg_lock`` and 0x07000..0x07FFF to ``acg_pwr`` on
-   ``pwr_req_valid_o`` / ``pwr_req_o``, answered one cycle after its request) is sent, in the
+   ``pwr_req_valid_o`` / ``pwr_req_o``, answered one cycle after its request, and
+   0x0D000..0x0DFFF to ``acg_snap`` on ``snap_req_valid_o`` / ``snap_req_o``, answered two
+   cycles after its request) is sent, in the
    cycle after it executes, as a one-cycle ``dma_req_valid_o`` /
    ``loop_req_valid_o`` / ``acq_req_valid_o`` with the request register as ``dma_req_o`` /
    ``loop_req_o`` / ``acq_req_o`` (the full address, unchanged; the register holds
@@ -116,8 +119,9 @@ Quiesced (Q_STOPPED) and draining
    a unit work are refused with SLVERR and change nothing (no block or window sees them, no
    status bit moves): ``BAND_CTRL`` with bit 0 (enable) set, every ``CHAN_CMD``,
    ``MCODE_DATA``, ``RING_CTRL`` with bit 0 (enable) set, every ``LOOP_CMD``, ``ACQ_CTRL``
-   with bit 0 (enable) set and every ``ACQ_HEAD`` write (the register file decodes the window's address and data before it
-   forwards the access; a refused one is not forwarded). Reads and
+   with bit 0 (enable) set, every ``ACQ_HEAD`` write and ``SNAP_CMD`` with bit 0 (ARM) set
+   (the register file decodes the window's address and data before it forwards the access; a
+   refused one is not forwarded). Reads and
    all other writes (configuration, staging, interrupt status, disables) are executed as usual.
    ``idle_o`` (into the Q-Channel's idle term) is low while such a write is held here and not
    refused, for ``StartSettle`` = 8 cycles after one executes (until the unit's own busy or
@@ -163,6 +167,9 @@ Interrupts (``acg_regs_irq``)
       * - 5
         - ``evt_acq_error_i`` (``acg_acq`` ``evt_error_o``: the job queue stopped on a read
           error)
+      * - 6
+        - ``evt_snap_error_i`` (``acg_snap`` ``evt_error_o``: a snapshot ended on an overrun
+          or a band stop, or was refused)
       * - 8, 9, 10
         - ``evt_ring_i[0..2]`` (epoch, correlation-map, snapshot ring threshold events)
       * - 24

@@ -78,9 +78,8 @@ and reads at its next slot. The writer therefore never waits, and a band takes o
 cycle at most; the fastest band delivers one word per 40 core cycles (81.84 Msps with D = 1;
 20.46 Msps gives one per 160), so in operation a reader loses at most one slot in 40 cycles.
 
-Every port delivers groups of ``L = lane_samples`` samples. The acquisition and snapshot
-engines are not built yet (:doc:`../known_issues`); their ports are held idle at the top, and a
-group size of their own, if those engines need one, comes with them.
+Every port delivers groups of ``L = lane_samples`` samples, the acquisition and snapshot ports
+included (:doc:`acq`, :doc:`snap`).
 
 Bandwidth per read port: a lane port owns one slot per bank every four cycles, 64 samples per
 four cycles, twice what it consumes at one group per cycle (8 samples per cycle on the handset,

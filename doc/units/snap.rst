@@ -78,7 +78,7 @@ Sequence of a snapshot
    stream has arrived, whatever the crossing's timing. It then takes ``C``, ``T`` and ``D`` in
    one cycle. ``C < T`` (the strobe came before the stream's band sample 0 had its newest
    input) refuses the snapshot with ``SnapRefusedBefore``. Otherwise the serial divider forms
-   ``ceil((C - T) / D)`` in 49 cycles, and the offset is added; a negative result is refused
+   ``ceil((C - T) / D)`` in 50 cycles, and the offset is added; a negative result is refused
    with ``SnapRefusedBefore``. A band stop during the wait ends the snapshot with
    ``SnapBandStopped`` and an ABORT with ``SnapAborted``, both without a record.
 #. **Past check.** From the ``wr_idx`` of the band the unit forms the overrun limit
@@ -172,6 +172,10 @@ The window's registers are listed in :doc:`../registers`, "Snapshot capture (0x0
   check then refuses it).
 * ``SNAP_DELIVERED`` is cleared at the ARM and adds the delivered samples of each data beat as
   the beat is handed to the ring input (markers are not counted).
+* ``SNAP_CMD`` with ARM is one of the writes the register file refuses while a quiesce drains
+  or has been accepted (:doc:`../registers`, "Quiesced"). ``idle_o`` is low from the ARM to the
+  end, so a quiesce waits for a running snapshot; a snapshot waiting for a future start or for
+  a strobe keeps the block busy until it ends, so the host aborts it before a quiesce.
 
 What is written for lost samples
 --------------------------------
@@ -222,21 +226,23 @@ Microarchitecture
 -----------------
 
 ``acg_snap_ctrl``
-   A state register (``Idle``, ``Arm``, ``Strobe``, ``Divide``, ``Offset``, ``Limit``,
-   ``Check``, ``Run``, ``Drain``) and the burst issue. In ``Run`` the issue keeps the next
+   A state register (``Idle``, ``Arm``, ``Strobe``, ``Sub``, ``Divide``, ``Offset``,
+   ``Limit``, ``Check``, ``Run``, ``Drain``) and the burst issue. In ``Run`` the issue keeps the next
    index ``next_idx`` (48 bits) and the groups left to request (32 bits); a burst is
    ``min(groups left, 64)`` groups. Each cycle registers ``avail = wr_idx - next_idx`` (a 49-bit
    subtract, negative while the next sample is in the future); the next cycle compares it with
    the burst's sample count (``groups x L``, a shift). A request is registered and held until
-   the port takes it; the cycle after a handshake ``next_idx`` advances by the burst's samples
-   and ``avail`` is recomputed before the next compare, so a burst is never requested on a
-   stale difference. Outstanding bursts (requested, ``last`` not yet returned) are counted, at
-   most 2 plus the one being requested.
+   the port takes it; ``next_idx`` advances by the burst's samples when the request is
+   registered, and the compare waits one cycle for ``avail`` to be recomputed, so a burst is
+   never requested on a stale difference. Outstanding bursts (requested, ``last`` not yet
+   taken) are counted: at most three, two held by the port and one whose last group waits in
+   the port's output buffer.
 
 ``acg_snap_div``
    Restoring division of a 48-bit dividend by the 6-bit factor ``D`` (1 to 40), one quotient
    bit per cycle from the top (a 7-bit compare and subtract), 48 cycles, then the rounding up
-   (``+1`` when the remainder is not zero) in one more: 49 cycles, once per strobe snapshot.
+   (``+1`` when the remainder is not zero, a 48-bit increment) in one more; the result is
+   valid 50 cycles after the start, once per strobe snapshot.
 
 ``acg_snap_pack``
    Takes one group per cycle from the selected band's read port while it forms data beats:
@@ -281,11 +287,16 @@ ends with ``SnapOverrun`` as stated above.
 Latency
 -------
 
-* ARM to the first burst request, absolute mode, samples already written: 6 core cycles (arm
-  check, limit, check, first difference, compare, request register).
-* Strobe mode: from the cycle the unit sees ``captured`` (the front end's crossing adds its
-  own latency, :doc:`frontend`) 53 more cycles (take, divide 49, offset, then as above).
-* First group to its data beat at the ring input: 3 cycles (plus the header's cycle).
+* Register access: the answer two cycles after the request reaches the unit; an accepted ARM
+  acts at the end of the second cycle.
+* ARM to the first burst request, absolute mode, samples already written: the request is
+  valid 6 core cycles after the ARM's pulse (arm checks, limit, past check, first difference,
+  compare, request register).
+* Strobe mode: from the cycle the unit sees ``captured`` and the settled write index (the
+  front end's crossing adds its own latency, :doc:`frontend`) the request is valid 58 cycles
+  later (take, difference, division 50, offset, limit, past check, then as above).
+* A group taken from the port is at the ring input in the next cycle (the output skid
+  buffer); the header of a record takes one output cycle before its first data beat.
 
 Assertions
 ----------
@@ -303,5 +314,26 @@ snapshot.
 What was run
 ------------
 
-See the end of this page once the RTL is in place; the tests are written from this page by
-verification (:doc:`../testplan`).
+On the tree of this commit (the unit wired into ``acg_top``, the register window forwarded,
+IRQ_STATUS bit 6):
+
+* Verilator 5.052 ``-Wall`` (``--cc`` of ``acg_top``, both configurations), slang ``-Wextra
+  -Werror`` on ``acg_top`` (both configurations), Verible format and lint on ``rtl/snap`` and the
+  edited register-file and top-level files: clean. ``make elab-wearable`` and
+  ``make elab-handset`` (Yosys: no loop, multiple driver or latch): clean.
+* A top-level snapshot test written from this page (five cases on the wearable top, outside
+  the suite at the time of this run): every beat of every record, ``SNAP_STATUS``,
+  ``SNAP_FIRST``, ``SNAP_DELIVERED``, ``SNAP_INFO`` and both interrupts equal to the reference
+  model in each case: an absolute window of 4,088 samples at an odd index (3 records), a
+  window 3,000 samples in the future (4,064 samples, ``waiting`` seen while it waited), a
+  strobe window (``D = 2``, offset -37, 1,024 samples), an overtaken window (a two-slot ring
+  the host did not free: ``SnapOverrun`` after 4,704 samples in 3 records, the last one
+  completed with markers) and an overwritten window (``SnapRefusedOld``, no record; then a
+  window inside the limit delivered). Four of the five runs then failed on that test's
+  band-word scoreboard at the end of the stream (one word fewer than the played stream when
+  the test ended), a check of the test's stream ending; the overwritten case passed whole.
+* With the unit in place: ``top_regs_*_wearable`` (11 tests: map, windows, code and
+  performance, traffic, reset, interrupts, Q-Channel, quiesced, ``irq_dma`` plain and
+  adversarial) and ``top_open_loop_wearable`` pass.
+* Not run: the handset top-level tests, synthesis and timing (the timing design above is an
+  estimate), formal proofs, coverage.

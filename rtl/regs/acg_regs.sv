@@ -1,21 +1,21 @@
 // Register file of the core clock domain: the register map of doc/registers.rst.
-//
 // Function: holds the one access acg_axil_sub delivers, decodes its 4 KiB region and lets the
 // region's block execute it: acg_regs_irq (identification, configuration, interrupts),
 // acg_regs_fe (front-end ports), acg_regs_band (bands), acg_regs_chan (channel commands),
 // acg_regs_code (finger profiles, memory codes), acg_regs_perf (performance counters); the
-// windows 0x08000 (rings), 0x0A000 (loop engine), 0x0B000 (lock unit) and 0x0C000 (acquisition)
-// go unchanged to acg_dma / acg_loop / acg_lock / acg_acq. Misaligned addresses, partial write
-// strobes, unmapped offsets and accesses a block refuses answer with error (SLVERR) and change
-// nothing; so do, while quiesced_i (Q_STOPPED), the writes that give a unit work: BAND_CTRL,
-// RING_CTRL and ACQ_CTRL with enable, ACQ_HEAD, CHAN_CMD, MCODE_DATA, LOOP_CMD. idle_o: no such
-// write waiting or done in the last StartSettle cycles, no channel command or code transfer busy.
+// windows 0x08000 (rings), 0x0A000 (loop engine), 0x0B000 (lock unit), 0x0C000 (acquisition)
+// and 0x0D000 (snapshot) go unchanged to acg_dma / acg_loop / acg_lock / acg_acq / acg_snap.
+// Misaligned addresses, partial write strobes, unmapped offsets and accesses a block refuses
+// answer with error (SLVERR) and change nothing; so do, while quiesced_i (Q_STOPPED), the writes
+// that give a unit work: BAND_CTRL, RING_CTRL and ACQ_CTRL with enable, ACQ_HEAD, CHAN_CMD,
+// MCODE_DATA, LOOP_CMD, SNAP_CMD with ARM. idle_o: no such write waiting or done in the last
+// StartSettle cycles, no channel command or code transfer busy. Interrupt outputs follow the
+// status bits by one cycle.
 // Latency: the access executes the cycle after reg_req_valid_i unless its block stalls it (a
 // staging write while a channel command is being handed to a scheduler, a memory-code write
 // while the previous one waits for the lanes); reg_rsp_valid_o follows one cycle after the
 // execution. A window access is sent one cycle after it executes and answered the cycle after
 // its window answers (no timeout; the windows answer within WinAnswerMax cycles, asserted).
-// Interrupt outputs follow the status bits by one cycle.
 // Handshakes: reg_req_valid_i / reg_rsp_valid_o and the window ports are one-cycle pulses, one
 // access outstanding; host_cmd and mcode_wr are valid/ready.
 `include "acg/registers.svh"
@@ -95,10 +95,16 @@ module acg_regs #(
   output reg_req_t acq_req_o,  // the access, address unchanged
   input logic acq_rsp_valid_i,  // pulse: answer
   input reg_rsp_t acq_rsp_i,
+  // Snapshot window 0x0D000..0x0DFFF (acg_snap)
+  output logic snap_req_valid_o,  // pulse
+  output reg_req_t snap_req_o,  // the access, address unchanged
+  input logic snap_rsp_valid_i,  // pulse: answer
+  input reg_rsp_t snap_rsp_i,
   // Interrupt events of other units (pulses)
   input logic [NumRings-1:0] evt_ring_i,  // ring threshold, IRQ_STATUS[10:8]
   input logic evt_dma_error_i,  // a ring stopped on an AXI error, IRQ_STATUS[3]
   input logic evt_acq_error_i,  // acquisition queue stopped on a read error, IRQ_STATUS[5]
+  input logic evt_snap_error_i,  // snapshot overrun, band stop or refusal, IRQ_STATUS[6]
   input logic evt_job_done_i,  // acquisition job done, IRQ_STATUS[16]
   input logic evt_lock_i,  // lock change, IRQ_STATUS[24]
   // Interrupts (levels)
@@ -124,14 +130,15 @@ module acg_regs #(
   localparam int unsigned RegionLsb = 12;
 
   // Windows forwarded unchanged to the unit that decodes them.
-  typedef enum logic [1:0] {
-    WinDma  = 2'd0,  // 0x08000 ring registers (acg_dma)
-    WinLoop = 2'd1,  // 0x0A000 loop parameters and state (acg_loop)
-    WinAcq  = 2'd2,  // 0x0C000 acquisition job queue, pool, templates (acg_acq)
-    WinLock = 2'd3   // 0x0B000 lock, C/N0 and bit-sync parameters and status (acg_lock)
+  typedef enum logic [2:0] {
+    WinDma  = 3'd0,  // 0x08000 ring registers (acg_dma)
+    WinLoop = 3'd1,  // 0x0A000 loop parameters and state (acg_loop)
+    WinAcq  = 3'd2,  // 0x0C000 acquisition job queue, pool, templates (acg_acq)
+    WinLock = 3'd3,  // 0x0B000 lock, C/N0 and bit-sync parameters and status (acg_lock)
+    WinSnap = 3'd4   // 0x0D000 snapshot capture (acg_snap)
   } reg_window_e;
 
-  localparam int unsigned NumWindows = 4;
+  localparam int unsigned NumWindows = 5;
 
   // Writes that give a unit work (refused while quiesced, doc/registers.rst): region codes
   // (address bits [19:12]), offsets and the enable bits.
@@ -141,6 +148,7 @@ module acg_regs #(
   localparam logic [7:0] RegionDma = 8'h08;
   localparam logic [7:0] RegionLoop = 8'h0A;
   localparam logic [7:0] RegionAcq = 8'h0C;
+  localparam logic [7:0] RegionSnap = 8'h0D;
   localparam int unsigned UnitStrideBits = 6;  // band and ring register blocks: 0x40 bytes
   localparam logic [UnitStrideBits-1:0] OffBandCtrl = 6'h00;  // BAND_CTRL in its band
   localparam logic [UnitStrideBits-1:0] OffRingCtrl = 6'h08;  // RING_CTRL in its ring
@@ -149,7 +157,8 @@ module acg_regs #(
   localparam logic [RegionLsb-1:0] OffLoopCmd = 12'h000;  // LOOP_CMD
   localparam logic [RegionLsb-1:0] OffAcqCtrl = 12'h000;  // ACQ_CTRL
   localparam logic [RegionLsb-1:0] OffAcqHead = 12'h014;  // ACQ_HEAD: publishes descriptors
-  localparam int unsigned EnableBit = 0;  // BAND_CTRL, RING_CTRL and ACQ_CTRL enable
+  localparam logic [RegionLsb-1:0] OffSnapCmd = 12'h000;  // SNAP_CMD, bit 0 ARM
+  localparam int unsigned EnableBit = 0;  // BAND_CTRL, RING_CTRL, ACQ_CTRL enable, SNAP_CMD ARM
   // Cycles after a work-starting write during which idle_o stays low: from the execution to
   // the unit's own busy or running indication reaching the Q-Channel's registered idle (band
   // enable: BAND_CTRL, front-end control, band status, the idle register: 4 cycles).
@@ -166,6 +175,7 @@ module acg_regs #(
   localparam int unsigned IrqDmaErrorBit = 3;
   localparam int unsigned IrqBandRefusedBit = 4;
   localparam int unsigned IrqAcqErrorBit = 5;
+  localparam int unsigned IrqSnapErrorBit = 6;
   localparam int unsigned IrqJobDoneBit = 16;
   localparam int unsigned IrqRingLsb = 8;
   localparam int unsigned IrqLockBit = 24;
@@ -234,6 +244,7 @@ module acg_regs #(
       8'h0A:        win_sel[WinLoop] = req_valid_q;
       8'h0B:        win_sel[WinLock] = req_valid_q;
       8'h0C:        win_sel[WinAcq] = req_valid_q;
+      8'h0D:        win_sel[WinSnap] = req_valid_q;
       default: begin
         blk_sel = '0;
         win_sel = '0;
@@ -257,6 +268,8 @@ module acg_regs #(
         RegionAcq:
         starts_work = ((req_q.addr[RegionLsb-1:0] == OffAcqCtrl) && req_q.wdata[EnableBit])
                    || (req_q.addr[RegionLsb-1:0] == OffAcqHead);
+        RegionSnap:
+        starts_work = (req_q.addr[RegionLsb-1:0] == OffSnapCmd) && req_q.wdata[EnableBit];
         default: starts_work = 1'b0;
       endcase
     end
@@ -414,6 +427,7 @@ module acg_regs #(
     win_rsp_valid[WinLoop] = loop_rsp_valid_i;
     win_rsp_valid[WinAcq]  = acq_rsp_valid_i;
     win_rsp_valid[WinLock] = lock_rsp_valid_i;
+    win_rsp_valid[WinSnap] = snap_rsp_valid_i;
     win_answer             = |(win_wait_q & win_rsp_valid);
     win_rsp                = dma_rsp_i;
     if (win_wait_q[WinLoop]) begin
@@ -422,6 +436,8 @@ module acg_regs #(
       win_rsp = acq_rsp_i;
     end else if (win_wait_q[WinLock]) begin
       win_rsp = lock_rsp_i;
+    end else if (win_wait_q[WinSnap]) begin
+      win_rsp = snap_rsp_i;
     end
     win_wait_d = win_wait_q;
     if (win_exec) begin
@@ -442,6 +458,8 @@ module acg_regs #(
   assign acq_req_o        = req_q;
   assign lock_req_valid_o = win_send_q[WinLock];
   assign lock_req_o       = req_q;
+  assign snap_req_valid_o = win_send_q[WinSnap];
+  assign snap_req_o       = req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt events: IRQ_STATUS bit positions of doc/registers.rst
@@ -454,6 +472,7 @@ module acg_regs #(
     irq_events[IrqDmaErrorBit]       = evt_dma_error_i;
     irq_events[IrqBandRefusedBit]    = evt_band_refused;
     irq_events[IrqAcqErrorBit]       = evt_acq_error_i;
+    irq_events[IrqSnapErrorBit]      = evt_snap_error_i;
     irq_events[IrqJobDoneBit]        = evt_job_done_i;
     irq_events[IrqRingLsb+:NumRings] = evt_ring_i;
     irq_events[IrqLockBit]           = evt_lock_i;
@@ -546,6 +565,8 @@ module acg_regs #(
               rst_ni)
   `ACG_ASSUME(lock_rsp_owed, lock_rsp_valid_i |-> win_wait_q[WinLock] && !win_send_q[WinLock],
               clk_i, rst_ni)
+  `ACG_ASSUME(snap_rsp_owed, snap_rsp_valid_i |-> win_wait_q[WinSnap] && !win_send_q[WinSnap],
+              clk_i, rst_ni)
   `ACG_ASSERT(window_rsp_known, win_answer |-> !$isunknown(win_rsp), clk_i, rst_ni)
   `ACG_ASSERT(ring_events_known, !$isunknown({evt_ring_i, evt_dma_error_i, evt_lock_i,
                                               evt_acq_error_i, evt_job_done_i}), clk_i, rst_ni)
@@ -563,6 +584,7 @@ module acg_regs #(
   `ACG_COVER(cover_loop_window, loop_rsp_valid_i, clk_i, rst_ni)
   `ACG_COVER(cover_acq_window, acq_rsp_valid_i, clk_i, rst_ni)
   `ACG_COVER(cover_lock_window, lock_rsp_valid_i, clk_i, rst_ni)
+  `ACG_COVER(cover_snap_window, snap_rsp_valid_i, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -45,8 +45,8 @@ module acg_regs_irq #(
 
   localparam logic [31:0] IdValue = 32'h4143_4730;  // "ACG0"
   localparam logic [31:0] VersionValue = 32'h0001_0000;
-  // Interrupt bits that exist: [5:0] errors, [10:8] rings, [16] job done, [24] lock change.
-  localparam logic [31:0] IrqBits = 32'h0101_073F;
+  // Interrupt bits that exist: [6:0] errors, [10:8] rings, [16] job done, [24] lock change.
+  localparam logic [31:0] IrqBits = 32'h0101_077F;
   localparam logic [31:0] IrqErrorBits = 32'h0000_00FF;
   localparam logic [31:0] IrqRingBits = 32'h0000_FF00;
   localparam int unsigned IrqJobDoneBit = 16;

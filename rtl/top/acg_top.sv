@@ -4,6 +4,7 @@
 // lanes under the channel schedulers -> tracking-loop engine (NCO updates back to the lanes)
 // -> epoch records -> AXI4 results DMA; group-correlator acquisition (band buffers, descriptor
 // and code reads, correlation maps, handover commands through the per-lane command arbiters);
+// snapshot capture (band buffers' snapshot ports into the DMA's snapshot ring);
 // AXI4-Lite registers; Q-Channel; level interrupts. See doc/architecture.rst.
 // Clocks: rf_clk_i[p] per port (sample), clk_core_i (core), clk_bus_i (bus); every crossing is
 // a common cell. Resets: active-low asynchronous inputs, one per domain, each synchronized here
@@ -313,6 +314,13 @@ module acg_top #(
   logic                  [       NumLanes-1:0]                 grant_first;
   chan_idx_t             [       NumLanes-1:0]                 grant_chan;
   logic                                                        acq_idle;
+  // Snapshot capture
+  logic                                                        snap_reg_req_valid;
+  acg_pkg::reg_req_t                                           snap_reg_req;
+  logic                                                        snap_reg_rsp_valid;
+  acg_pkg::reg_rsp_t                                           snap_reg_rsp;
+  logic                                                        evt_snap_error;
+  logic                                                        snap_idle;
   // Q-Channel
   logic                                                        quiesced;
   logic                                                        regs_idle;
@@ -375,9 +383,14 @@ module acg_top #(
     .acq_req_o         (acq_reg_req),
     .acq_rsp_valid_i   (acq_reg_rsp_valid),
     .acq_rsp_i         (acq_reg_rsp),
+    .snap_req_valid_o  (snap_reg_req_valid),
+    .snap_req_o        (snap_reg_req),
+    .snap_rsp_valid_i  (snap_reg_rsp_valid),
+    .snap_rsp_i        (snap_reg_rsp),
     .evt_ring_i        (evt_ring),
     .evt_dma_error_i   (evt_dma_error),
     .evt_acq_error_i   (evt_acq_error),
+    .evt_snap_error_i  (evt_snap_error),
     .evt_job_done_i    (evt_job_done),
     // The lock unit is not in this release (doc/known_issues.rst).
     .evt_lock_i        (lock_evt),
@@ -427,6 +440,14 @@ module acg_top #(
   sbuf_rd_rsp_t [NumBands-1:0][NumReadPorts-1:0] sb_rsp;
   logic         [NumBands-1:0][NumReadPorts-1:0] sb_abort;
 
+  // The snapshot unit's read port of every band (acg_snap below).
+  logic         [NumBands-1:0]                   snap_rd_req_valid;
+  logic         [NumBands-1:0]                   snap_rd_req_ready;
+  sbuf_rd_req_t                                  snap_rd_req;
+  logic         [NumBands-1:0]                   snap_rd_rsp_valid;
+  logic         [NumBands-1:0]                   snap_rd_rsp_ready;
+  sbuf_rd_rsp_t [NumBands-1:0]                   snap_rd_rsp;
+
   // The acquisition unit's read port of every band (acg_acq below).
   logic         [NumBands-1:0]                   acq_rd_req_valid;
   logic         [NumBands-1:0]                   acq_rd_req_ready;
@@ -444,10 +465,13 @@ module acg_top #(
     assign acq_rd_rsp[b]                 = sb_rsp[b][AcqReadPort];
     assign sb_rsp_ready[b][AcqReadPort]  = acq_rd_rsp_ready[b];
     assign sb_abort[b][AcqReadPort]      = acq_rd_abort[b];
-    // The snapshot read port has no client in this release (doc/known_issues.rst): idle.
-    assign sb_req_valid[b][SnapReadPort] = 1'b0;
-    assign sb_req[b][SnapReadPort]       = '0;
-    assign sb_rsp_ready[b][SnapReadPort] = 1'b1;
+    // The snapshot unit drains every burst it requests and never aborts one.
+    assign sb_req_valid[b][SnapReadPort] = snap_rd_req_valid[b];
+    assign sb_req[b][SnapReadPort]       = snap_rd_req;
+    assign snap_rd_req_ready[b]          = sb_req_ready[b][SnapReadPort];
+    assign snap_rd_rsp_valid[b]          = sb_rsp_valid[b][SnapReadPort];
+    assign snap_rd_rsp[b]                = sb_rsp[b][SnapReadPort];
+    assign sb_rsp_ready[b][SnapReadPort] = snap_rd_rsp_ready[b];
     assign sb_abort[b][SnapReadPort]     = 1'b0;
 
     acg_sbuf #(
@@ -715,7 +739,9 @@ module acg_top #(
   logic        map_valid;
   logic        map_ready;
   rec_beat_t   map_beat;
+  logic        snap_valid;
   logic        snap_ready;
+  rec_beat_t   snap_beat;
   logic        dma_rd_req_valid;
   logic        dma_rd_req_ready;
   dma_rd_req_t dma_rd_req;
@@ -745,10 +771,10 @@ module acg_top #(
     .map_valid_i    (map_valid),
     .map_ready_o    (map_ready),
     .map_i          (map_beat),
-    // The snapshot producer is not in this release (doc/known_issues.rst).
-    .snap_valid_i   (1'b0),
+    // Snapshot ring: the snapshot unit's records.
+    .snap_valid_i   (snap_valid),
     .snap_ready_o   (snap_ready),
-    .snap_i         ('0),
+    .snap_i         (snap_beat),
     // Read client: the acquisition unit's descriptor and memory-code reads.
     .rd_req_valid_i (dma_rd_req_valid),
     .rd_req_ready_o (dma_rd_req_ready),
@@ -819,19 +845,71 @@ module acg_top #(
     .idle_o            (acq_idle)
   );
 
+  // ---- Snapshot capture --------------------------------------------------------------------
+  // Window 0x0D000 forwarded by the register file; the front end's capture and start tag of
+  // each port give the strobe start.
+  logic                 [NumBands-1:0][1:0] snap_band_port;
+  logic                 [NumPorts-1:0]      snap_captured;
+  acg_pkg::port_count_t [NumPorts-1:0]      snap_capture;
+  acg_pkg::port_count_t [NumPorts-1:0]      snap_start_tag;
+
+  for (genvar b = 0; b < NumBands; b++) begin : gen_snap_band
+    assign snap_band_port[b] = band_ctrl[b].port;
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_snap_port
+    assign snap_captured[p]  = fe_stat[p].captured;
+    assign snap_capture[p]   = fe_stat[p].time_capture;
+    assign snap_start_tag[p] = fe_stat[p].start_tag;
+  end
+
+  acg_snap #(
+    .Cfg          (Cfg),
+    .band_status_t(band_status_t),
+    .sbuf_rd_req_t(sbuf_rd_req_t),
+    .sbuf_rd_rsp_t(sbuf_rd_rsp_t),
+    .rec_beat_t   (rec_beat_t),
+    .reg_req_t    (acg_pkg::reg_req_t),
+    .reg_rsp_t    (acg_pkg::reg_rsp_t)
+  ) u_snap (
+    .clk_i          (clk_core_i),
+    .rst_ni         (rst_core_n),
+    .band_status_i  (band_status),
+    .band_port_i    (snap_band_port),
+    .band_decim_i   (band_decim),
+    .fe_captured_i  (snap_captured),
+    .fe_capture_i   (snap_capture),
+    .fe_start_tag_i (snap_start_tag),
+    .rd_req_valid_o (snap_rd_req_valid),
+    .rd_req_ready_i (snap_rd_req_ready),
+    .rd_req_o       (snap_rd_req),
+    .rd_rsp_valid_i (snap_rd_rsp_valid),
+    .rd_rsp_ready_o (snap_rd_rsp_ready),
+    .rd_rsp_i       (snap_rd_rsp),
+    .snap_valid_o   (snap_valid),
+    .snap_ready_i   (snap_ready),
+    .snap_o         (snap_beat),
+    .reg_req_valid_i(snap_reg_req_valid),
+    .reg_req_i      (snap_reg_req),
+    .reg_rsp_valid_o(snap_reg_rsp_valid),
+    .reg_rsp_o      (snap_reg_rsp),
+    .evt_error_o    (evt_snap_error),
+    .idle_o         (snap_idle)
+  );
+
   // ---- Q-Channel ------------------------------------------------------------------------------
   // The block is idle when no band runs, no channel is starting or running (a channel's slot in
   // flight or queued grant keeps it running), no lane computes or holds an epoch, the loop
-  // engine, the acquisition unit (ACQ_STATUS idle) and the DMA (both clocks) have nothing in
-  // flight, and the register file has no
-  // work-starting write pending or settling; only then is a quiesce accepted (the draining
+  // engine, the acquisition unit (ACQ_STATUS idle), the snapshot unit (not busy) and the DMA
+  // (both clocks) have nothing in flight, and the register file has no work-starting write
+  // pending or settling; only then is a quiesce accepted (the draining
   // quiesce comes with power control). The wide AND is registered once; the register file's
   // term is not, so that a write held in the cycle of the decision is seen.
   logic block_idle_d;
   logic block_idle_q;
 
   always_comb begin : idle_detect
-    block_idle_d = dma_idle && lock_idle && loop_idle && acq_idle;
+    block_idle_d = dma_idle && lock_idle && loop_idle && acq_idle && snap_idle;
     for (int unsigned b = 0; b < NumBands; b++) begin
       block_idle_d &= !band_evt[b].running;
     end
@@ -857,10 +935,6 @@ module acg_top #(
     .quiesced_o(quiesced),
     .wake_i    (work_refused)
   );
-
-  // ---- Outputs with no consumer in this release (doc/known_issues.rst) ----------------------
-  logic unused_outputs;
-  assign unused_outputs = ^{snap_ready};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))

@@ -26,8 +26,8 @@ WO = "WO"        # reads return 0
 CMD = "CMD"      # a write starts an action; reads return 0
 
 IRQ_BITS = (rm.IRQ_FE_ERROR | rm.IRQ_CHAN_OVERRUN | rm.IRQ_CHAN_CFG_ERROR | rm.IRQ_DMA_ERROR
-            | rm.IRQ_BAND_REFUSED | rm.IRQ_ACQ_ERROR | rm.IRQ_RING_EPOCH | rm.IRQ_RING_CORR_MAP
-            | rm.IRQ_RING_SNAPSHOT | rm.IRQ_JOB_DONE | rm.IRQ_LOCK)
+            | rm.IRQ_BAND_REFUSED | rm.IRQ_ACQ_ERROR | rm.IRQ_SNAP_ERROR | rm.IRQ_RING_EPOCH
+            | rm.IRQ_RING_CORR_MAP | rm.IRQ_RING_SNAPSHOT | rm.IRQ_JOB_DONE | rm.IRQ_LOCK)
 
 
 @dataclasses.dataclass(frozen=True)
@@ -234,7 +234,9 @@ def unmapped(cfg: dict) -> dict[str, list[int]]:
         "loop": [lm.LOOP_WINDOW + off for off in (
             0x008, 0x00C, 0x018, 0x034, 0x03C, 0x08C, 0x0FC, lm.mode_reg(0) + 4,
             lm.coef_reg(0, 0) + 0x3C, lm.coef_reg(lm.SETS_PER_BAND * bands, 0), 0xFFC)],
-        "unlisted": [0x07000, 0x07FFC, 0x09000, 0x09FFC, 0x0D000, 0x0E000, 0x10000, 0x80000,
+        # Snapshot window (registers page, "Snapshot capture (0x0D000)"): the gaps and the end.
+        "snap": [0x0D01C, 0x0D030, 0x0D100, 0x0DFFC],
+        "unlisted": [0x07000, 0x07FFC, 0x09000, 0x09FFC, 0x0E000, 0x10000, 0x80000,
                      0xFF000, 0xFFFFC],
     }
     # Instances beyond this configuration (every register of the first missing one).

@@ -87,9 +87,16 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   boundaries for E1, L5 and E5a, symbol sign and soft value in the epoch record, lock-change
   interrupt with per-channel status, enable and clear; per-channel state in one-port RAMs, one
   epoch every four cycles.
+- Snapshot capture (`doc/units/snap.rst`): a window of a band buffer from an absolute sample
+  index or from the time-capture strobe (captured port count, start tag and decimation factor,
+  plus a signed offset), of programmable length, read through the band's snapshot port only
+  once written and written to the snapshot ring as records of 2,032 samples in interleaved
+  signed bytes with a header and a trailer; a start already overwritten is refused, a window
+  the writer overtakes ends with its lost samples marked (never stale samples), flagged in the
+  record, in SNAP_STATUS and with IRQ_STATUS bit 6.
 - Registers over AXI4-Lite with the crossing to the core clock, level interrupts, AMBA
   Q-Channel device interface (accepts only when the block is idle); the loop engine's, lock
-  unit's, DMA's and acquisition unit's windows forwarded to their units.
+  unit's, DMA's, acquisition unit's and snapshot unit's windows forwarded to their units.
 - Clock-domain crossings: each side reset only by its own reset, a one-sided reset reaching
   the other side through a clear handshake (`doc/common_cells.rst`); a port reset stops its
   running band with a cause in `BAND_STATUS`; a test-mode pin into every crossing.
@@ -97,7 +104,7 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   synchronizer flops kept together, the clock gate on the integrated clock-gate cell, and
   simulation models of the macros for gate-level simulation (not yet run on a netlist).
 
-Not yet built (listed with reasons in `doc/known_issues.rst`): snapshot capture, the
+Not yet built (listed with reasons in `doc/known_issues.rst`): the
 power-control features (clock-gate enables, duty-cycled idle, draining quiesce), and the
 register header and driver in `sw/`.
 
