@@ -54,7 +54,7 @@ def mcode_channel(slot: int) -> tuple[dict, dict, dict]:
 
 
 class ChanHost:
-    """Channel commands on a RegAgent."""
+    """Channel commands on the register-bus agent (agents.axil)."""
 
     TIMEOUT_NS = 20_000
 

@@ -15,8 +15,8 @@ from env.regs import regmap as rm
 
 
 class EpochRingHost(pyuvm.uvm_component):
-    """ConfigDB: "dma_cfg" (configuration dict); the test sets regs (RegAgent) and mem
-    (the memory agent) in its connect phase."""
+    """ConfigDB: "dma_cfg" (configuration dict); the test sets regs (the register-bus
+    agent) and mem (the memory agent) in its connect phase."""
 
     POLL_NS = 4000
 

@@ -17,8 +17,9 @@ JOB_BEATS = 11
 
 
 class MapRingHost(pyuvm.uvm_component):
-    """ConfigDB: "dma_cfg" (configuration dict); the test sets regs (RegAgent) and mem
-    (the memory agent) in its connect phase. records: [(ring index, [beat, ...])] in ring order."""
+    """ConfigDB: "dma_cfg" (configuration dict); the test sets regs (the register-bus
+    agent) and mem (the memory agent) in its connect phase. records: [(ring index, [beat,
+    ...])] in ring order."""
 
     POLL_NS = 2000
 

@@ -1,4 +1,6 @@
-"""Environment of the acg_top tests: the register agent, system memory, interrupt monitor,
+"""Environment of the acg_top tests: the register-bus agent (AXI4-Lite driver, sequences and
+passive monitor, whose accesses the register-bus scoreboard checks against the register
+description), system memory, interrupt monitor,
 Q-Channel agent, one RF-port agent per port, one band write monitor and scoreboard per band,
 and the cycle watchdog. The system memory is the memory agent (dv/agents/axi_mem/): the
 cooperative subordinate (cocotbext-axi's AxiRam) by default, with +axi_mem=<profile> the
@@ -9,7 +11,8 @@ import pyuvm
 
 from env.top.irq_monitor import IrqMonitor
 from env.top.qchannel_agent import QChannelAgent
-from env.regs.reg_agent import RegAgent
+from agents.axil.axil_agent import AxilAgent
+from env.regs.reg_bus_scoreboard import RegBusScoreboard
 from env.rf.rf_port_agent import RfPortAgent
 from env.rf.rf_port_config import RfPortConfig
 from env.sbuf.sbuf_scoreboard import SbufScoreboard
@@ -34,7 +37,8 @@ class TopEnv(pyuvm.uvm_env):
         cdb.set(self, "*", "watchdog_period_ps", self.tb_cfg.core_ps)
         cdb.set(self, "*", "mem_size", MEM_BYTES)
         self.watchdog = CycleWatchdog("watchdog", self)
-        self.regs = RegAgent("regs", self)
+        self.regs = AxilAgent("regs", self)
+        self.reg_sb = RegBusScoreboard("reg_sb", self)
         cdb.set(self, "mem*", "axi_mem_cfg", cfg_from_plusargs())
         cdb.set(self, "mem*", "axi_mem_tap", AxiCountTap(self.dut))
         self.mem = AxiMemAgent("mem", self)
@@ -58,5 +62,6 @@ class TopEnv(pyuvm.uvm_env):
             self.sb.append(SbufScoreboard(f"sb{b}", self))
 
     def connect_phase(self):
+        self.regs.ap.connect(self.reg_sb.analysis_export)
         for mon, sb in zip(self.wr_mon, self.sb):
             mon.ap.connect(sb.analysis_export)

@@ -40,7 +40,7 @@ def stg_shadow_words(shadow: dict) -> list[int]:
 
 
 class TopHost:
-    """Register sequences on a RegAgent."""
+    """Register sequences on the register-bus agent (agents.axil)."""
 
     CMD_TIMEOUT_NS = 20_000
 
