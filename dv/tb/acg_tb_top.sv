@@ -17,117 +17,117 @@
 `include "acg/assertions.svh"
 
 module acg_tb_top #(
-  parameter  acg_pkg::acg_cfg_t Cfg           = acg_pkg::AcgCfgDefault,
-  parameter  int unsigned       OutputDelayPs = 100,
-  parameter  int unsigned       PlayDepth     = 1 << 20,
-  localparam int unsigned       NumPorts      = Cfg.num_ports,
-  localparam int unsigned       PortBits      = Cfg.port_sample_bits,
-  localparam int unsigned       AxilAw        = acg_pkg::AxilAddrWidth,
-  localparam int unsigned       AxiAw         = acg_pkg::AxiAddrWidth,
-  localparam int unsigned       AxiDw         = acg_pkg::AxiDataWidth,
-  localparam int unsigned       AxiIw         = acg_pkg::AxiIdWidth,
-  localparam int unsigned       AxiSw         = acg_pkg::AxiStrbWidth,
-  localparam int unsigned       NumXfer       = 5,
+  parameter acg_pkg::acg_cfg_t Cfg = acg_pkg::AcgCfgDefault,
+  parameter int unsigned OutputDelayPs = 100,
+  parameter int unsigned PlayDepth = 1 << 20,
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned PortBits = Cfg.port_sample_bits,
+  localparam int unsigned AxilAw = acg_pkg::AxilAddrWidth,
+  localparam int unsigned AxiAw = acg_pkg::AxiAddrWidth,
+  localparam int unsigned AxiDw = acg_pkg::AxiDataWidth,
+  localparam int unsigned AxiIw = acg_pkg::AxiIdWidth,
+  localparam int unsigned AxiSw = acg_pkg::AxiStrbWidth,
+  localparam int unsigned NumXfer = 5,
   // Packed AW/AR payload: id, addr, len, size, burst, lock, cache, prot, qos.
-  localparam int unsigned       AxiAxBits     = AxiIw + AxiAw + 8 + 3 + 2 + 1 + 4 + 3 + 4,
-  localparam int unsigned       AxiBBits      = AxiIw + 2  // packed B payload: id, resp
+  localparam int unsigned AxiAxBits = AxiIw + AxiAw + 8 + 3 + 2 + 1 + 4 + 3 + 4,
+  localparam int unsigned AxiBBits = AxiIw + 2  // packed B payload: id, resp
 ) (
   // ---- Clocks (generated here) ------------------------------------------------------------
-  output logic                      clk_core_o,        // core clock
-  output logic                      clk_bus_o,         // bus clock
-  output logic [NumPorts-1:0]       rf_clk_o,          // sample clock per port
+  output logic                       clk_core_o,        // core clock
+  output logic                       clk_bus_o,         // bus clock
+  output logic [ NumPorts-1:0]       rf_clk_o,          // sample clock per port
   // ---- Resets and controls (test) -----------------------------------------------------------
-  input  logic                      rst_core_ni,       // core reset
-  input  logic                      rst_bus_ni,        // bus reset
-  input  logic [NumPorts-1:0]       rf_rst_ni,         // sample reset per port
-  input  logic                      test_mode_i,       // DFT mode
-  input  logic                      core_hold_i,       // stop the core clock
-  input  logic                      time_capture_i,    // timebase capture strobe
+  input  logic                       rst_core_ni,       // core reset
+  input  logic                       rst_bus_ni,        // bus reset
+  input  logic [ NumPorts-1:0]       rf_rst_ni,         // sample reset per port
+  input  logic                       test_mode_i,       // DFT mode
+  input  logic                       core_hold_i,       // stop the core clock
+  input  logic                       time_capture_i,    // timebase capture strobe
   // ---- RF playback (test) -------------------------------------------------------------------
-  input  logic [NumPorts-1:0]       play_load_i,       // toggle: reload rf_port<p>.hex
-  input  logic [NumPorts-1:0]       play_start_i,      // rising: restart, high: play
-  input  logic [NumPorts-1:0][31:0] play_entries_i,    // entries to play per port
-  output logic [NumPorts-1:0][31:0] play_count_o,      // entries played per port
-  output logic [NumPorts-1:0]       play_done_o,       // every entry played
+  input  logic [ NumPorts-1:0]       play_load_i,       // toggle: reload rf_port<p>.hex
+  input  logic [ NumPorts-1:0]       play_start_i,      // rising: restart, high: play
+  input  logic [ NumPorts-1:0][31:0] play_entries_i,    // entries to play per port
+  output logic [ NumPorts-1:0][31:0] play_count_o,      // entries played per port
+  output logic [ NumPorts-1:0]       play_done_o,       // every entry played
   // ---- AXI4-Lite subordinate (test is the manager) ------------------------------------------
-  input  logic [  AxilAw-1:0]       s_axil_awaddr_i,
-  input  logic [         2:0]       s_axil_awprot_i,
-  input  logic                      s_axil_awvalid_i,
-  output logic                      s_axil_awready_o,
-  input  logic [        31:0]       s_axil_wdata_i,
-  input  logic [         3:0]       s_axil_wstrb_i,
-  input  logic                      s_axil_wvalid_i,
-  output logic                      s_axil_wready_o,
-  output logic [         1:0]       s_axil_bresp_o,
-  output logic                      s_axil_bvalid_o,
-  input  logic                      s_axil_bready_i,
-  input  logic [  AxilAw-1:0]       s_axil_araddr_i,
-  input  logic [         2:0]       s_axil_arprot_i,
-  input  logic                      s_axil_arvalid_i,
-  output logic                      s_axil_arready_o,
-  output logic [        31:0]       s_axil_rdata_o,
-  output logic [         1:0]       s_axil_rresp_o,
-  output logic                      s_axil_rvalid_o,
-  input  logic                      s_axil_rready_i,
+  input  logic [   AxilAw-1:0]       s_axil_awaddr_i,
+  input  logic [          2:0]       s_axil_awprot_i,
+  input  logic                       s_axil_awvalid_i,
+  output logic                       s_axil_awready_o,
+  input  logic [         31:0]       s_axil_wdata_i,
+  input  logic [          3:0]       s_axil_wstrb_i,
+  input  logic                       s_axil_wvalid_i,
+  output logic                       s_axil_wready_o,
+  output logic [          1:0]       s_axil_bresp_o,
+  output logic                       s_axil_bvalid_o,
+  input  logic                       s_axil_bready_i,
+  input  logic [   AxilAw-1:0]       s_axil_araddr_i,
+  input  logic [          2:0]       s_axil_arprot_i,
+  input  logic                       s_axil_arvalid_i,
+  output logic                       s_axil_arready_o,
+  output logic [         31:0]       s_axil_rdata_o,
+  output logic [          1:0]       s_axil_rresp_o,
+  output logic                       s_axil_rvalid_o,
+  input  logic                       s_axil_rready_i,
   // ---- AXI4 manager (test is the memory) ----------------------------------------------------
-  output logic [   AxiIw-1:0]       m_axi_awid_o,
-  output logic [   AxiAw-1:0]       m_axi_awaddr_o,
-  output logic [         7:0]       m_axi_awlen_o,
-  output logic [         2:0]       m_axi_awsize_o,
-  output logic [         1:0]       m_axi_awburst_o,
-  output logic                      m_axi_awlock_o,
-  output logic [         3:0]       m_axi_awcache_o,
-  output logic [         2:0]       m_axi_awprot_o,
-  output logic [         3:0]       m_axi_awqos_o,
-  output logic                      m_axi_awvalid_o,
-  input  logic                      m_axi_awready_i,
-  output logic [   AxiDw-1:0]       m_axi_wdata_o,
-  output logic [   AxiSw-1:0]       m_axi_wstrb_o,
-  output logic                      m_axi_wlast_o,
-  output logic                      m_axi_wvalid_o,
-  input  logic                      m_axi_wready_i,
-  input  logic [   AxiIw-1:0]       m_axi_bid_i,
-  input  logic [         1:0]       m_axi_bresp_i,
-  input  logic                      m_axi_bvalid_i,
-  output logic                      m_axi_bready_o,
-  output logic [   AxiIw-1:0]       m_axi_arid_o,
-  output logic [   AxiAw-1:0]       m_axi_araddr_o,
-  output logic [         7:0]       m_axi_arlen_o,
-  output logic [         2:0]       m_axi_arsize_o,
-  output logic [         1:0]       m_axi_arburst_o,
-  output logic                      m_axi_arlock_o,
-  output logic [         3:0]       m_axi_arcache_o,
-  output logic [         2:0]       m_axi_arprot_o,
-  output logic [         3:0]       m_axi_arqos_o,
-  output logic                      m_axi_arvalid_o,
-  input  logic                      m_axi_arready_i,
-  input  logic [   AxiIw-1:0]       m_axi_rid_i,
-  input  logic [   AxiDw-1:0]       m_axi_rdata_i,
-  input  logic [         1:0]       m_axi_rresp_i,
-  input  logic                      m_axi_rlast_i,
-  input  logic                      m_axi_rvalid_i,
-  output logic                      m_axi_rready_o,
+  output logic [    AxiIw-1:0]       m_axi_awid_o,
+  output logic [    AxiAw-1:0]       m_axi_awaddr_o,
+  output logic [          7:0]       m_axi_awlen_o,
+  output logic [          2:0]       m_axi_awsize_o,
+  output logic [          1:0]       m_axi_awburst_o,
+  output logic                       m_axi_awlock_o,
+  output logic [          3:0]       m_axi_awcache_o,
+  output logic [          2:0]       m_axi_awprot_o,
+  output logic [          3:0]       m_axi_awqos_o,
+  output logic                       m_axi_awvalid_o,
+  input  logic                       m_axi_awready_i,
+  output logic [    AxiDw-1:0]       m_axi_wdata_o,
+  output logic [    AxiSw-1:0]       m_axi_wstrb_o,
+  output logic                       m_axi_wlast_o,
+  output logic                       m_axi_wvalid_o,
+  input  logic                       m_axi_wready_i,
+  input  logic [    AxiIw-1:0]       m_axi_bid_i,
+  input  logic [          1:0]       m_axi_bresp_i,
+  input  logic                       m_axi_bvalid_i,
+  output logic                       m_axi_bready_o,
+  output logic [    AxiIw-1:0]       m_axi_arid_o,
+  output logic [    AxiAw-1:0]       m_axi_araddr_o,
+  output logic [          7:0]       m_axi_arlen_o,
+  output logic [          2:0]       m_axi_arsize_o,
+  output logic [          1:0]       m_axi_arburst_o,
+  output logic                       m_axi_arlock_o,
+  output logic [          3:0]       m_axi_arcache_o,
+  output logic [          2:0]       m_axi_arprot_o,
+  output logic [          3:0]       m_axi_arqos_o,
+  output logic                       m_axi_arvalid_o,
+  input  logic                       m_axi_arready_i,
+  input  logic [    AxiIw-1:0]       m_axi_rid_i,
+  input  logic [    AxiDw-1:0]       m_axi_rdata_i,
+  input  logic [          1:0]       m_axi_rresp_i,
+  input  logic                       m_axi_rlast_i,
+  input  logic                       m_axi_rvalid_i,
+  output logic                       m_axi_rready_o,
   // ---- Q-Channel (test is the controller) ---------------------------------------------------
-  input  logic                      qreq_ni,
-  output logic                      qaccept_no,
-  output logic                      qdeny_o,
-  output logic                      qactive_o,
+  input  logic                       qreq_ni,
+  output logic                       qaccept_no,
+  output logic                       qdeny_o,
+  output logic                       qactive_o,
   // ---- Interrupts ---------------------------------------------------------------------------
-  output logic                      irq_job_done_o,
-  output logic                      irq_ring_o,
-  output logic                      irq_lock_o,
-  output logic                      irq_error_o,
+  output logic                       irq_job_done_o,
+  output logic                       irq_ring_o,
+  output logic                       irq_lock_o,
+  output logic                       irq_error_o,
   // ---- Transfer monitors of the AXI4 manager port (index: 0 AW, 1 W, 2 B, 3 AR, 4 R) --------
-  output logic [ NumXfer-1:0][31:0] xfer_count_o,      // handshakes per channel
-  output logic [ NumXfer-1:0][31:0] xfer_cycle_o,      // bus cycle of the last one
-  output logic [AxiAxBits-1:0]      aw_mon_o,          // payload of the last AW
-  output logic                      w_last_mon_o,      // of the last W
-  output logic [   AxiSw-1:0]       w_strb_mon_o,
-  output logic [ AxiBBits-1:0]      b_mon_o,           // of the last B
-  output logic [AxiAxBits-1:0]      ar_mon_o,          // of the last AR
-  output logic [   AxiIw-1:0]       r_id_mon_o,        // of the last R beat
-  output logic [         1:0]       r_resp_mon_o,
-  output logic                      r_last_mon_o
+  output logic [  NumXfer-1:0][31:0] xfer_count_o,      // handshakes per channel
+  output logic [  NumXfer-1:0][31:0] xfer_cycle_o,      // bus cycle of the last one
+  output logic [AxiAxBits-1:0]       aw_mon_o,          // payload of the last AW
+  output logic                       w_last_mon_o,      // of the last W
+  output logic [    AxiSw-1:0]       w_strb_mon_o,
+  output logic [ AxiBBits-1:0]       b_mon_o,           // of the last B
+  output logic [AxiAxBits-1:0]       ar_mon_o,          // of the last AR
+  output logic [    AxiIw-1:0]       r_id_mon_o,        // of the last R beat
+  output logic [          1:0]       r_resp_mon_o,
+  output logic                       r_last_mon_o
 );
 
   // Design outputs before the delay towards the test.
@@ -375,7 +375,7 @@ module acg_tb_top #(
   localparam int unsigned XferR = 4;
 
   logic [NumXfer-1:0] xfer_hs;
-  logic [     31:0]   bus_cycle_q;
+  logic [       31:0] bus_cycle_q;
 
   initial begin
     bus_cycle_q  = '0;
@@ -402,9 +402,17 @@ module acg_tb_top #(
   // Payload copies of the last handshake of each channel, written with its count.
   always @(posedge clk_bus_o) begin : capture_payloads
     if (rst_bus_ni && xfer_hs[XferAw]) begin
-      aw_mon_o <= {dut_out.m_axi_awid, dut_out.m_axi_awaddr, dut_out.m_axi_awlen,
-                   dut_out.m_axi_awsize, dut_out.m_axi_awburst, dut_out.m_axi_awlock,
-                   dut_out.m_axi_awcache, dut_out.m_axi_awprot, dut_out.m_axi_awqos};
+      aw_mon_o <= {
+        dut_out.m_axi_awid,
+        dut_out.m_axi_awaddr,
+        dut_out.m_axi_awlen,
+        dut_out.m_axi_awsize,
+        dut_out.m_axi_awburst,
+        dut_out.m_axi_awlock,
+        dut_out.m_axi_awcache,
+        dut_out.m_axi_awprot,
+        dut_out.m_axi_awqos
+      };
     end
     if (rst_bus_ni && xfer_hs[XferW]) begin
       w_last_mon_o <= dut_out.m_axi_wlast;
@@ -414,9 +422,17 @@ module acg_tb_top #(
       b_mon_o <= {m_axi_bid_i, m_axi_bresp_i};
     end
     if (rst_bus_ni && xfer_hs[XferAr]) begin
-      ar_mon_o <= {dut_out.m_axi_arid, dut_out.m_axi_araddr, dut_out.m_axi_arlen,
-                   dut_out.m_axi_arsize, dut_out.m_axi_arburst, dut_out.m_axi_arlock,
-                   dut_out.m_axi_arcache, dut_out.m_axi_arprot, dut_out.m_axi_arqos};
+      ar_mon_o <= {
+        dut_out.m_axi_arid,
+        dut_out.m_axi_araddr,
+        dut_out.m_axi_arlen,
+        dut_out.m_axi_arsize,
+        dut_out.m_axi_arburst,
+        dut_out.m_axi_arlock,
+        dut_out.m_axi_arcache,
+        dut_out.m_axi_arprot,
+        dut_out.m_axi_arqos
+      };
     end
     if (rst_bus_ni && xfer_hs[XferR]) begin
       r_id_mon_o   <= m_axi_rid_i;
