@@ -59,6 +59,7 @@ class Reg:
     path: str
     addr: int
     command: bool
+    volatile: bool     # changes by itself while the block is idle (a free-running counter)
     fields: tuple[Field, ...]
 
     def mask(self, pred) -> int:
@@ -118,8 +119,8 @@ class Reg:
 
 def regs(cfg_name: str) -> list[Reg]:
     """Every register of the configuration, by address."""
-    return [Reg(path, addr, command, tuple(Field(*f) for f in fields))
-            for path, addr, command, fields in gen.REGS[cfg_name]]
+    return [Reg(path, addr, command, volatile, tuple(Field(*f) for f in fields))
+            for path, addr, command, volatile, fields in gen.REGS[cfg_name]]
 
 
 def by_path(cfg_name: str) -> dict[str, Reg]:

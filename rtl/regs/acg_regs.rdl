@@ -27,6 +27,13 @@ property acg_command {
   component = reg;
 };
 
+// The register's value changes by itself while the block is idle (a free-running counter): a
+// register walk checks its reserved bits only.
+property acg_volatile {
+  type = boolean;
+  component = reg;
+};
+
 // ---- Encodings (acg_pkg, acg_lock_pkg, acg_acq_pkg, the unit pages) ------------------------
 enum rf_fmt_e {
   RfFmt2Bit = 0 { desc = "2-bit sign/magnitude samples"; };
@@ -85,10 +92,10 @@ enum finger_weight_e {
 };
 
 enum tap_spacing_e {
-  TapSpacing0 = 0 { desc = "tap spacing code 0 (doc/formats.rst, channel shadow)"; };
-  TapSpacing1 = 1 { desc = "tap spacing code 1"; };
-  TapSpacing2 = 2 { desc = "tap spacing code 2"; };
-  TapSpacing3 = 3 { desc = "tap spacing code 3"; };
+  TapSpacing1 = 0 { desc = "delay-line taps 1 sample apart"; };
+  TapSpacing2 = 1 { desc = "delay-line taps 2 samples apart"; };
+  TapSpacing3 = 2 { desc = "delay-line taps 3 samples apart"; };
+  TapSpacing4 = 3 { desc = "delay-line taps 4 samples apart"; };
 };
 
 enum axi_resp_e {
@@ -145,6 +152,22 @@ enum acq_status_e {
   AcqBadCount = 19 { desc = "descriptor refused: ncoh or ncnc 0"; };
   AcqBadRange = 20 { desc = "descriptor refused: phase_count 0 or above H"; };
   AcqBadCode = 21 { desc = "descriptor refused: a code description"; };
+};
+
+enum snap_mode_e {
+  SnapModeAbsolute = 0 { desc = "the first sample is SNAP_START"; };
+  SnapModeStrobe = 1 { desc = "the time-capture strobe of the band's port plus SNAP_OFFSET"; };
+};
+
+enum snap_status_e {
+  SnapOk = 0 { desc = "every sample of the window delivered"; };
+  SnapOverrun = 1 { desc = "samples overwritten before they were read"; };
+  SnapBandStopped = 2 { desc = "the band stopped during the snapshot"; };
+  SnapAborted = 3 { desc = "ended by ABORT"; };
+  SnapRefusedOld = 4 { desc = "refused: the start is no longer in the buffer"; };
+  SnapRefusedBefore = 5 { desc = "refused: the start is before the stream's first sample"; };
+  SnapRefusedBand = 6 { desc = "refused: the band is not running"; };
+  SnapRefusedLen = 7 { desc = "refused: the length is 0 or not a multiple of 8"; };
 };
 
 // ---- Field and register kinds --------------------------------------------------------------
@@ -237,6 +260,8 @@ addrmap acg_ident #(
     band_refused->desc = "a band configuration was refused";
     w1c_f acq_error[5:5] = 0;
     acq_error->desc = "the acquisition queue stopped on a read error";
+    w1c_f snap_error[6:6] = 0;
+    snap_error->desc = "snapshot error (overrun, band stop or refusal)";
     w1c_f ring_epoch[8:8] = 0;
     ring_epoch->desc = "epoch ring threshold";
     w1c_f ring_corr_map[9:9] = 0;
@@ -263,6 +288,8 @@ addrmap acg_ident #(
     band_refused->desc = "a band configuration was refused";
     rw_f acq_error[5:5] = 0;
     acq_error->desc = "the acquisition queue stopped on a read error";
+    rw_f snap_error[6:6] = 0;
+    snap_error->desc = "snapshot error (overrun, band stop or refusal)";
     rw_f ring_epoch[8:8] = 0;
     ring_epoch->desc = "epoch ring threshold";
     rw_f ring_corr_map[9:9] = 0;
@@ -290,6 +317,8 @@ addrmap acg_ident #(
     band_refused->desc = "a band configuration was refused";
     ro_f acq_error[5:5] = 0;
     acq_error->desc = "the acquisition queue stopped on a read error";
+    ro_f snap_error[6:6] = 0;
+    snap_error->desc = "snapshot error (overrun, band stop or refusal)";
     ro_f ring_epoch[8:8] = 0;
     ring_epoch->desc = "epoch ring threshold";
     ro_f ring_corr_map[9:9] = 0;
@@ -1139,6 +1168,84 @@ addrmap acg_acq #(
   } ACQ_CFG @ 0x100;
 };
 
+// ---- 0x0D000 Snapshot capture (decoded by the snapshot unit) -------------------------------
+addrmap acg_snap #(longint unsigned SBUF_COMP_BITS = 5) {
+  name = "Snapshot capture";
+  desc = "Snapshot window, start and status; records on the snapshot ring.";
+
+  reg {
+    acg_command = true;
+    name = "Snapshot command";
+    desc = "Both bits set: SLVERR, no effect.";
+    wo_f arm[0:0];
+    arm->desc = "start a snapshot with SNAP_CFG, SNAP_LEN, SNAP_START and SNAP_OFFSET (SLVERR
+                 while busy)";
+    wo_f abort[1:1];
+    abort->desc = "end the running snapshot (no effect while idle)";
+  } SNAP_CMD @ 0x000;
+
+  reg {
+    name = "Snapshot status";
+    ro_f busy[0:0] = 0;
+    ro_f waiting[1:1] = 0;
+    w1c_f done[2:2] = 0;
+    w1c_f lost[3:3] = 0;
+    lost->desc = "ended with SnapOverrun";
+    w1c_f refused[4:4] = 0;
+    refused->desc = "ended with a refusal (status 4 to 7)";
+    w1c_f band_stopped[5:5] = 0;
+    w1c_f aborted[6:6] = 0;
+    ro_f status[11:8] = 0;
+    status->encode = snap_status_e;
+    status->desc = "status of the last snapshot that ended";
+    ro_f seq[23:16] = 0;
+    seq->desc = "sequence number of the last ARM";
+  } SNAP_STATUS @ 0x004;
+
+  reg {
+    rw_f band[0:0] = 0;
+    rw_f mode[4:4] = 0;
+    mode->encode = snap_mode_e;
+  } SNAP_CFG @ 0x008;
+  reg {
+    desc = "samples, a multiple of 8 from 8 (checked at the ARM)";
+    rw_f value[31:0] = 0;
+  } SNAP_LEN @ 0x00C;
+  reg {
+    desc = "absolute start sample index [31:0]";
+    rw_f value[31:0] = 0;
+  } SNAP_START_LO @ 0x010;
+  reg {
+    desc = "absolute start sample index [47:32]";
+    rw_f value[15:0] = 0;
+  } SNAP_START_HI @ 0x014;
+  reg {
+    desc = "signed sample offset added to the strobe's sample index";
+    rw_f value[31:0] = 0;
+  } SNAP_OFFSET @ 0x018;
+  reg {
+    desc = "first sample index of the running or last snapshot once resolved [31:0]; the read
+            captures [47:32]";
+    ro_f value[31:0];
+  } SNAP_FIRST_LO @ 0x020;
+  reg {
+    desc = "[47:32] held by the last LO read";
+    ro_f value[15:0];
+  } SNAP_FIRST_HI @ 0x024;
+  reg {
+    desc = "samples of the running or last snapshot written into records (cleared at the ARM)";
+    ro_f value[31:0] = 0;
+  } SNAP_DELIVERED @ 0x028;
+  reg {
+    const_f record_samples[15:0] = 2032;
+    record_samples->desc = "samples per full record";
+    const_f beat_samples[23:16] = 8;
+    beat_samples->desc = "samples per data beat";
+    const_f comp_bits[27:24] = SBUF_COMP_BITS;
+    comp_bits->desc = "stored bits per component";
+  } SNAP_INFO @ 0x02C;
+};
+
 // ---- The whole map -------------------------------------------------------------------------
 addrmap acg_regs #(
   longint unsigned NUM_PORTS = 4,
@@ -1204,4 +1311,5 @@ addrmap acg_regs #(
     .GC_SECTIONS(GC_SECTIONS), .GC_TAPS_LOG2(GC_TAPS_LOG2), .DOPPLER_BINS(DOPPLER_BINS),
     .GC_CODES_MAX(GC_CODES_MAX)
   ) acq @ 0x0C000;
+  acg_snap #(.SBUF_COMP_BITS(SBUF_COMP_BITS)) snap @ 0x0D000;
 };

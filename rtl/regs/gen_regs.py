@@ -61,7 +61,8 @@ def field_row(f: FieldNode) -> tuple:
 
 
 def reg_rows(top) -> list[tuple]:
-    """(path, address, command, fields) of every register, arrays unrolled, by address."""
+    """(path, address, command, volatile, fields) of every register, arrays unrolled, by
+    address."""
     rows = []
     for node in top.descendants(unroll=True):
         if not isinstance(node, RegNode):
@@ -70,6 +71,7 @@ def reg_rows(top) -> list[tuple]:
         path = path.split(".", 1)[1]
         rows.append((path, node.absolute_address,
                      bool(node.get_property("acg_command", default=False)),
+                     bool(node.get_property("acg_volatile", default=False)),
                      tuple(field_row(f) for f in node.fields())))
     return sorted(rows, key=lambda r: r[1])
 
@@ -87,7 +89,8 @@ def enums(top) -> dict[str, dict[str, int]]:
 
 def write_python(path: pathlib.Path, tops: dict) -> None:
     lines = [f'"""Register map of {RDL}, every configuration. {NOTE}', "",
-             "REGS[cfg]: (path, address, command, fields) per register, by address; a field is",
+             "REGS[cfg]: (path, address, command, volatile, fields) per register, by address; a",
+             "field is",
              "(name, lsb, width, sw access r/w/rw, write one to clear, reset or None, walk writes",
              "zero, encoding or None, hw access r/w/rw/na). ENUMS: encodings by type name.",
              'PARAMS: the description\'s parameters per configuration."""', "",
@@ -108,6 +111,36 @@ def c_name(name: str) -> str:
             out += "_"
         out += ch.upper()
     return out
+
+
+def enum_users(top) -> dict[str, list[str]]:
+    """The fields (register path.field, arrays at index 0) of each encoding."""
+    out: dict[str, list[str]] = {}
+    for node in top.descendants(unroll=True):
+        if isinstance(node, FieldNode) and node.get_property("encode") is not None:
+            path = node.get_path(hier_separator=".", array_suffix="[{index:d}]").split(".", 1)[1]
+            if "[" in path and not all(part.endswith("[0]") for part in path.split(".")
+                                       if "[" in part):
+                continue
+            out.setdefault(node.get_property("encode").type_name, []).append(path)
+    return out
+
+
+def markdown_encodings(top) -> str:
+    """The encodings section of the register reference: every code of every encoding."""
+    users = enum_users(top)
+    types = {}
+    for field in top.descendants():
+        if isinstance(field, FieldNode) and field.get_property("encode") is not None:
+            enc = field.get_property("encode")
+            types.setdefault(enc.type_name, enc)
+    lines = ["", "## Field encodings", ""]
+    for type_name, enc in sorted(types.items()):
+        lines += [f"### {type_name}", "", "Fields: " + ", ".join(users.get(type_name, [])), "",
+                  "|Value|Name|Meaning|", "|-----|----|-------|"]
+        lines += [f"|{m.value}|{m.name}|{m.rdl_desc or ''}|" for m in enc]
+        lines.append("")
+    return "\n".join(lines)
 
 
 def write_c_enums(path: pathlib.Path, top) -> None:
@@ -149,7 +182,8 @@ def main() -> None:
         # in the repository.
         md = pathlib.Path(tmp) / "ref.md"
         MarkdownExporter().export(tops[MAIN], str(md), input_files=[RDL])
-        files["reference"].write_text(f"<!-- {NOTE} -->\n\n{md.read_text()}")
+        files["reference"].write_text(f"<!-- {NOTE} -->\n\n{md.read_text()}"
+                                      f"{markdown_encodings(tops[MAIN])}")
     for cfg, top in tops.items():
         xml = out / f"rtl/regs/ipxact/acg_regs_{cfg}.xml"
         xml.parent.mkdir(parents=True, exist_ok=True)

@@ -102,6 +102,10 @@ extern "C" {
 #define ACG_IDENT__IRQ_STATUS__ACQ_ERROR_bp 5
 #define ACG_IDENT__IRQ_STATUS__ACQ_ERROR_bw 1
 #define ACG_IDENT__IRQ_STATUS__ACQ_ERROR_reset 0x0
+#define ACG_IDENT__IRQ_STATUS__SNAP_ERROR_bm 0x40
+#define ACG_IDENT__IRQ_STATUS__SNAP_ERROR_bp 6
+#define ACG_IDENT__IRQ_STATUS__SNAP_ERROR_bw 1
+#define ACG_IDENT__IRQ_STATUS__SNAP_ERROR_reset 0x0
 #define ACG_IDENT__IRQ_STATUS__RING_EPOCH_bm 0x100
 #define ACG_IDENT__IRQ_STATUS__RING_EPOCH_bp 8
 #define ACG_IDENT__IRQ_STATUS__RING_EPOCH_bw 1
@@ -148,6 +152,10 @@ extern "C" {
 #define ACG_IDENT__IRQ_ENABLE__ACQ_ERROR_bp 5
 #define ACG_IDENT__IRQ_ENABLE__ACQ_ERROR_bw 1
 #define ACG_IDENT__IRQ_ENABLE__ACQ_ERROR_reset 0x0
+#define ACG_IDENT__IRQ_ENABLE__SNAP_ERROR_bm 0x40
+#define ACG_IDENT__IRQ_ENABLE__SNAP_ERROR_bp 6
+#define ACG_IDENT__IRQ_ENABLE__SNAP_ERROR_bw 1
+#define ACG_IDENT__IRQ_ENABLE__SNAP_ERROR_reset 0x0
 #define ACG_IDENT__IRQ_ENABLE__RING_EPOCH_bm 0x100
 #define ACG_IDENT__IRQ_ENABLE__RING_EPOCH_bp 8
 #define ACG_IDENT__IRQ_ENABLE__RING_EPOCH_bw 1
@@ -194,6 +202,10 @@ extern "C" {
 #define ACG_IDENT__IRQ_RAW__ACQ_ERROR_bp 5
 #define ACG_IDENT__IRQ_RAW__ACQ_ERROR_bw 1
 #define ACG_IDENT__IRQ_RAW__ACQ_ERROR_reset 0x0
+#define ACG_IDENT__IRQ_RAW__SNAP_ERROR_bm 0x40
+#define ACG_IDENT__IRQ_RAW__SNAP_ERROR_bp 6
+#define ACG_IDENT__IRQ_RAW__SNAP_ERROR_bw 1
+#define ACG_IDENT__IRQ_RAW__SNAP_ERROR_reset 0x0
 #define ACG_IDENT__IRQ_RAW__RING_EPOCH_bm 0x100
 #define ACG_IDENT__IRQ_RAW__RING_EPOCH_bp 8
 #define ACG_IDENT__IRQ_RAW__RING_EPOCH_bw 1
@@ -1637,6 +1649,132 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t ACQ_CFG;
 } acg_acq_t;
 
+// reg - acg_snap::SNAP_CMD
+#define ACG_SNAP__SNAP_CMD__ARM_bm 0x1
+#define ACG_SNAP__SNAP_CMD__ARM_bp 0
+#define ACG_SNAP__SNAP_CMD__ARM_bw 1
+#define ACG_SNAP__SNAP_CMD__ABORT_bm 0x2
+#define ACG_SNAP__SNAP_CMD__ABORT_bp 1
+#define ACG_SNAP__SNAP_CMD__ABORT_bw 1
+
+// reg - acg_snap::SNAP_STATUS
+#define ACG_SNAP__SNAP_STATUS__BUSY_bm 0x1
+#define ACG_SNAP__SNAP_STATUS__BUSY_bp 0
+#define ACG_SNAP__SNAP_STATUS__BUSY_bw 1
+#define ACG_SNAP__SNAP_STATUS__BUSY_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__WAITING_bm 0x2
+#define ACG_SNAP__SNAP_STATUS__WAITING_bp 1
+#define ACG_SNAP__SNAP_STATUS__WAITING_bw 1
+#define ACG_SNAP__SNAP_STATUS__WAITING_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__DONE_bm 0x4
+#define ACG_SNAP__SNAP_STATUS__DONE_bp 2
+#define ACG_SNAP__SNAP_STATUS__DONE_bw 1
+#define ACG_SNAP__SNAP_STATUS__DONE_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__LOST_bm 0x8
+#define ACG_SNAP__SNAP_STATUS__LOST_bp 3
+#define ACG_SNAP__SNAP_STATUS__LOST_bw 1
+#define ACG_SNAP__SNAP_STATUS__LOST_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__REFUSED_bm 0x10
+#define ACG_SNAP__SNAP_STATUS__REFUSED_bp 4
+#define ACG_SNAP__SNAP_STATUS__REFUSED_bw 1
+#define ACG_SNAP__SNAP_STATUS__REFUSED_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__BAND_STOPPED_bm 0x20
+#define ACG_SNAP__SNAP_STATUS__BAND_STOPPED_bp 5
+#define ACG_SNAP__SNAP_STATUS__BAND_STOPPED_bw 1
+#define ACG_SNAP__SNAP_STATUS__BAND_STOPPED_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__ABORTED_bm 0x40
+#define ACG_SNAP__SNAP_STATUS__ABORTED_bp 6
+#define ACG_SNAP__SNAP_STATUS__ABORTED_bw 1
+#define ACG_SNAP__SNAP_STATUS__ABORTED_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__STATUS_bm 0xf00
+#define ACG_SNAP__SNAP_STATUS__STATUS_bp 8
+#define ACG_SNAP__SNAP_STATUS__STATUS_bw 4
+#define ACG_SNAP__SNAP_STATUS__STATUS_reset 0x0
+#define ACG_SNAP__SNAP_STATUS__SEQ_bm 0xff0000
+#define ACG_SNAP__SNAP_STATUS__SEQ_bp 16
+#define ACG_SNAP__SNAP_STATUS__SEQ_bw 8
+#define ACG_SNAP__SNAP_STATUS__SEQ_reset 0x0
+
+// reg - acg_snap::SNAP_CFG
+#define ACG_SNAP__SNAP_CFG__BAND_bm 0x1
+#define ACG_SNAP__SNAP_CFG__BAND_bp 0
+#define ACG_SNAP__SNAP_CFG__BAND_bw 1
+#define ACG_SNAP__SNAP_CFG__BAND_reset 0x0
+#define ACG_SNAP__SNAP_CFG__MODE_bm 0x10
+#define ACG_SNAP__SNAP_CFG__MODE_bp 4
+#define ACG_SNAP__SNAP_CFG__MODE_bw 1
+#define ACG_SNAP__SNAP_CFG__MODE_reset 0x0
+
+// reg - acg_snap::SNAP_LEN
+#define ACG_SNAP__SNAP_LEN__VALUE_bm 0xffffffff
+#define ACG_SNAP__SNAP_LEN__VALUE_bp 0
+#define ACG_SNAP__SNAP_LEN__VALUE_bw 32
+#define ACG_SNAP__SNAP_LEN__VALUE_reset 0x0
+
+// reg - acg_snap::SNAP_START_LO
+#define ACG_SNAP__SNAP_START_LO__VALUE_bm 0xffffffff
+#define ACG_SNAP__SNAP_START_LO__VALUE_bp 0
+#define ACG_SNAP__SNAP_START_LO__VALUE_bw 32
+#define ACG_SNAP__SNAP_START_LO__VALUE_reset 0x0
+
+// reg - acg_snap::SNAP_START_HI
+#define ACG_SNAP__SNAP_START_HI__VALUE_bm 0xffff
+#define ACG_SNAP__SNAP_START_HI__VALUE_bp 0
+#define ACG_SNAP__SNAP_START_HI__VALUE_bw 16
+#define ACG_SNAP__SNAP_START_HI__VALUE_reset 0x0
+
+// reg - acg_snap::SNAP_OFFSET
+#define ACG_SNAP__SNAP_OFFSET__VALUE_bm 0xffffffff
+#define ACG_SNAP__SNAP_OFFSET__VALUE_bp 0
+#define ACG_SNAP__SNAP_OFFSET__VALUE_bw 32
+#define ACG_SNAP__SNAP_OFFSET__VALUE_reset 0x0
+
+// reg - acg_snap::SNAP_FIRST_LO
+#define ACG_SNAP__SNAP_FIRST_LO__VALUE_bm 0xffffffff
+#define ACG_SNAP__SNAP_FIRST_LO__VALUE_bp 0
+#define ACG_SNAP__SNAP_FIRST_LO__VALUE_bw 32
+
+// reg - acg_snap::SNAP_FIRST_HI
+#define ACG_SNAP__SNAP_FIRST_HI__VALUE_bm 0xffff
+#define ACG_SNAP__SNAP_FIRST_HI__VALUE_bp 0
+#define ACG_SNAP__SNAP_FIRST_HI__VALUE_bw 16
+
+// reg - acg_snap::SNAP_DELIVERED
+#define ACG_SNAP__SNAP_DELIVERED__VALUE_bm 0xffffffff
+#define ACG_SNAP__SNAP_DELIVERED__VALUE_bp 0
+#define ACG_SNAP__SNAP_DELIVERED__VALUE_bw 32
+#define ACG_SNAP__SNAP_DELIVERED__VALUE_reset 0x0
+
+// reg - acg_snap::SNAP_INFO
+#define ACG_SNAP__SNAP_INFO__RECORD_SAMPLES_bm 0xffff
+#define ACG_SNAP__SNAP_INFO__RECORD_SAMPLES_bp 0
+#define ACG_SNAP__SNAP_INFO__RECORD_SAMPLES_bw 16
+#define ACG_SNAP__SNAP_INFO__RECORD_SAMPLES_reset 0x7f0
+#define ACG_SNAP__SNAP_INFO__BEAT_SAMPLES_bm 0xff0000
+#define ACG_SNAP__SNAP_INFO__BEAT_SAMPLES_bp 16
+#define ACG_SNAP__SNAP_INFO__BEAT_SAMPLES_bw 8
+#define ACG_SNAP__SNAP_INFO__BEAT_SAMPLES_reset 0x8
+#define ACG_SNAP__SNAP_INFO__COMP_BITS_bm 0xf000000
+#define ACG_SNAP__SNAP_INFO__COMP_BITS_bp 24
+#define ACG_SNAP__SNAP_INFO__COMP_BITS_bw 4
+#define ACG_SNAP__SNAP_INFO__COMP_BITS_reset 0x5
+
+// addrmap - acg_snap
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t SNAP_CMD;
+    uint32_t SNAP_STATUS;
+    uint32_t SNAP_CFG;
+    uint32_t SNAP_LEN;
+    uint32_t SNAP_START_LO;
+    uint32_t SNAP_START_HI;
+    uint32_t SNAP_OFFSET;
+    uint8_t RESERVED_1c_1f[0x4];
+    uint32_t SNAP_FIRST_LO;
+    uint32_t SNAP_FIRST_HI;
+    uint32_t SNAP_DELIVERED;
+    uint32_t SNAP_INFO;
+} acg_snap_t;
+
 // addrmap - acg_regs
 typedef struct __attribute__ ((__packed__)) {
     acg_ident_t ident;
@@ -1660,10 +1798,12 @@ typedef struct __attribute__ ((__packed__)) {
     acg_lock_t lock;
     uint8_t RESERVED_b290_bfff[0xd70];
     acg_acq_t acq;
+    uint8_t RESERVED_c104_cfff[0xefc];
+    acg_snap_t snap;
 } acg_regs_t;
 
 
-static_assert(sizeof(acg_regs_t) == 0xc104, "Packing error");
+static_assert(sizeof(acg_regs_t) == 0xd030, "Packing error");
 
 #ifdef __cplusplus
 }

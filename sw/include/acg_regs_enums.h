@@ -104,11 +104,27 @@ enum rf_fmt_e {
   ACG_RF_FMT4_BIT = 1,
 };
 
+enum snap_mode_e {
+  ACG_SNAP_MODE_ABSOLUTE = 0,
+  ACG_SNAP_MODE_STROBE = 1,
+};
+
+enum snap_status_e {
+  ACG_SNAP_OK = 0,
+  ACG_SNAP_OVERRUN = 1,
+  ACG_SNAP_BAND_STOPPED = 2,
+  ACG_SNAP_ABORTED = 3,
+  ACG_SNAP_REFUSED_OLD = 4,
+  ACG_SNAP_REFUSED_BEFORE = 5,
+  ACG_SNAP_REFUSED_BAND = 6,
+  ACG_SNAP_REFUSED_LEN = 7,
+};
+
 enum tap_spacing_e {
-  ACG_TAP_SPACING0 = 0,
-  ACG_TAP_SPACING1 = 1,
-  ACG_TAP_SPACING2 = 2,
-  ACG_TAP_SPACING3 = 3,
+  ACG_TAP_SPACING1 = 0,
+  ACG_TAP_SPACING2 = 1,
+  ACG_TAP_SPACING3 = 2,
+  ACG_TAP_SPACING4 = 3,
 };
 
 #endif  // ACG_REGS_ENUMS_H

@@ -52,7 +52,7 @@ def with_reset_fault(regs: list[rdl_map.Reg], spec: str) -> list[rdl_map.Reg]:
                     f = dataclasses.replace(f, reset=f.reset ^ ((1 << f.width) - 1))
                     hit = True
                 fields.append(f)
-            reg = rdl_map.Reg(reg.path, reg.addr, reg.command, tuple(fields))
+            reg = dataclasses.replace(reg, fields=tuple(fields))
         out.append(reg)
     assert hit, f"no field {spec} in the map"
     return out
@@ -172,6 +172,10 @@ class TopRegsRdlTest(RegsTestBase):
     async def check_reg(self, reg: rdl_map.Reg, when: str) -> None:
         got = await self.expect_read(reg.addr, OKAY, f"{when}: {reg.path}")
         want = self.expected[reg.addr]
+        if reg.volatile:
+            # A free-running counter: its reserved bits only.
+            keep = rdl_map.MASK32 & ~reg.read_mask
+            got, want = got & keep, want & keep
         if got != want:
             self.fail(f"{when}: {reg.path} ({reg.addr:#07x}) reads {got:#010x}, expected "
                       f"{want:#010x} (differing bits {got ^ want:#010x})")

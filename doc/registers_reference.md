@@ -11,7 +11,7 @@ Don't override. Generated from: acg_regs
 
 - Absolute Address: 0x0
 - Base Offset: 0x0
-- Size: 0xC104
+- Size: 0xD030
 
 <p>AXI4-Lite subordinate, 32-bit registers in a 1 MiB window; address bits [19:12]
 select a 4 KiB region, a region not listed answers SLVERR.</p>
@@ -29,6 +29,7 @@ select a 4 KiB region, a region not listed answers SLVERR.</p>
 |0xA000|   loop   |     Tracking-loop engine    |
 |0xB000|   lock   |   Lock, C/N0 and bit sync   |
 |0xC000|    acq   |         Acquisition         |
+|0xD000|   snap   |       Snapshot capture      |
 
 ## ident address map
 
@@ -131,6 +132,7 @@ of bits [15:8], irq_job_done_o bit 16, irq_lock_o bit 24.</p>
 |  3 |   dma_error  |rw, woclr| 0x0 |  — |
 |  4 | band_refused |rw, woclr| 0x0 |  — |
 |  5 |   acq_error  |rw, woclr| 0x0 |  — |
+|  6 |  snap_error  |rw, woclr| 0x0 |  — |
 |  8 |  ring_epoch  |rw, woclr| 0x0 |  — |
 |  9 | ring_corr_map|rw, woclr| 0x0 |  — |
 | 10 | ring_snapshot|rw, woclr| 0x0 |  — |
@@ -160,6 +162,10 @@ of bits [15:8], irq_job_done_o bit 16, irq_lock_o bit 24.</p>
 #### acq_error field
 
 <p>the acquisition queue stopped on a read error</p>
+
+#### snap_error field
+
+<p>snapshot error (overrun, band stop or refusal)</p>
 
 #### ring_epoch field
 
@@ -195,6 +201,7 @@ of bits [15:8], irq_job_done_o bit 16, irq_lock_o bit 24.</p>
 |  3 |   dma_error  |  rw  | 0x0 |  — |
 |  4 | band_refused |  rw  | 0x0 |  — |
 |  5 |   acq_error  |  rw  | 0x0 |  — |
+|  6 |  snap_error  |  rw  | 0x0 |  — |
 |  8 |  ring_epoch  |  rw  | 0x0 |  — |
 |  9 | ring_corr_map|  rw  | 0x0 |  — |
 | 10 | ring_snapshot|  rw  | 0x0 |  — |
@@ -224,6 +231,10 @@ of bits [15:8], irq_job_done_o bit 16, irq_lock_o bit 24.</p>
 #### acq_error field
 
 <p>the acquisition queue stopped on a read error</p>
+
+#### snap_error field
+
+<p>snapshot error (overrun, band stop or refusal)</p>
 
 #### ring_epoch field
 
@@ -261,6 +272,7 @@ of bits [15:8], irq_job_done_o bit 16, irq_lock_o bit 24.</p>
 |  3 |   dma_error  |   r  | 0x0 |  — |
 |  4 | band_refused |   r  | 0x0 |  — |
 |  5 |   acq_error  |   r  | 0x0 |  — |
+|  6 |  snap_error  |   r  | 0x0 |  — |
 |  8 |  ring_epoch  |   r  | 0x0 |  — |
 |  9 | ring_corr_map|   r  | 0x0 |  — |
 | 10 | ring_snapshot|   r  | 0x0 |  — |
@@ -290,6 +302,10 @@ of bits [15:8], irq_job_done_o bit 16, irq_lock_o bit 24.</p>
 #### acq_error field
 
 <p>the acquisition queue stopped on a read error</p>
+
+#### snap_error field
+
+<p>snapshot error (overrun, band stop or refusal)</p>
 
 #### ring_epoch field
 
@@ -13399,3 +13415,387 @@ beyond num_channels read 0 and are ignored on write)</p>
 | 15:8|gc_taps_log2|   r  | 0x7 |  — |
 |23:16|doppler_bins|   r  | 0x8 |  — |
 |31:24|gc_codes_max|   r  | 0x4 |  — |
+
+## snap address map
+
+- Absolute Address: 0xD000
+- Base Offset: 0xD000
+- Size: 0x30
+
+<p>Snapshot window, start and status; records on the snapshot ring.</p>
+
+|Offset|  Identifier  |      Name      |
+|------|--------------|----------------|
+| 0x00 |   SNAP_CMD   |Snapshot command|
+| 0x04 |  SNAP_STATUS | Snapshot status|
+| 0x08 |   SNAP_CFG   |        —       |
+| 0x0C |   SNAP_LEN   |        —       |
+| 0x10 | SNAP_START_LO|        —       |
+| 0x14 | SNAP_START_HI|        —       |
+| 0x18 |  SNAP_OFFSET |        —       |
+| 0x20 | SNAP_FIRST_LO|        —       |
+| 0x24 | SNAP_FIRST_HI|        —       |
+| 0x28 |SNAP_DELIVERED|        —       |
+| 0x2C |   SNAP_INFO  |        —       |
+
+### SNAP_CMD register
+
+- Absolute Address: 0xD000
+- Base Offset: 0x0
+- Size: 0x4
+
+<p>Both bits set: SLVERR, no effect.</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|  0 |    arm   |   w  |  —  |  — |
+|  1 |   abort  |   w  |  —  |  — |
+
+#### arm field
+
+<p>start a snapshot with SNAP_CFG, SNAP_LEN, SNAP_START and SNAP_OFFSET (SLVERR
+while busy)</p>
+
+#### abort field
+
+<p>end the running snapshot (no effect while idle)</p>
+
+### SNAP_STATUS register
+
+- Absolute Address: 0xD004
+- Base Offset: 0x4
+- Size: 0x4
+
+| Bits| Identifier |  Access |Reset|Name|
+|-----|------------|---------|-----|----|
+|  0  |    busy    |    r    | 0x0 |  — |
+|  1  |   waiting  |    r    | 0x0 |  — |
+|  2  |    done    |rw, woclr| 0x0 |  — |
+|  3  |    lost    |rw, woclr| 0x0 |  — |
+|  4  |   refused  |rw, woclr| 0x0 |  — |
+|  5  |band_stopped|rw, woclr| 0x0 |  — |
+|  6  |   aborted  |rw, woclr| 0x0 |  — |
+| 11:8|   status   |    r    | 0x0 |  — |
+|23:16|     seq    |    r    | 0x0 |  — |
+
+#### lost field
+
+<p>ended with SnapOverrun</p>
+
+#### refused field
+
+<p>ended with a refusal (status 4 to 7)</p>
+
+#### status field
+
+<p>status of the last snapshot that ended</p>
+
+#### seq field
+
+<p>sequence number of the last ARM</p>
+
+### SNAP_CFG register
+
+- Absolute Address: 0xD008
+- Base Offset: 0x8
+- Size: 0x4
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|  0 |   band   |  rw  | 0x0 |  — |
+|  4 |   mode   |  rw  | 0x0 |  — |
+
+### SNAP_LEN register
+
+- Absolute Address: 0xD00C
+- Base Offset: 0xC
+- Size: 0x4
+
+<p>samples, a multiple of 8 from 8 (checked at the ARM)</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |  rw  | 0x0 |  — |
+
+### SNAP_START_LO register
+
+- Absolute Address: 0xD010
+- Base Offset: 0x10
+- Size: 0x4
+
+<p>absolute start sample index [31:0]</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |  rw  | 0x0 |  — |
+
+### SNAP_START_HI register
+
+- Absolute Address: 0xD014
+- Base Offset: 0x14
+- Size: 0x4
+
+<p>absolute start sample index [47:32]</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|15:0|   value  |  rw  | 0x0 |  — |
+
+### SNAP_OFFSET register
+
+- Absolute Address: 0xD018
+- Base Offset: 0x18
+- Size: 0x4
+
+<p>signed sample offset added to the strobe's sample index</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |  rw  | 0x0 |  — |
+
+### SNAP_FIRST_LO register
+
+- Absolute Address: 0xD020
+- Base Offset: 0x20
+- Size: 0x4
+
+<p>first sample index of the running or last snapshot once resolved [31:0]; the read
+captures [47:32]</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |   r  |  —  |  — |
+
+### SNAP_FIRST_HI register
+
+- Absolute Address: 0xD024
+- Base Offset: 0x24
+- Size: 0x4
+
+<p>[47:32] held by the last LO read</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|15:0|   value  |   r  |  —  |  — |
+
+### SNAP_DELIVERED register
+
+- Absolute Address: 0xD028
+- Base Offset: 0x28
+- Size: 0x4
+
+<p>samples of the running or last snapshot written into records (cleared at the ARM)</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |   r  | 0x0 |  — |
+
+### SNAP_INFO register
+
+- Absolute Address: 0xD02C
+- Base Offset: 0x2C
+- Size: 0x4
+
+| Bits|  Identifier  |Access|Reset|Name|
+|-----|--------------|------|-----|----|
+| 15:0|record_samples|   r  |0x7F0|  — |
+|23:16| beat_samples |   r  | 0x8 |  — |
+|27:24|   comp_bits  |   r  | 0x5 |  — |
+
+#### record_samples field
+
+<p>samples per full record</p>
+
+#### beat_samples field
+
+<p>samples per data beat</p>
+
+#### comp_bits field
+
+<p>stored bits per component</p>
+
+## Field encodings
+
+### acq_status_e
+
+Fields: acq.ACQ_LAST.status
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|AcqDone|no detection|
+|1|AcqDetected|a detection in a job without handover|
+|2|AcqHandedOver|confirmed and handed over|
+|3|AcqNotConfirmed|the confirmation dwell did not confirm|
+|4|AcqNoChannel|no free channel in the handover pool|
+|5|AcqNoBoundary|no code-period start for the handover|
+|6|AcqOverrun|a dwell's samples were overwritten|
+|7|AcqBandStopped|the band stopped during a dwell|
+|8|AcqStartInvalid|the start index is not in the buffer|
+|9|AcqReadError|a descriptor or memory-code read returned an error|
+|10|AcqHoCfgError|the scheduler put the handed-over channel in ChanCfgError|
+|16|AcqBadRate|descriptor refused: rate 3|
+|17|AcqBadMode|descriptor refused: groups or bypass with handover|
+|18|AcqBadBand|descriptor refused: band beyond num_bands|
+|19|AcqBadCount|descriptor refused: ncoh or ncnc 0|
+|20|AcqBadRange|descriptor refused: phase_count 0 or above H|
+|21|AcqBadCode|descriptor refused: a code description|
+
+### axi_resp_e
+
+Fields: dma.RING[0].RING_ERR_RESP.resp, dma.RD_ERR_RESP.resp, acq.ACQ_ERR_RESP.resp
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|RespOkay|OKAY (no error logged)|
+|1|RespExokay|EXOKAY (never logged)|
+|2|RespSlverr|SLVERR|
+|3|RespDecerr|DECERR|
+
+### chan_cmd_op_e
+
+Fields: chan.CHAN_CMD.op
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|ChanCmdNone|refused (unknown operation)|
+|1|ChanCmdStart|configuration, start values and staging shadow into the channel, then run|
+|2|ChanCmdStop|the channel stops at its current slot end and becomes idle|
+|3|ChanCmdShadow|staging shadow into the host shadow, pending for the next boundary|
+|4|ChanCmdRead|status and context snapshot into READBACK|
+|5|ChanCmdHandover|the acquisition unit's START; refused from the host as unknown|
+
+### chan_state_e
+
+Fields: chan.READBACK0.state, chan.CHAN_STATE[0].ch0, chan.CHAN_STATE[0].ch1, chan.CHAN_STATE[0].ch2, chan.CHAN_STATE[0].ch3, chan.CHAN_STATE[0].ch4, chan.CHAN_STATE[0].ch5, chan.CHAN_STATE[0].ch6, chan.CHAN_STATE[0].ch7
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|ChanIdle|stopped, configuration writable|
+|1|ChanStarting|enabled, waiting for its first slot|
+|2|ChanRunning|running|
+|3|ChanOverrun|stopped: the writer lapped the channel's read pointer|
+|4|ChanCfgError|refused at start: illegal configuration|
+
+### code_src_e
+
+Fields: chan.STG_CFG3.code_src
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|CodeSrcLfsr|dual-LFSR Gold generator|
+|1|CodeSrcMemory|memory-code slot|
+
+### decim_e
+
+Fields: fe.PORT[0].FE_CFG.decim
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|Decim1|filter bypassed|
+|1|Decim2|decimation by 2|
+|2|Decim4|decimation by 4 (81.84 to 20.46 Msps)|
+|3|Decim5|decimation by 5|
+|4|Decim10|decimation by 10 (81.84 to 8.184 Msps)|
+|5|Decim20|decimation by 20 (81.84 to 4.092 Msps)|
+|6|Decim40|decimation by 40 (81.84 to 2.046 Msps); code 7 is refused|
+
+### finger_weight_e
+
+Fields: profile.PROFILE[0].FINGER[0].PROFILE_LO.tap0, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap1, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap2, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap3, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap4, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap5, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap6, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap7, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap8, profile.PROFILE[0].FINGER[0].PROFILE_LO.tap9, profile.PROFILE[0].FINGER[0].PROFILE_HI.tap10, profile.PROFILE[0].FINGER[0].PROFILE_HI.tap11, profile.PROFILE[0].FINGER[0].PROFILE_HI.tap12, profile.PROFILE[0].FINGER[0].PROFILE_HI.tap13, profile.PROFILE[0].FINGER[0].PROFILE_HI.tap14, profile.PROFILE[0].FINGER[0].PROFILE_HI.tap15
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|WeightZero|weight 0|
+|1|WeightPlus1|weight +1|
+|2|WeightPlus2|weight +2|
+|6|WeightMinus2|weight -2|
+|7|WeightMinus1|weight -1 (codes 3, 4 and 5 are refused)|
+
+### lock_cmd_op_e
+
+Fields: lock.LOCK_CMD.op
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|LockCmdNone|refused (unknown operation)|
+|1|LockCmdWrite|staging into the channel's parameters; state marked for restart|
+|2|LockCmdRead|parameters into the staging registers, state into LOCK_RB|
+|3|LockCmdReset|mark the channel's state for restart|
+
+### lock_mode_e
+
+Fields: lock.STG_CTRL.mode
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|LockModeNone|no symbols|
+|1|LockModeSearch|energy-search bit synchronization (GPS L1 C/A)|
+|2|LockModeCode|boundary from the code structure (sym_ofs at epoch 0)|
+|3|LockModeBad|refused by WRITE|
+
+### loop_cmd_op_e
+
+Fields: loop.LOOP_CMD.op
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|LoopCmdNone|refused (unknown operation)|
+|1|LoopCmdWrite|the selected staging groups into the channel's parameters|
+|2|LoopCmdRead|active parameters into the staging registers, state into LOOP_RB|
+|3|LoopCmdReset|clear the state's valid flag (next epoch initializes)|
+|4|LoopCmdReadPending|the pending groups into their staging registers|
+
+### loop_timing_e
+
+Fields: loop.LOOP_CMD.timing
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|LoopTimingNow|into the active set at once|
+|1|LoopTimingCommit|pending until the channel's next host commit|
+|2|LoopTimingEpoch|pending until the boundary of epoch STG_AT_EPOCH|
+|3|LoopTimingBad|refused|
+
+### rf_fmt_e
+
+Fields: fe.PORT[0].FE_CFG.fmt
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|RfFmt2Bit|2-bit sign/magnitude samples|
+|1|RfFmt4Bit|4-bit sign/magnitude samples|
+
+### snap_mode_e
+
+Fields: snap.SNAP_CFG.mode
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|SnapModeAbsolute|the first sample is SNAP_START|
+|1|SnapModeStrobe|the time-capture strobe of the band's port plus SNAP_OFFSET|
+
+### snap_status_e
+
+Fields: snap.SNAP_STATUS.status
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|SnapOk|every sample of the window delivered|
+|1|SnapOverrun|samples overwritten before they were read|
+|2|SnapBandStopped|the band stopped during the snapshot|
+|3|SnapAborted|ended by ABORT|
+|4|SnapRefusedOld|refused: the start is no longer in the buffer|
+|5|SnapRefusedBefore|refused: the start is before the stream's first sample|
+|6|SnapRefusedBand|refused: the band is not running|
+|7|SnapRefusedLen|refused: the length is 0 or not a multiple of 8|
+
+### tap_spacing_e
+
+Fields: chan.STG_SHADOW2.tap_spacing, acq.ACQ_TEMPLATE[0].T0.tap_spacing
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|TapSpacing1|delay-line taps 1 sample apart|
+|1|TapSpacing2|delay-line taps 2 samples apart|
+|2|TapSpacing3|delay-line taps 3 samples apart|
+|3|TapSpacing4|delay-line taps 4 samples apart|
