@@ -22,7 +22,7 @@ WRITE_FN = C.CFUNCTYPE(C.c_int, C.c_void_p, u32, u32)
 MEM_READ_FN = C.CFUNCTYPE(C.c_int, C.c_void_p, u64, C.c_void_p, u32)
 MEM_WRITE_FN = C.CFUNCTYPE(C.c_int, C.c_void_p, u64, C.c_void_p, u32)
 DELAY_FN = C.CFUNCTYPE(None, C.c_void_p, u32)
-RECORD_FN = C.CFUNCTYPE(None, C.c_void_p, u32, u32, C.POINTER(C.c_uint8), u32)
+RECORD_FN = C.CFUNCTYPE(None, C.c_void_p, u32, u32, u64, C.POINTER(C.c_uint8), u32)
 
 
 def _struct(name: str, fields: list) -> type:
@@ -84,6 +84,10 @@ JobDone = _struct("acg_job_done_t", _u32s(
     + _u32s("floor", "mac_cycles", "job_cycles", "conf_floor")
     + [("peak", Peak * 8), ("conf_peak", Peak)])
 
+SnapStatus = _struct("acg_snap_status_t", _u32s(
+    "busy", "waiting", "done", "lost", "refused", "band_stopped", "aborted", "status", "seq")
+    + [("first", u64), ("delivered", u32)])
+
 P = C.POINTER
 D = P(Dev)
 SIGNATURES = {
@@ -122,10 +126,14 @@ SIGNATURES = {
     "acg_acq_submit": (C.c_int, [D, P(AcqDesc)]),
     "acg_acq_pool": (C.c_int, [D, P(u32), u32]),
     "acg_acq_start_index": (C.c_int, [D, u32, u32, u32, P(u64)]),
-    "acg_acq_code_phase": (u64, [P(AcqDesc), u32, u64, u32, u64]),
+    "acg_acq_code_phase": (u64, [P(AcqDesc), u32, u32, u64, u32, u64]),
     "acg_acq_bin_rate": (u32, [P(AcqDesc), u32, u32]),
     "acg_phase_from_prompt": (u64, [u64, u32, u32, u32, u32]),
     "acg_phase_to_prompt": (u64, [u64, u32, u32, u32, u32]),
+    "acg_snap_arm": (C.c_int, [D, u32, u32, u32, u64, i32]),
+    "acg_snap_abort": (C.c_int, [D]),
+    "acg_snap_status": (C.c_int, [D, P(SnapStatus)]),
+    "acg_snap_wait": (C.c_int, [D, P(SnapStatus)]),
     "acg_acq_project": (C.c_int, [D, P(AcqDesc), P(JobDone), u32, u32, u32, u32, P(ChanStart),
                                   P(ChanShadow)]),
 }

@@ -198,9 +198,12 @@ int acg_lock_write(acg_dev_t *dev, uint32_t chan, const acg_lock_params_t *prm);
 int acg_lock_global(acg_dev_t *dev, uint32_t offset, uint32_t value);
 
 /* ---- Rings and interrupts ------------------------------------------------------------------- */
-/* A record read from a ring slot: the slot's bytes (slot_bytes of the ring). */
-typedef void (*acg_record_fn)(void *arg, uint32_t ring, uint32_t index, const uint8_t *slot,
-                              uint32_t bytes);
+/* A record read from a ring slot: its system-memory address and its first bytes (the whole
+ * slot, or ACG_SLOT_READ_MAX bytes of a larger one: the rest is read from addr). */
+typedef void (*acg_record_fn)(void *arg, uint32_t ring, uint32_t index, uint64_t addr,
+                              const uint8_t *slot, uint32_t bytes);
+
+#define ACG_SLOT_READ_MAX 4096u
 
 int acg_ring_enable(acg_dev_t *dev, uint32_t ring, uint64_t base, uint32_t size_log2,
                     uint32_t coalesce, uint32_t timeout);
@@ -256,17 +259,17 @@ int acg_acq_disable(acg_dev_t *dev);
 int acg_acq_submit(acg_dev_t *dev, const acg_acq_desc_t *desc);
 int acg_acq_pool(acg_dev_t *dev, const uint32_t *words, uint32_t count);
 
-/* A start index for a job of `samples` band samples whose samples are all written and stay in
- * the band buffer for at least `margin` more samples: wr_idx - samples - guard, where guard
- * leaves `margin` of the buffer free (ACG_EINVAL when samples + margin exceed the buffer). */
+/* A start index for a job of `samples` band samples: wr_idx - samples, every sample written;
+ * the oldest is overwritten after (buffer - samples) more band samples, of which `margin` must
+ * be left for the job to wait and run (ACG_EINVAL when samples + margin exceed the buffer). */
 int acg_acq_start_index(acg_dev_t *dev, uint32_t band, uint32_t samples, uint32_t margin,
                         uint64_t *start_idx);
 
 /* ---- Acquisition result to tracking start --------------------------------------------------- */
-/* Code phase (chips x 2^32, modulo code_len) at band sample n of hypothesis hyp of a job with
- * start index n0 (acquisition unit page, "Hypothesis index"). */
-uint64_t acg_acq_code_phase(const acg_acq_desc_t *desc, uint32_t gc_taps, uint64_t n0,
-                            uint32_t hyp, uint64_t n);
+/* Code phase (chips x 2^32, modulo the code's length) of code group g at band sample n for
+ * hypothesis hyp of a job with start index n0 (acquisition unit page, "Hypothesis index"). */
+uint64_t acg_acq_code_phase(const acg_acq_desc_t *desc, uint32_t g, uint32_t gc_taps,
+                            uint64_t n0, uint32_t hyp, uint64_t n);
 /* Carrier-rate word of bin b. */
 uint32_t acg_acq_bin_rate(const acg_acq_desc_t *desc, uint32_t doppler_bins, uint32_t bin);
 /* The code phase of the earliest delay-line tap (START's and the record's reference) that puts
@@ -277,11 +280,31 @@ uint64_t acg_phase_from_prompt(uint64_t prompt_phase, uint32_t code_rate, uint32
 uint64_t acg_phase_to_prompt(uint64_t tap0_phase, uint32_t code_rate, uint32_t prompt_tap,
                              uint32_t tap_spacing, uint32_t code_len);
 /* Start values of a tracking channel for a job's peak: the band's write index plus margin
- * (rounded down to a lane group of 64 samples), the code phase there referred to the prompt
- * tap, the bin's carrier rate; carrier phase 0. */
+ * (rounded down to a lane group of 64 samples), the code phase of the peak's code there
+ * referred to the prompt tap, the bin's carrier rate; carrier phase 0. */
 int acg_acq_project(acg_dev_t *dev, const acg_acq_desc_t *desc, const acg_job_done_t *job,
                     uint32_t peak, uint32_t margin, uint32_t prompt_tap, uint32_t tap_spacing,
                     acg_chan_start_t *start, acg_chan_shadow_t *shadow);
+
+/* ---- Snapshot capture ---------------------------------------------------------------------- */
+typedef struct {
+  uint32_t busy, waiting;
+  uint32_t done, lost, refused, band_stopped, aborted;  /* sticky, cleared by acg_snap_wait */
+  uint32_t status;  /* snap_status_e of the last snapshot that ended */
+  uint32_t seq;     /* sequence number of the last ARM */
+  uint64_t first;   /* first sample index once resolved */
+  uint32_t delivered;
+} acg_snap_status_t;
+
+/* ARM: `samples` (a multiple of 8) from band sample start_idx (mode snap_mode_e absolute) or from
+ * the band's port's time-capture strobe plus offset (mode strobe); records on the snapshot ring.
+ * ACG_EREFUSED when a snapshot is still running (the ARM answered SLVERR). */
+int acg_snap_arm(acg_dev_t *dev, uint32_t band, uint32_t mode, uint32_t samples,
+                 uint64_t start_idx, int32_t offset);
+int acg_snap_abort(acg_dev_t *dev);
+int acg_snap_status(acg_dev_t *dev, acg_snap_status_t *status);
+/* Polls until the snapshot has ended, then clears its sticky bits; *status the final state. */
+int acg_snap_wait(acg_dev_t *dev, acg_snap_status_t *status);
 
 #ifdef __cplusplus
 }

@@ -461,7 +461,7 @@ int acg_ring_disable(acg_dev_t *dev, uint32_t ring) {
 
 int acg_ring_service(acg_dev_t *dev, uint32_t ring, acg_record_fn fn, void *arg) {
   acg_ring_t *r = &dev->ring[ring];
-  uint8_t slot[BEAT_BYTES * 256u];
+  uint8_t slot[ACG_SLOT_READ_MAX];
   uint32_t wr_idx = 0;
   int count = 0;
   if (ring >= ACG_NUM_RINGS || !r->enabled || !dev->bus.mem_read) return ACG_EINVAL;
@@ -471,7 +471,7 @@ int acg_ring_service(acg_dev_t *dev, uint32_t ring, acg_record_fn fn, void *arg)
     uint64_t addr = r->base + (uint64_t)(r->rd & ((1u << r->size_log2) - 1u)) * r->slot_bytes;
     uint32_t bytes = r->slot_bytes <= sizeof(slot) ? r->slot_bytes : (uint32_t)sizeof(slot);
     if (dev->bus.mem_read(dev->bus.ctx, addr, slot, bytes)) return ACG_EMEM;
-    if (fn) fn(arg, ring, r->rd, slot, bytes);
+    if (fn) fn(arg, ring, r->rd, addr, slot, bytes);
   }
   if (count) TRY(wr(dev, RING_REG(ring, RING_RD), r->rd));
   return count;
@@ -673,10 +673,10 @@ static uint64_t mulmod(uint64_t a, uint64_t b, uint64_t m) {
   return r;
 }
 
-uint64_t acg_acq_code_phase(const acg_acq_desc_t *d, uint32_t gc_taps, uint64_t n0, uint32_t hyp,
-                            uint64_t n) {
+uint64_t acg_acq_code_phase(const acg_acq_desc_t *d, uint32_t g, uint32_t gc_taps, uint64_t n0,
+                            uint32_t hyp, uint64_t n) {
   uint32_t a = 4u >> d->rate;
-  uint32_t code_len = d->code[0].code_len;
+  uint32_t code_len = d->code[g & 3u].code_len;
   uint64_t period = (uint64_t)code_len << 32;
   uint64_t rho = (((uint64_t)d->rho_chip << 32) | d->rho_frac) % period;
   /* (rho + (n - n0 + A (h - T + 1)) code_rate) mod (code_len 2^32) */
@@ -715,13 +715,17 @@ int acg_acq_project(acg_dev_t *dev, const acg_acq_desc_t *desc, const acg_job_do
   uint64_t prompt;
   uint64_t tap0;
   const acg_acq_peak_t *p;
-  uint32_t code_len = desc->code[0].code_len;
-  if (peak >= job->peaks || peak >= 8u || desc->groups != 0u || code_len == 0u) return ACG_EINVAL;
+  uint32_t code_len;
+  if (peak >= job->peaks || peak >= 8u) return ACG_EINVAL;
   p = &job->peak[peak];
+  if (p->code >= (1u << desc->groups) || p->code > 3u) return ACG_EINVAL;
+  code_len = desc->code[p->code].code_len;
+  if (code_len == 0u) return ACG_EINVAL;
   TRY(acg_band_wr_idx(dev, desc->band, &wr_idx));
   memset(start, 0, sizeof(*start));
   start->start_idx = (wr_idx + margin) / LANE_GROUP * LANE_GROUP;
-  prompt = acg_acq_code_phase(desc, 1u << dev->gc_taps_log2, job->n0, p->hyp, start->start_idx);
+  prompt = acg_acq_code_phase(desc, p->code, 1u << dev->gc_taps_log2, job->n0, p->hyp,
+                              start->start_idx);
   tap0 = acg_phase_from_prompt(prompt, desc->code_rate, prompt_tap, tap_spacing, code_len);
   start->code_chip = (uint32_t)(tap0 >> 32);
   start->code_frac = (uint32_t)tap0;
@@ -729,4 +733,58 @@ int acg_acq_project(acg_dev_t *dev, const acg_acq_desc_t *desc, const acg_job_do
   shadow->carr_rate = acg_acq_bin_rate(desc, dev->doppler_bins, p->bin);
   shadow->tap_spacing = tap_spacing;
   return ACG_OK;
+}
+
+/* ---- Snapshot capture ---------------------------------------------------------------------- */
+#define SNAP_STICKY                                                                     \
+  (ACG_SNAP__SNAP_STATUS__DONE_bm | ACG_SNAP__SNAP_STATUS__LOST_bm |                    \
+   ACG_SNAP__SNAP_STATUS__REFUSED_bm | ACG_SNAP__SNAP_STATUS__BAND_STOPPED_bm |         \
+   ACG_SNAP__SNAP_STATUS__ABORTED_bm)
+
+int acg_snap_arm(acg_dev_t *dev, uint32_t band, uint32_t mode, uint32_t samples,
+                 uint64_t start_idx, int32_t offset) {
+  if (band >= dev->num_bands || mode > ACG_SNAP_MODE_STROBE || samples == 0u || (samples & 7u))
+    return ACG_EINVAL;
+  TRY(wr(dev, REG(snap.SNAP_CFG), FLD(ACG_SNAP__SNAP_CFG__BAND, band) |
+                                      FLD(ACG_SNAP__SNAP_CFG__MODE, mode)));
+  TRY(wr(dev, REG(snap.SNAP_LEN), samples));
+  TRY(wr(dev, REG(snap.SNAP_START_LO), (uint32_t)start_idx));
+  TRY(wr(dev, REG(snap.SNAP_START_HI),
+         FLD(ACG_SNAP__SNAP_START_HI__VALUE, (uint32_t)(start_idx >> 32))));
+  TRY(wr(dev, REG(snap.SNAP_OFFSET), (uint32_t)offset));
+  /* An ARM while busy answers SLVERR and changes nothing. */
+  return wr(dev, REG(snap.SNAP_CMD), FLD(ACG_SNAP__SNAP_CMD__ARM, 1)) == ACG_OK ? ACG_OK
+                                                                               : ACG_EREFUSED;
+}
+
+int acg_snap_abort(acg_dev_t *dev) {
+  return wr(dev, REG(snap.SNAP_CMD), FLD(ACG_SNAP__SNAP_CMD__ABORT, 1));
+}
+
+int acg_snap_status(acg_dev_t *dev, acg_snap_status_t *st) {
+  uint32_t w = 0;
+  uint32_t delivered = 0;
+  uint64_t first = 0;
+  TRY(rd(dev, REG(snap.SNAP_STATUS), &w));
+  TRY(read48(dev, REG(snap.SNAP_FIRST_LO), &first));
+  TRY(rd(dev, REG(snap.SNAP_DELIVERED), &delivered));
+  st->busy = GET(ACG_SNAP__SNAP_STATUS__BUSY, w);
+  st->waiting = GET(ACG_SNAP__SNAP_STATUS__WAITING, w);
+  st->done = GET(ACG_SNAP__SNAP_STATUS__DONE, w);
+  st->lost = GET(ACG_SNAP__SNAP_STATUS__LOST, w);
+  st->refused = GET(ACG_SNAP__SNAP_STATUS__REFUSED, w);
+  st->band_stopped = GET(ACG_SNAP__SNAP_STATUS__BAND_STOPPED, w);
+  st->aborted = GET(ACG_SNAP__SNAP_STATUS__ABORTED, w);
+  st->status = GET(ACG_SNAP__SNAP_STATUS__STATUS, w);
+  st->seq = GET(ACG_SNAP__SNAP_STATUS__SEQ, w);
+  st->first = first;
+  st->delivered = delivered;
+  return ACG_OK;
+}
+
+int acg_snap_wait(acg_dev_t *dev, acg_snap_status_t *st) {
+  uint32_t w = 0;
+  TRY(poll(dev, REG(snap.SNAP_STATUS), ACG_SNAP__SNAP_STATUS__BUSY_bm, 0, &w));
+  TRY(acg_snap_status(dev, st));
+  return wr(dev, REG(snap.SNAP_STATUS), w & SNAP_STICKY);
 }

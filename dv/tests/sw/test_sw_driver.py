@@ -159,7 +159,7 @@ def test_code_phase_and_prompt(lib):
         n = n0 + rng.randrange(-5000, 1 << 30)
         hyp = rng.randrange(0, 2048)
         c = acq_desc_struct(desc)
-        got = lib.acg_acq_code_phase(C.byref(c), taps, n0, hyp, n)
+        got = lib.acg_acq_code_phase(C.byref(c), 0, taps, n0, hyp, n)
         rho = ((desc.rho_chip << 32) | desc.rho_frac) % period
         want = (rho + (n - n0 + desc.A * (hyp - taps + 1)) * desc.code_rate) % period
         assert got == want
