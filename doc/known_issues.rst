@@ -27,7 +27,15 @@ Features not yet built
 - Power control (clock-gate enables, duty-cycled tracking idle, the draining Q-Channel
   quiesce): not yet built; the Q-Channel accepts a request only when the block is already idle,
   denies it otherwise, and while accepted refuses the register writes that would start work.
-- Register header and driver in ``sw/``: not yet written.
+- Register description and driver for power control (0x07000): :doc:`registers` specifies the
+  window, but the unit is not in the RTL on main, so ``rtl/regs/acg_regs.rdl`` does not list it
+  yet (the register walk would fail on every access there; the register-bus scoreboard leaves
+  unlisted regions unchecked) and the driver has no quiesce function (the Q-Channel is pins;
+  the draining quiesce's registers are in the power-control window).
+- Driver in ``sw/``: SHADOW, aiding, override, loop RESET, the snapshot's strobe mode and
+  abort, and the lock window's global writes are written but no top-level test calls them; the
+  driver has run on the wearable top only (``top_driver_track_wearable``,
+  ``top_driver_acq_wearable``).
 - ``make coverage``, ``make formal`` and ``make mutants``: not yet written; they join CI once
   every unit runs at the top level.
 
@@ -282,6 +290,16 @@ Limits of the implementation
 Verification gaps
 -----------------
 
+- Register page against the RTL (found by ``top_regs_rdl_wearable``; the description in
+  ``rtl/regs/acg_regs.rdl`` states the RTL's behaviour): LOCK_IEN and ACQ_HO_POOL keep only the
+  bits of channels below num_channels (bits 8..31 read 0 and are ignored on write on the
+  wearable), which the lock unit page says of LOCK_CHG only and :doc:`registers` not of
+  ACQ_HO_POOL; ACQ_BASE_HI stores bits [31:8] (read back; a nonzero value makes the enable
+  refuse the base as above 2^40), where :doc:`registers` lists only [39:32] in [7:0] (its
+  RING_BASE_HI entry says the same of the ring bases).
+- The register-bus scoreboard checks the regions the description lists only, and of the
+  stored fields only those no hardware path changes (the description's ``hw = r``); after a
+  bus reset it forgets them until written again.
 - Snapshot capture: the unit has been run only on the wearable top and outside the suite
   (:doc:`units/snap`, "What was run"); not yet exercised: the handset configuration, a band stop
   or an ABORT during a snapshot, the arm refusals for the band and the length, a strobe before

@@ -10,6 +10,21 @@ to clear), WO (reads return 0), CMD (a write starts an action).
 
 Reset values are given after the name; fields not listed are reserved.
 
+Register description
+   The map is also kept as one machine-readable description in SystemRDL,
+   ``rtl/regs/acg_regs.rdl``: every register, field, reset value, access type and field
+   encoding of this page and of the unit pages' windows, for every configuration (its
+   parameters are the configuration's counts). ``make regs`` generates from it the C header
+   ``sw/include/acg_regs.h`` and the encodings ``sw/include/acg_regs_enums.h``, the register
+   reference ``doc/registers_reference.md`` (main configuration), IP-XACT per configuration in
+   ``rtl/regs/ipxact/`` and the testbench's map ``dv/ral/acg_regs_map.py``; ``make lint``
+   fails when a committed generated file differs from the description. The RTL decode is hand
+   written; ``top_regs_rdl_*`` checks it against the description register by register. Where
+   this page leaves a behaviour open the description states the RTL's (bits of channels beyond
+   the configuration, the upper bits of ``ACQ_BASE_HI``); those points are listed in
+   :doc:`known_issues`. Power control (0x07000) is not yet in the description (its unit is
+   not yet in the RTL).
+
 A 48-bit value is read as LO then HI: reading LO captures HI into a holding register that the
 HI read returns, so the pair is coherent.
 

@@ -468,6 +468,48 @@ Top level (``acg_top``)
   the configuration and regions not listed answer SLVERR (read data 0) for reads and writes;
   misaligned reads and full-strobe writes and partial or empty strobes in every region, windows
   included, answer SLVERR; after them the whole map reads its expected values.
+* ``top_regs_rdl_{wearable,handset}``: every register of the register description
+  (``rtl/regs/acg_regs.rdl``, through its generated map ``dv/ral/acg_regs_map.py``) in the
+  configuration: every field's reset value where the description gives one, reserved bits and
+  write-only fields reading 0; registers without a software-writable field answer a write with
+  SLVERR and keep their value; ones into every bit of every writable register (commands
+  excepted; fields whose nonzero value starts an action or is checked kept 0) read back as the
+  stored fields only, W1C fields 0; distinct random values into every stored field, all read back
+  after all were written; a partial or empty strobe on every register and misaligned accesses in
+  every region answer SLVERR; unmapped offsets next to every register, at every region's end,
+  random ones, and regions the description does not list answer SLVERR (read data 0) to reads
+  and writes; the whole map read again at the end. With ``+rdl_fault=<register>.<field>`` the
+  test inverts that field's reset value in its copy of the map and must fail.
+* Register-bus scoreboard (every ``acg_top`` test): the register bus is a pyuvm agent
+  (``dv/agents/axil``: access sequence, driver on cocotbext-axi's AxiLiteMaster, passive
+  pin-level monitor); the monitor's accesses, whoever made them, are checked against the
+  description: partial strobes and misaligned accesses SLVERR; in every region the
+  description lists, unmapped offsets SLVERR with read data 0 and writes to registers without a
+  writable field SLVERR; OKAY reads with reserved bits 0, constant fields at their value and
+  configuration fields (software-written, never changed by the hardware) at the last accepted
+  write or their reset value. ``top_regbus_sb_fires_wearable`` plants one difference per check
+  in the scoreboard's copy of the description and requires each to be reported.
+* ``top_driver_track_wearable``: the C driver of ``sw/`` in bridged threads on the register
+  bus and system memory brings up the closed-loop scenario of ``top_closed_loop``:
+  identification, the block made idle, port and band, profile, loop parameters, the three
+  coefficient sets designed by the driver (each equal to the model's design), the epoch ring,
+  channel START with the code phase referred from the prompt finger to the earliest tap (within
+  16 units of 2^-32 chip of the test's own reference); every epoch record equals the model's,
+  the channels pull in (carrier within 30 Hz, prompt I/Q power at least 4); READ, channel states
+  and STOP through the driver.
+* ``top_driver_acq_wearable``: an acquisition job through the driver: map and descriptor rings,
+  the start index from the 48-bit write index, the descriptor (its bytes equal to the model's
+  encoding) written and published, completion from ``irq_job_done_o`` and the driver's interrupt
+  handler (IRQ_STATUS read and cleared, the map ring serviced and released); the job-done record
+  equals the model's and detects; a snapshot of the job's first 512 samples through the driver
+  (absolute start, completion polled, the snapshot ring serviced) equals the model's record;
+  the driver's projection of peak 0 to tracking start values equals the acquisition page's
+  formulas; the channel started on them writes records equal to the model chain's.
+* Driver computations (``dv/tests/sw``, pytest in ``make test``): the loop coefficient design and
+  its (M, S) encoding against ``acg_model.loop`` for the unit page's profiles and the range
+  edges; the descriptor layout against ``acg_model.acq_desc`` on random descriptors; job-done
+  decoding against ``acg_model.acq_records``; hypothesis code phase, bin carrier word and the
+  prompt-tap reference against Python integer arithmetic of the pages' formulas.
 * ``top_regs_windows_{handset,wearable}``: per ring, the enable refused (RING_STATUS enable
   refused only, no burst, no DMA error interrupt, the other rings unchanged) for a base not 4 KiB
   aligned, a base bit above 39, size codes 0, 17 and 31, a ring one page beyond 2^40 and twice

@@ -397,6 +397,15 @@ TESTS += [
              expect_log="assertion rfport_i_code_legal failed"),
 ]
 
+# The register map against its description rtl/regs/acg_regs.rdl (test_top_regs_rdl.py,
+# every register of the generated map dv/ral/acg_regs_map.py); the register-bus scoreboard's
+# checks, each shown to fire on a planted difference.
+TESTS += [
+    *[top_test(f"top_regs_rdl_{cfg}", "test_top_regs_rdl.py", cfg, timeout=1500)
+      for cfg in ("wearable", "handset")],
+    top_test("top_regbus_sb_fires_wearable", "test_top_regbus_sb_fires.py", "wearable"),
+]
+
 # End to end through the record path (dv/env/top/top_track_base.py): port 0 runs at the band rate
 # of 4.092 Msps (D = 1) or twice that (D = 2), so that short epochs of 255-chip codes take
 # about 250 us of simulated time; core and bus clocks run eight times slower than nominal
@@ -446,6 +455,16 @@ TESTS += [
     # quiesced, at the nominal clocks.
     *[top_test(f"top_acq_irq_{cfg}", "test_top_acq_irq.py", cfg, timeout=900)
       for cfg in CONFIG_FILES],
+]
+
+# The C driver of sw/ through the top (dv/fw): the closed-loop scenario brought up by the driver
+# and an acquisition job submitted, completed and projected to a tracking start by it, at the
+# tracking tests' clocks.
+TESTS += [
+    top_test("top_driver_track_wearable", "test_top_driver_track.py", "wearable",
+             plusargs=RF_BAND_RATE, timeout=2400),
+    top_test("top_driver_acq_wearable", "test_top_driver_acq.py", "wearable",
+             plusargs=RF_BAND_RATE, timeout=2400),
 ]
 
 # Lock unit and loop engine through the top: lock, C/N0, bit sync and symbols at the tracking

@@ -103,10 +103,25 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
 - ASAP7 technology mapping (synthesis): RAM wrappers on the platform's one- and two-port macros,
   synchronizer flops kept together, the clock gate on the integrated clock-gate cell, and
   simulation models of the macros for gate-level simulation (not yet run on a netlist).
+- Register description: the whole map in SystemRDL, `rtl/regs/acg_regs.rdl` (every field's
+  reset value, access type and encoding, both configurations by its parameters), compiled by
+  systemrdl-compiler; `make regs` writes the C header `sw/include/acg_regs.h` (PeakRDL-cheader)
+  with the encodings `sw/include/acg_regs_enums.h`, the register reference
+  `doc/registers_reference.md` (PeakRDL-markdown), IP-XACT `rtl/regs/ipxact/` (PeakRDL-ipxact)
+  and the testbench's map `dv/ral/acg_regs_map.py`; `make lint` checks that they match it. The
+  RTL decode stays hand written and is checked against the description register by register
+  (`top_regs_rdl_*`) and on every top-level access (the register-bus scoreboard).
+- Driver in `sw/` (`sw/include/acg_drv.h`, C11): init and idle, ports and bands, finger
+  profiles, channel START / STOP / SHADOW / READ, loop parameters, aiding and override, loop
+  coefficients designed from Bn, T and the sample rate, lock parameters, rings and their
+  interrupt service, acquisition descriptors, job completion, snapshots, the start index and
+  the start values of a tracking channel from an acquisition result (code phase referred to
+  the prompt tap); built by `make sw` (part of `make lint`) and run against the RTL in the
+  top-level tests through a bridge to the register bus (`dv/fw`).
 
-Not yet built (listed with reasons in `doc/known_issues.rst`): the
-power-control features (clock-gate enables, duty-cycled idle, draining quiesce), and the
-register header and driver in `sw/`.
+Not yet built (listed with reasons in `doc/known_issues.rst`): the power-control features
+(clock-gate enables, duty-cycled idle, draining quiesce), their registers in the register
+description and their functions in the driver.
 
 ## Configurations
 
@@ -126,6 +141,7 @@ Tools: Verilator 5.040 or newer, slang, Verible, Yosys with read_slang, Python 3
 - Set up and run the tests, lint and elaboration checks (what CI runs, `.ci/run`):
   `make lint test elab`
 - One group of tests: `make test TESTS='dma_*'`
+- Register map files from the description: `make regs`; the driver library: `make sw`
 
 - Main top-level scenario (four closed-loop GPS L1 C/A channels on port 0, records checked
   against the model, summary printed): `make scenario`
