@@ -138,7 +138,7 @@ rtl/dma/acg_dma_axi_wr.sv
 rtl/dma/acg_dma_axi_rd.sv
 rtl/dma/acg_dma.sv
 
-// Registers and power control
+// Registers
 rtl/regs/acg_axil_sub.sv
 rtl/regs/acg_regs_irq.sv
 rtl/regs/acg_regs_perf.sv
@@ -147,7 +147,15 @@ rtl/regs/acg_regs_band.sv
 rtl/regs/acg_regs_chan.sv
 rtl/regs/acg_regs_code.sv
 rtl/regs/acg_regs.sv
+
+// Power control
+rtl/pwr/acg_pwr_pkg.sv
 rtl/pwr/acg_qch.sv
+rtl/pwr/acg_pwr_cg.sv
+rtl/pwr/acg_pwr_regs.sv
+rtl/pwr/acg_pwr_wake.sv
+rtl/pwr/acg_pwr_ho_refuse.sv
+rtl/pwr/acg_pwr.sv
 
 // Top level
 rtl/top/acg_top.sv

@@ -71,7 +71,9 @@ module acg_acq #(
   // Events and status
   output logic evt_job_done_o,  // IRQ_STATUS[16] (pulse)
   output logic evt_error_o,  // IRQ_STATUS[5] (pulse)
-  output logic idle_o  // ACQ_STATUS idle
+  output logic idle_o,  // ACQ_STATUS idle
+  // Quiesce drain
+  input logic drain_i  // level: take no new descriptor (the queue starts no fetch)
 );
 
   import acg_pkg::*;
@@ -262,6 +264,7 @@ module acg_acq #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .run_i         (run),
+    .hold_i        (drain_i),
     .start_i       (start),
     .base_i        (base),
     .size_i        (size),

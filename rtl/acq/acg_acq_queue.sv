@@ -1,13 +1,13 @@
 // Acquisition job queue: fetches descriptors from the host's descriptor ring through the DMA
 // read client into QueueDepth entries and dispatches them by priority, then age.
-// Fetch: while the queue runs (run_i), has a free entry and TAIL != HEAD, one read of the 8
-// beats of descriptor TAIL at base + (TAIL mod 2^size) 128 is requested; the fields the unit
-// uses are written into the entry as their beats come (reserved fields and beat 7 are not
-// kept). At the last beat with every response OKAY the entry becomes valid and TAIL
-// increments. One read is in flight at a time. A read with a SLVERR or DECERR beat leaves TAIL
-// and pulses err_valid_o with the request address and the first error response; a read of the
-// current run (err_stop_o) also halts the queue and offers one failed item (disp_rd_err_o) so
-// that the job gets its ReadError record.
+// Fetch: while the queue runs (run_i), is not held (hold_i: a quiesce drain), has a free entry
+// and TAIL != HEAD, one read of the 8 beats of descriptor TAIL at base + (TAIL mod 2^size) 128
+// is requested; the fields the unit uses are written into the entry as their beats come
+// (reserved fields and beat 7 are not kept). At the last beat with every response OKAY the
+// entry becomes valid and TAIL increments. One read is in flight at a time. A read with a
+// SLVERR or DECERR beat leaves TAIL and pulses err_valid_o with the request address and the
+// first error response; a read of the current run (err_stop_o) also halts the queue and
+// offers one failed item (disp_rd_err_o) so that the job gets its ReadError record.
 // Stop: when run_i falls (disable or error stop) or a run starts, the valid entries are
 // dropped; a read in flight is stale: it completes, its beats are dropped and its error is
 // reported without err_stop_o, so that it never stops a run started after it was requested.
@@ -29,6 +29,7 @@ module acg_acq_queue #(
   input logic rst_ni,  // asynchronous reset, active low
   // Control from the register window
   input logic run_i,  // the queue fetches and dispatches
+  input logic hold_i,  // quiesce drain: start no fetch (dispatch goes on)
   input logic start_i,  // a run starts (pulse): TAIL and the entries clear
   input logic [acg_pkg::AxiAddrWidth-1:0] base_i,  // ring base of the run, 4 KiB aligned
   input logic [3:0] size_i,  // log2 of the ring's slots
@@ -146,7 +147,7 @@ module acg_acq_queue #(
       slot[SlotLowBits-1:0],
       SlotShift'(0)
     };
-    can_fetch = run_i && !start_i && !halt_q && free_any && (tail_q != head_i);
+    can_fetch = run_i && !hold_i && !start_i && !halt_q && free_any && (tail_q != head_i);
     fetch_state_d = fetch_state_q;
     addr_d = addr_q;
     fill_d = fill_q;
@@ -351,8 +352,8 @@ module acg_acq_queue #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
-  `ACG_ASSERT(ctrl_known, !$isunknown
-              ({run_i, start_i, rd_req_ready_i, rd_rsp_valid_i, disp_ready_i}), clk_i, rst_ni)
+  `ACG_ASSERT(ctrl_known, !$isunknown({run_i, hold_i, start_i, rd_req_ready_i, rd_rsp_valid_i,
+                                       disp_ready_i}), clk_i, rst_ni)
   `ACG_ASSERT(req_valid_held, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o, clk_i, rst_ni)
   `ACG_ASSERT(req_stable, rd_req_valid_o && !rd_req_ready_i |=> $stable(rd_req_o), clk_i, rst_ni)
   // Beats come only for the read in flight; its last beat is its eighth.

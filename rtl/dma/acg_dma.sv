@@ -17,6 +17,7 @@
 // idle_o: nothing held, queued or in flight on either clock, no read outstanding or read error
 // pending (the bus side's idle arrives 3 core cycles late through a synchronizer, covered by
 // the core side, which counts every burst and read until its answer is back).
+// Quiesce drain: drain_i, drained_o (idle_o), drain_blocked_o, evt_pending_o (unit page).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -68,6 +69,11 @@ module acg_dma #(
   output logic          [NR-1:0] evt_ring_o,         // coalesced threshold per ring
   output logic                   evt_error_o,        // a ring stopped on an AXI error
   output logic                   idle_o,             // nothing queued or in flight
+  // Quiesce drain (core clock)
+  input  logic                   drain_i,            // level: flush, events for pending
+  output logic                   drained_o,          // nothing held or in flight, every B back
+  output logic          [   1:0] drain_blocked_o,    // [0] ring error-stopped, [1] ring full
+  output logic                   evt_pending_o,      // a ring's threshold event is pending
   // Test
   input  logic                   test_mode_i = 1'b0  // scan: crossing handshakes bypassed
 );
@@ -98,6 +104,10 @@ module acg_dma #(
   logic                               rec_kept;
   logic          [            NR-1:0] ring_slot_room;
   logic          [            NR-1:0] ring_stopped;
+  logic          [            NR-1:0] ring_pending;  // a threshold event pending
+  logic          [            NR-1:0] ring_offered;  // a record offered at the ring input
+  logic          [               1:0] drain_blocked_d;
+  logic          [               1:0] drain_blocked_q;
   logic                               rec_idle;
   logic          [            NR-1:0] ring_open;
   logic          [EpochFreeWidth-1:0] epoch_queue_free;
@@ -305,6 +315,8 @@ module acg_dma #(
       .kept_i         (in_kept),
       .slot_room_o    (ring_slot_room[r]),
       .stopped_o      (ring_stopped[r]),
+      .drain_i        (drain_i),
+      .pending_o      (ring_pending[r]),
       .reg_wr_valid_i (ring_wr_valid[r]),
       .reg_wr_i       (ring_wr),
       .rdata_o        (ring_rdata[r]),
@@ -343,10 +355,23 @@ module acg_dma #(
 
   `ACG_FF(err_pending_q, err_pending_d, '0, clk_core_i, core_rst_n)
 
-  // Only the epoch input uses its ring's slot-room and stopped flags (the other rings count
-  // their drops themselves).
-  logic unused_ring_flags;
-  assign unused_ring_flags = ^{ring_slot_room[NR-1:RingEpoch+1], ring_stopped[NR-1:RingEpoch+1]};
+  // Only the epoch input uses its ring's slot-room and stopped flags for its records (the other
+  // rings count their drops themselves); the quiesce drain reads every ring's.
+  // A drain cannot complete while a ring is stopped on an error (its records are never
+  // written) or while a running ring has no free slot for a record waiting at its input.
+  assign ring_offered = {snap_valid_i, map_valid_i, epoch_valid_i};
+
+  always_comb begin : drain_blocking
+    drain_blocked_d[0] = |ring_stopped;
+    drain_blocked_d[1] = |(ring_open & ~ring_slot_room & ring_offered);
+  end
+
+  `ACG_FF(drain_blocked_q, drain_blocked_d, '0, clk_core_i, core_rst_n)
+
+  assign drain_blocked_o = drain_blocked_q;
+  // Records exposed and not yet covered by a threshold event: the coalescing timer runs even
+  // while the unit is idle, so its clock gate must stay open.
+  assign evt_pending_o   = |ring_pending;
 
   // ---------------------------------------------------------------------------------------------
   // Write issue and the write crossings
@@ -581,6 +606,7 @@ module acg_dma #(
 
   assign idle_o = rec_idle && (&ring_idle) && issue_idle && (rd_count_q == '0) && !rd_err_valid
                 && bus_idle_sync;
+  assign drained_o = idle_o;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
@@ -611,6 +637,7 @@ module acg_dma #(
               clk_core_i, core_rst_n)
   `ACG_ASSERT(rd_count_no_underflow, rd_done |-> (rd_count_q != '0), clk_core_i, core_rst_n)
   `ACG_ASSERT(map_valid_known, !$isunknown({map_valid_i, snap_valid_i}), clk_core_i, core_rst_n)
+  `ACG_ASSERT(drain_known, !$isunknown(drain_i), clk_core_i, core_rst_n)
   // Error events wait at most a few cycles: the counter never overflows.
   `ACG_ASSERT(err_pending_bound, 32'(err_pending_q) + 32'(err_new) < (1 << ErrCountWidth),
               clk_core_i, core_rst_n)

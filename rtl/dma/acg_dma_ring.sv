@@ -9,8 +9,8 @@
 // a free slot. Bursts: INCR of up to 16 beats that never cross 4 KiB, the ring end, a record end
 // (variable records) or into a slot the host has not freed (slot i while i - RING_RD < size);
 // requested when it has its full length, or (FixedRecords) when the input paused after a
-// record end, with fewer than BurstsMax in flight. The plan is three register stages behind the
-// issue position, so a new request comes four cycles after a grant.
+// record end or drain_i is high, with fewer than BurstsMax in flight. The plan is three
+// register stages behind the issue position, so a new request comes four cycles after a grant.
 // Completions: B responses of this ring's ID come in issue order, each completing the oldest
 // burst in flight; acg_dma_ring_regs exposes its records.
 // Latency: a kept beat reaches beat_data_o three cycles after it was taken at the earliest.
@@ -39,6 +39,8 @@ module acg_dma_ring #(
   input logic kept_i,  // a record kept upstream (FixedRecords)
   output logic slot_room_o,  // the next record has a free slot
   output logic stopped_o,  // stopped on an error, not running
+  input logic drain_i,  // quiesce drain: flush the queued beats, threshold events at once
+  output logic pending_o,  // records exposed and not yet covered by a threshold event
   // Register access
   input logic reg_wr_valid_i,  // a write to this ring
   input acg_dma_pkg::ring_reg_wr_t reg_wr_i,  // register and data
@@ -215,6 +217,8 @@ module acg_dma_ring #(
     .kept_i         (rec_kept),
     .slot_room_o    (slot_room_o),
     .stopped_o      (stopped_o),
+    .drain_i        (drain_i),
+    .pending_o      (pending_o),
     .evt_threshold_o(evt_threshold_o),
     .evt_error_o    (evt_error_o)
   );
@@ -426,7 +430,9 @@ module acg_dma_ring #(
     len_max =
       min_bcnt(min_bcnt(min_bcnt(MaxBurst, to_page_q), min_bcnt(to_end_q, room)), rec_left_q);
     full_burst = (len_max != '0) && (avail_q >= len_max);
-    flush_burst = FixedRecords && !in_push_q && (avail_q != '0) && (avail_q >= to_slot_end_q);
+    // A quiesce drain flushes as a pause of the input does, also while records still arrive.
+    flush_burst = FixedRecords && (!in_push_q || drain_i) && (avail_q != '0)
+               && (avail_q >= to_slot_end_q);
     len_d = '0;
     if (full_burst) begin
       len_d = len_max;

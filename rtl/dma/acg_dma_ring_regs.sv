@@ -13,7 +13,7 @@
 // record has a free slot (kept - RING_RD < 2^size, registered); stopped_o: stopped on an error,
 // not running. Coalescing: evt_threshold_o once per count records exposed (0 counts as 1), the
 // rest carried over, or when the oldest pending record has waited RING_TIMEOUT cycles (0 =
-// off), covering all pending.
+// off) or drain_i is high (quiesce), covering all pending.
 // Latency: a write takes effect at the end of its cycle; RING_WR follows a completion and
 // limit_o follows RING_RD by one cycle, slot_room_o follows kept_i and limit_o by two.
 // Handshakes: none (one-cycle pulses).
@@ -47,6 +47,8 @@ module acg_dma_ring_regs #(
   input logic kept_i,  // a record kept (it will take slot kept)
   output logic slot_room_o,  // the next record has a free slot
   output logic stopped_o,  // stopped on an error and not running
+  input logic drain_i,  // quiesce drain: an event for every pending record at once
+  output logic pending_o,  // records exposed and not yet covered by a threshold event
   // Events (one-cycle pulses)
   output logic evt_threshold_o,  // coalesced threshold
   output logic evt_error_o  // stopped on an error
@@ -306,7 +308,8 @@ module acg_dma_ring_regs #(
     threshold   = (count_q == '0) ? PendingWidth'(1) : PendingWidth'(count_q);
     pending_sub = {1'b0, pending_q} - {1'b0, threshold};
     count_hit   = !pending_sub[PendingWidth];
-    time_hit    = (timeout_q != '0) && (pending_q != '0) && (timer_q >= timeout_q);
+    // A quiesce drain fires as an expired timeout does: the event covers every pending record.
+    time_hit    = (pending_q != '0) && (((timeout_q != '0) && (timer_q >= timeout_q)) || drain_i);
     fire        = count_hit || time_hit;
     pending_sum = pending_q + PendingWidth'(exposed);
     pending_rem = pending_sub[PendingWidth-1:0] + PendingWidth'(exposed);
@@ -331,6 +334,9 @@ module acg_dma_ring_regs #(
   `ACG_FF(pending_q, pending_d, '0, clk_i, rst_ni)
   `ACG_FF(timer_q, timer_d, '0, clk_i, rst_ni)
   `ACG_FF(evt_threshold_o, fire, 1'b0, clk_i, rst_ni)
+
+  // The coalescing timer runs while records are pending: the clock gate keeps the unit on.
+  assign pending_o = (pending_q != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Outputs and read values

@@ -7,17 +7,17 @@
 // refused enable changes nothing and raises cfg_refused; an accepted one starts the band at
 // once with a copy of FE_CFG and a new run generation of its port. A falling enable, an
 // overflow reported by the band's port for the band's run (also overflow_stop) or a reset of
-// the band's port (port_rst_i) stops it, with a one-cycle stop event naming the cause. Each
+// the band's port (port_rst_i) stops it, with a one-cycle stop event naming the cause, and so
+// does quiesce_stop_i for every running band (enable stays set, as after an overflow). Each
 // port's wanted state (run, generation, configuration) is sent as one message through its
 // crossing whenever it differs from the last one sent (coalesced while one is in flight); an
 // enable accepted meanwhile leaves a restart pending that the next message carries, whatever
 // the generation (every message restarts the port). A band is armed (its writer may take
 // words) once the crossing has delivered its own start message and is idle with no restart
 // pending, so every word of an earlier run has left the FIFO; overflow reports count only then
-// (doc/units/frontend.rst).
-// Latency: band running the cycle after the enable edge is seen; events are one-cycle pulses a
-// cycle after the cause. Handshakes: messages valid/ready (held until taken); snapshots are
-// one-cycle pulses of the crossing.
+// (doc/units/frontend.rst). Latency: band running the cycle after the enable edge is seen;
+// events are one-cycle pulses a cycle after the cause. Handshakes: messages valid/ready (held
+// until taken); snapshots are one-cycle pulses of the crossing.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -26,27 +26,28 @@ module acg_fe_ctrl #(
   localparam int unsigned NumPorts = Cfg.num_ports,
   localparam int unsigned NumBands = Cfg.num_bands
 ) (
-  input  logic                                          clk_i,         // core clock
-  input  logic                                          rst_ni,        // core reset
+  input  logic                                          clk_i,           // core clock
+  input  logic                                          rst_ni,          // core reset
   // Registers
-  input  acg_pkg::fe_cfg_t          [NumPorts-1:0]      fe_cfg_i,      // FE_CFG per port
-  input  acg_pkg::band_ctrl_t       [NumBands-1:0]      band_ctrl_i,   // BAND_CTRL per band
-  output acg_pkg::band_evt_t        [NumBands-1:0]      band_evt_o,    // running, events
-  output logic                      [NumBands-1:0][5:0] band_decim_o,  // factor D of the band
+  input  acg_pkg::fe_cfg_t          [NumPorts-1:0]      fe_cfg_i,        // FE_CFG per port
+  input  acg_pkg::band_ctrl_t       [NumBands-1:0]      band_ctrl_i,     // BAND_CTRL per band
+  input  logic                                          quiesce_stop_i,  // pulse: stop bands
+  output acg_pkg::band_evt_t        [NumBands-1:0]      band_evt_o,      // running, events
+  output logic                      [NumBands-1:0][5:0] band_decim_o,    // factor D of the band
   // Band writers
-  output logic                      [NumBands-1:0]      band_run_o,    // band running
-  output logic                      [NumBands-1:0][1:0] band_port_o,   // source port of the band
-  output logic                      [NumBands-1:0]      band_armed_o,  // writer may take words
+  output logic                      [NumBands-1:0]      band_run_o,      // band running
+  output logic                      [NumBands-1:0][1:0] band_port_o,     // source port of the band
+  output logic                      [NumBands-1:0]      band_armed_o,    // writer may take words
   // Run messages to the ports (core side of each crossing)
   output logic                      [NumPorts-1:0]      msg_valid_o,
-  input  logic                      [NumPorts-1:0]      msg_ready_i,   // crossing idle
+  input  logic                      [NumPorts-1:0]      msg_ready_i,     // crossing idle
   output acg_fe_pkg::fe_port_msg_t  [NumPorts-1:0]      msg_o,
   // Port snapshots (core side of each crossing)
-  input  logic                      [NumPorts-1:0]      snap_valid_i,  // one-cycle pulse
+  input  logic                      [NumPorts-1:0]      snap_valid_i,    // one-cycle pulse
   input  acg_fe_pkg::fe_port_snap_t [NumPorts-1:0]      snap_i,
-  output logic                      [NumPorts-1:0]      ovf_evt_o,     // first overflow of a run
+  output logic                      [NumPorts-1:0]      ovf_evt_o,       // first overflow of a run
   // Port resets (core clock)
-  input  logic                      [NumPorts-1:0]      port_rst_i     // one-cycle: port reset
+  input  logic                      [NumPorts-1:0]      port_rst_i       // one-cycle: port reset
 );
 
   localparam int unsigned HistWinMax = 12;
@@ -64,6 +65,7 @@ module acg_fe_ctrl #(
   logic                     [NumBands-1:0] refuse;
   logic                     [NumBands-1:0] ovf_stop;
   logic                     [NumBands-1:0] rst_stop;  // the band's port was reset
+  logic                     [NumBands-1:0] q_stop;  // stopped by an accepted quiesce
   acg_pkg::band_stop_e      [NumBands-1:0] stop_d;  // cause of a stop in this cycle
   acg_pkg::band_stop_e      [NumBands-1:0] stop_q;
   logic                     [NumBands-1:0] run_d;
@@ -163,6 +165,7 @@ module acg_fe_ctrl #(
       end
       // A port reset wins over an overflow report of the same cycle: it is the cause shown.
       ovf_stop[b] = ovf_stop[b] && !rst_stop[b];
+      q_stop[b]   = run_q[b] && quiesce_stop_i;
       stop_d[b]   = acg_pkg::BandStopNone;
       if (run_q[b] && !accept[b]) begin
         if (rst_stop[b]) begin
@@ -171,6 +174,8 @@ module acg_fe_ctrl #(
           stop_d[b] = acg_pkg::BandStopOverflow;
         end else if (en_fall[b]) begin
           stop_d[b] = acg_pkg::BandStopDisable;
+        end else if (q_stop[b]) begin
+          stop_d[b] = acg_pkg::BandStopQuiesce;
         end
       end
       if (accept[b]) begin
@@ -182,7 +187,7 @@ module acg_fe_ctrl #(
             gen_d[b] = want_gen_q[p] + port_gen_t'(1);
           end
         end
-      end else if (en_fall[b] || ovf_stop[b] || rst_stop[b]) begin
+      end else if (en_fall[b] || ovf_stop[b] || rst_stop[b] || q_stop[b]) begin
         run_d[b] = 1'b0;
       end
     end
@@ -327,6 +332,7 @@ module acg_fe_ctrl #(
   end
   `ACG_ASSERT(band_ctrl_known, !$isunknown(band_ctrl_i), clk_i, rst_ni)
   `ACG_ASSERT(port_rst_known, !$isunknown(port_rst_i), clk_i, rst_ni)
+  `ACG_ASSERT(quiesce_stop_known, !$isunknown(quiesce_stop_i), clk_i, rst_ni)
   // A band stops on its port's reset with the event, and has no second cause shown.
   for (genvar b = 0; b < NumBands; b++) begin : gen_stop_checks
     `ACG_ASSERT(
@@ -338,6 +344,8 @@ module acg_fe_ctrl #(
                 clk_i, rst_ni)
     `ACG_ASSERT(stop_only_running, (stop_q[b] != acg_pkg::BandStopNone) |-> !run_q[b], clk_i,
                 rst_ni)
+    // A quiesce stop stops every band that ran; no band runs in the cycle after it.
+    `ACG_ASSERT(quiesce_stop_stops, quiesce_stop_i && !accept[b] |=> !run_q[b], clk_i, rst_ni)
   end
   // An accepted start is always sent: a restart stays pending until a message is loaded.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_restart_checks

@@ -41,6 +41,7 @@ module acg_frontend #(
   input acg_pkg::fe_clr_t [NumPorts-1:0] fe_clr_i,  // W1C pulses, histogram hold
   output acg_pkg::fe_stat_t [NumPorts-1:0] fe_stat_o,  // port status
   input acg_pkg::band_ctrl_t [NumBands-1:0] band_ctrl_i,  // BAND_CTRL
+  input logic quiesce_stop_i,  // pulse: stop every running band (accepted quiesce)
   output acg_pkg::band_evt_t [NumBands-1:0] band_evt_o,  // running level and events
   output logic [NumBands-1:0][5:0] band_decim_o,  // decimation factor D
   // Band buffer write ports (core clock)
@@ -242,22 +243,23 @@ module acg_frontend #(
   acg_fe_ctrl #(
     .Cfg(Cfg)
   ) u_ctrl (
-    .clk_i       (clk_core_i),
-    .rst_ni      (rst_core_ni),
-    .fe_cfg_i    (fe_cfg_i),
-    .band_ctrl_i (band_ctrl_i),
-    .band_evt_o  (band_evt_o),
-    .band_decim_o(band_decim_o),
-    .band_run_o  (band_run),
-    .band_port_o (band_port),
-    .band_armed_o(band_armed),
-    .msg_valid_o (msg_valid),
-    .msg_ready_i (msg_ready),
-    .msg_o       (msg),
-    .snap_valid_i(snap_valid_core),
-    .snap_i      (snap_core),
-    .ovf_evt_o   (ovf_evt),
-    .port_rst_i  (port_rst)
+    .clk_i         (clk_core_i),
+    .rst_ni        (rst_core_ni),
+    .fe_cfg_i      (fe_cfg_i),
+    .band_ctrl_i   (band_ctrl_i),
+    .quiesce_stop_i(quiesce_stop_i),
+    .band_evt_o    (band_evt_o),
+    .band_decim_o  (band_decim_o),
+    .band_run_o    (band_run),
+    .band_port_o   (band_port),
+    .band_armed_o  (band_armed),
+    .msg_valid_o   (msg_valid),
+    .msg_ready_i   (msg_ready),
+    .msg_o         (msg),
+    .snap_valid_i  (snap_valid_core),
+    .snap_i        (snap_core),
+    .ovf_evt_o     (ovf_evt),
+    .port_rst_i    (port_rst)
   );
 
   // -------------------------------------------------------------------------------------------

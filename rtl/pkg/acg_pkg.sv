@@ -221,11 +221,12 @@ package acg_pkg;
   } fe_clr_t;
 
   // Cause of a band stop.
-  typedef enum logic [1:0] {
-    BandStopNone      = 2'd0,  // the band did not stop
-    BandStopDisable   = 2'd1,  // BAND_CTRL.enable cleared
-    BandStopOverflow  = 2'd2,  // a FIFO overflow of its port
-    BandStopPortReset = 2'd3   // a reset of its port
+  typedef enum logic [2:0] {
+    BandStopNone      = 3'd0,  // the band did not stop
+    BandStopDisable   = 3'd1,  // BAND_CTRL.enable cleared
+    BandStopOverflow  = 3'd2,  // a FIFO overflow of its port
+    BandStopPortReset = 3'd3,  // a reset of its port
+    BandStopQuiesce   = 3'd4   // an accepted Q-Channel quiesce (power control)
   } band_stop_e;
 
   // Band status events for the register file.

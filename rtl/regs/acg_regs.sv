@@ -3,10 +3,10 @@
 // region's block execute it: acg_regs_irq (identification, configuration, interrupts),
 // acg_regs_fe (front-end ports), acg_regs_band (bands), acg_regs_chan (channel commands),
 // acg_regs_code (finger profiles, memory codes), acg_regs_perf (performance counters); the
-// windows 0x08000 (rings), 0x0A000 (loop engine), 0x0B000 (lock unit), 0x0C000 (acquisition)
-// and 0x0D000 (snapshot) go unchanged to acg_dma / acg_loop / acg_lock / acg_acq / acg_snap.
-// Misaligned addresses, partial write strobes, unmapped offsets and accesses a block refuses
-// answer with error (SLVERR) and change nothing; so do, while quiesced_i (Q_STOPPED), the writes
+// windows 0x07000 (power), 0x08000 (rings), 0x0A000 (loop), 0x0B000 (lock), 0x0C000 (acquisition)
+// and 0x0D000 (snapshot) go unchanged to acg_pwr / dma / loop / lock / acq / snap. Misaligned
+// addresses, partial write strobes, unmapped offsets and accesses a block refuses answer with
+// error (SLVERR) and change nothing; so do, while quiesced_i (draining or Q_STOPPED), the writes
 // that give a unit work: BAND_CTRL, RING_CTRL and ACQ_CTRL with enable, ACQ_HEAD, CHAN_CMD,
 // MCODE_DATA, LOOP_CMD, SNAP_CMD with ARM. idle_o: no such write waiting or done in the last
 // StartSettle cycles, no channel command or code transfer busy. Interrupt outputs follow the
@@ -39,8 +39,8 @@ module acg_regs #(
 ) (
   input logic clk_i,  // core clock
   input logic rst_ni,  // core reset
-  // Q-Channel (acg_qch)
-  input logic quiesced_i,  // Q_STOPPED: work-starting writes are refused
+  // Power control (acg_pwr)
+  input logic quiesced_i,  // draining or Q_STOPPED: work-starting writes are refused
   output logic idle_o,  // no work-starting write pending or settling, no command busy
   output logic work_refused_o,  // pulse: a work-starting write was refused (quiesced)
   // Register access (acg_axil_sub)
@@ -100,6 +100,11 @@ module acg_regs #(
   output reg_req_t snap_req_o,  // the access, address unchanged
   input logic snap_rsp_valid_i,  // pulse: answer
   input reg_rsp_t snap_rsp_i,
+  // Power-control window 0x07000..0x07FFF (acg_pwr)
+  output logic pwr_req_valid_o,  // pulse
+  output reg_req_t pwr_req_o,  // the access, address unchanged
+  input logic pwr_rsp_valid_i,  // pulse: answer
+  input reg_rsp_t pwr_rsp_i,
   // Interrupt events of other units (pulses)
   input logic [NumRings-1:0] evt_ring_i,  // ring threshold, IRQ_STATUS[10:8]
   input logic evt_dma_error_i,  // a ring stopped on an AXI error, IRQ_STATUS[3]
@@ -135,10 +140,11 @@ module acg_regs #(
     WinLoop = 3'd1,  // 0x0A000 loop parameters and state (acg_loop)
     WinAcq  = 3'd2,  // 0x0C000 acquisition job queue, pool, templates (acg_acq)
     WinLock = 3'd3,  // 0x0B000 lock, C/N0 and bit-sync parameters and status (acg_lock)
-    WinSnap = 3'd4   // 0x0D000 snapshot capture (acg_snap)
+    WinSnap = 3'd4,  // 0x0D000 snapshot capture (acg_snap)
+    WinPwr  = 3'd5   // 0x07000 power control (acg_pwr)
   } reg_window_e;
 
-  localparam int unsigned NumWindows = 5;
+  localparam int unsigned NumWindows = 6;
 
   // Writes that give a unit work (refused while quiesced, doc/registers.rst): region codes
   // (address bits [19:12]), offsets and the enable bits.
@@ -245,6 +251,7 @@ module acg_regs #(
       8'h0B:        win_sel[WinLock] = req_valid_q;
       8'h0C:        win_sel[WinAcq] = req_valid_q;
       8'h0D:        win_sel[WinSnap] = req_valid_q;
+      8'h07:        win_sel[WinPwr] = req_valid_q;
       default: begin
         blk_sel = '0;
         win_sel = '0;
@@ -428,6 +435,7 @@ module acg_regs #(
     win_rsp_valid[WinAcq]  = acq_rsp_valid_i;
     win_rsp_valid[WinLock] = lock_rsp_valid_i;
     win_rsp_valid[WinSnap] = snap_rsp_valid_i;
+    win_rsp_valid[WinPwr]  = pwr_rsp_valid_i;
     win_answer             = |(win_wait_q & win_rsp_valid);
     win_rsp                = dma_rsp_i;
     if (win_wait_q[WinLoop]) begin
@@ -438,6 +446,8 @@ module acg_regs #(
       win_rsp = lock_rsp_i;
     end else if (win_wait_q[WinSnap]) begin
       win_rsp = snap_rsp_i;
+    end else if (win_wait_q[WinPwr]) begin
+      win_rsp = pwr_rsp_i;
     end
     win_wait_d = win_wait_q;
     if (win_exec) begin
@@ -460,6 +470,8 @@ module acg_regs #(
   assign lock_req_o       = req_q;
   assign snap_req_valid_o = win_send_q[WinSnap];
   assign snap_req_o       = req_q;
+  assign pwr_req_valid_o  = win_send_q[WinPwr];
+  assign pwr_req_o        = req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt events: IRQ_STATUS bit positions of doc/registers.rst
@@ -567,6 +579,8 @@ module acg_regs #(
               clk_i, rst_ni)
   `ACG_ASSUME(snap_rsp_owed, snap_rsp_valid_i |-> win_wait_q[WinSnap] && !win_send_q[WinSnap],
               clk_i, rst_ni)
+  `ACG_ASSUME(pwr_rsp_owed, pwr_rsp_valid_i |-> win_wait_q[WinPwr] && !win_send_q[WinPwr], clk_i,
+              rst_ni)
   `ACG_ASSERT(window_rsp_known, win_answer |-> !$isunknown(win_rsp), clk_i, rst_ni)
   `ACG_ASSERT(ring_events_known, !$isunknown({evt_ring_i, evt_dma_error_i, evt_lock_i,
                                               evt_acq_error_i, evt_job_done_i}), clk_i, rst_ni)
@@ -585,6 +599,7 @@ module acg_regs #(
   `ACG_COVER(cover_acq_window, acq_rsp_valid_i, clk_i, rst_ni)
   `ACG_COVER(cover_lock_window, lock_rsp_valid_i, clk_i, rst_ni)
   `ACG_COVER(cover_snap_window, snap_rsp_valid_i, clk_i, rst_ni)
+  `ACG_COVER(cover_pwr_window, pwr_rsp_valid_i, clk_i, rst_ni)
 `endif
 
 endmodule

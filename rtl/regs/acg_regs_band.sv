@@ -1,11 +1,11 @@
 // Register block 0x02000 + 0x40 b: band b.
 //
 // Function: BAND_CTRL (read/write level to the front end as band_ctrl_o; the front end acts on
-// the enable edges); BAND_STATUS with the running bit and three sticky bits kept here, set by
+// the enable edges); BAND_STATUS with the running bit and four sticky bits kept here, set by
 // the front end's one-cycle events (configuration refused, stopped by FIFO overflow, stopped by
-// a reset of its port) and cleared by writing one (an event in the same cycle wins); WR_IDX
-// read LO then HI through a holding register per band. evt_band_refused_o is the OR of the
-// bands' refusal events.
+// a reset of its port, stopped by a quiesce) and cleared by writing one (an event in the same
+// cycle wins); WR_IDX read LO then HI through a holding register per band.
+// evt_band_refused_o is the OR of the bands' refusal events.
 // Latency: sticky bits set one cycle after the event; evt_band_refused_o is combinational.
 // Access: executes when exec_i is high; bands beyond num_bands, unmapped offsets and writes to
 // WR_IDX are refused. Handshakes: none.
@@ -52,6 +52,7 @@ module acg_regs_band #(
   localparam int unsigned StRefused = 1;
   localparam int unsigned StOverflowStop = 2;
   localparam int unsigned StPortResetStop = 3;
+  localparam int unsigned StQuiesceStop = 4;
 
   localparam int unsigned HiWidth = SampleIdxWidth - 32;
   localparam int unsigned BandIdxWidth = (NumBands > 1) ? $clog2(NumBands) : 1;
@@ -68,6 +69,7 @@ module acg_regs_band #(
   logic      [NumBands-1:0]              refused_q;
   logic      [NumBands-1:0]              overflow_stop_q;
   logic      [NumBands-1:0]              port_reset_stop_q;
+  logic      [NumBands-1:0]              quiesce_stop_q;
   logic      [NumBands-1:0][HiWidth-1:0] wr_idx_hi;
   logic      [NumBands-1:0]              refused_evt;
 
@@ -93,6 +95,7 @@ module acg_regs_band #(
         rdata_o[StRefused]       = refused_q[band_idx];
         rdata_o[StOverflowStop]  = overflow_stop_q[band_idx];
         rdata_o[StPortResetStop] = port_reset_stop_q[band_idx];
+        rdata_o[StQuiesceStop]   = quiesce_stop_q[band_idx];
       end
       OffWrIdxLo: begin
         rdata_o = band_status_i[band_idx].wr_idx[31:0];
@@ -125,6 +128,7 @@ module acg_regs_band #(
     logic                     refused_d;
     logic                     overflow_stop_d;
     logic                     port_reset_stop_d;
+    logic                     quiesce_stop_d;
     logic       [HiWidth-1:0] wr_idx_hi_q;
 
     assign hit = band_ok && (band_idx == BandIdxWidth'(b));
@@ -135,20 +139,24 @@ module acg_regs_band #(
       refused_d         = refused_q[b];
       overflow_stop_d   = overflow_stop_q[b];
       port_reset_stop_d = port_reset_stop_q[b];
+      quiesce_stop_d    = quiesce_stop_q[b];
       if (status_write && hit) begin
         refused_d         = refused_d && !wdata_i[StRefused];
         overflow_stop_d   = overflow_stop_d && !wdata_i[StOverflowStop];
         port_reset_stop_d = port_reset_stop_d && !wdata_i[StPortResetStop];
+        quiesce_stop_d    = quiesce_stop_d && !wdata_i[StQuiesceStop];
       end
       refused_d         = refused_d || band_evt_i[b].cfg_refused;
       overflow_stop_d   = overflow_stop_d || band_evt_i[b].overflow_stop;
       port_reset_stop_d = port_reset_stop_d || (band_evt_i[b].stop == BandStopPortReset);
+      quiesce_stop_d    = quiesce_stop_d || (band_evt_i[b].stop == BandStopQuiesce);
     end
 
     `ACG_FFL(ctrl_q, ctrl_d, ctrl_write && hit, '0, clk_i, rst_ni)
     `ACG_FF(refused_q[b], refused_d, 1'b0, clk_i, rst_ni)
     `ACG_FF(overflow_stop_q[b], overflow_stop_d, 1'b0, clk_i, rst_ni)
     `ACG_FF(port_reset_stop_q[b], port_reset_stop_d, 1'b0, clk_i, rst_ni)
+    `ACG_FF(quiesce_stop_q[b], quiesce_stop_d, 1'b0, clk_i, rst_ni)
     `ACG_FFL(wr_idx_hi_q, band_status_i[b].wr_idx[SampleIdxWidth-1:32], wr_idx_lo_read && hit, '0,
              clk_i, rst_ni)
 
@@ -178,6 +186,8 @@ module acg_regs_band #(
     `ACG_ASSERT(overflow_sticky, band_evt_i[b].overflow_stop |=> overflow_stop_q[b], clk_i, rst_ni)
     `ACG_ASSERT(port_reset_sticky, band_evt_i[b].stop == BandStopPortReset |=> port_reset_stop_q[b],
                 clk_i, rst_ni)
+    `ACG_ASSERT(quiesce_sticky, band_evt_i[b].stop == BandStopQuiesce |=> quiesce_stop_q[b], clk_i,
+                rst_ni)
   end
 `endif
 

@@ -11,10 +11,10 @@
 // (asynchronous assert, synchronous deassert; bypassed by test_mode_i).
 // AXI signals are flat at this boundary and structs inside.
 // Handshakes: AXI4-Lite subordinate and AXI4 manager (valid/ready, valid never waits for
-// ready); Q-Channel four-phase with QACTIVE (the accept is given only while the registered
-// block idle and the register file's idle hold, and nothing starts until the withdrawal).
+// ready); Q-Channel four-phase with QACTIVE, answered by power control after its drain.
+// Clock gates (acg_clk_gate) per unit, enabled by power control (doc/units/pwr.rst).
 // Latency: a register access is answered about 13 bus cycles after its AR or AW and W
-// handshake; a Q-Channel request about 3 core cycles after QREQn changes.
+// handshake; a Q-Channel request after its drain, a withdrawal about 3 core cycles after it.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 `include "acg/typedef.svh"
@@ -159,6 +159,35 @@ module acg_top #(
   localparam int unsigned NumReadPorts = NumLanes + 2;
   localparam int unsigned AcqReadPort = NumLanes;
   localparam int unsigned SnapReadPort = NumLanes + 1;
+  // Clock-gate units, indexed as the bits of PWR_CG_EN (acg_pwr_pkg).
+  localparam int unsigned NumCgUnits = acg_pwr_pkg::CgLane0 + NumLanes;
+
+  // ---- Clock gates ----------------------------------------------------------------------------
+  // One gate per unit of power control's table (doc/units/pwr.rst, "Clock gates"): each band
+  // buffer, the acquisition unit, the loop engine with the lock unit, the DMA's core side and
+  // each lane with its code generator and channel RAM. The enables come from acg_pwr, computed
+  // from signals of the free-running clock; indices without a unit in this configuration have
+  // no gate.
+  logic [NumCgUnits-1:0] cg_en;  // clock-gate enables (acg_pwr)
+  logic [NumCgUnits-1:0] clk_unit;  // gated core clock of each unit
+
+  for (genvar u = 0; u < NumCgUnits; u++) begin : gen_cg
+    if (((u >= acg_pwr_pkg::CgBand0) && (u < acg_pwr_pkg::CgBand0 + NumBands))
+        || (u == acg_pwr_pkg::CgAcq) || (u == acg_pwr_pkg::CgLoop) || (u == acg_pwr_pkg::CgDma)
+        || (u >= acg_pwr_pkg::CgLane0)) begin : gen_gate
+      acg_clk_gate u_cg (
+        .clk_i    (clk_core_i),
+        .en_i     (cg_en[u]),
+        .test_en_i(test_mode_i),
+        .clk_o    (clk_unit[u])
+      );
+    end else begin : gen_no_gate
+      // No unit at this index in this configuration: its enable has no gate.
+      logic unused_cg_en;
+      assign unused_cg_en = cg_en[u];
+      assign clk_unit[u]  = 1'b0;
+    end
+  end
 
   axil_req_t axil_req;
   axil_rsp_t axil_rsp;
@@ -321,10 +350,24 @@ module acg_top #(
   acg_pkg::reg_rsp_t                                           snap_reg_rsp;
   logic                                                        evt_snap_error;
   logic                                                        snap_idle;
-  // Q-Channel
+  // Power control: Q-Channel drain, register window 0x07000
   logic                                                        quiesced;
+  logic                                                        refuse_work;
+  logic                                                        drain;
+  logic                                                        dma_drain;
+  logic                                                        park_stop;
+  logic                                                        band_stop;
   logic                                                        regs_idle;
   logic                                                        work_refused;
+  logic                                                        pwr_reg_req_valid;
+  acg_pkg::reg_req_t                                           pwr_reg_req;
+  logic                                                        pwr_reg_rsp_valid;
+  acg_pkg::reg_rsp_t                                           pwr_reg_rsp;
+  // Handover commands between the refusal of power control and the command arbiters
+  logic                  [       NumLanes-1:0]                 ho_arb_valid;
+  logic                  [       NumLanes-1:0]                 ho_arb_ready;
+  logic                  [       NumLanes-1:0]                 ho_arb_done;
+  logic                  [       NumLanes-1:0]                 ho_arb_refused;
 
   acg_regs #(
     .Cfg          (Cfg),
@@ -337,7 +380,7 @@ module acg_top #(
   ) u_regs (
     .clk_i             (clk_core_i),
     .rst_ni            (rst_core_n),
-    .quiesced_i        (quiesced),
+    .quiesced_i        (refuse_work),
     .idle_o            (regs_idle),
     .work_refused_o    (work_refused),
     .reg_req_valid_i   (reg_req_valid),
@@ -387,6 +430,10 @@ module acg_top #(
     .snap_req_o        (snap_reg_req),
     .snap_rsp_valid_i  (snap_reg_rsp_valid),
     .snap_rsp_i        (snap_reg_rsp),
+    .pwr_req_valid_o   (pwr_reg_req_valid),
+    .pwr_req_o         (pwr_reg_req),
+    .pwr_rsp_valid_i   (pwr_reg_rsp_valid),
+    .pwr_rsp_i         (pwr_reg_rsp),
     .evt_ring_i        (evt_ring),
     .evt_dma_error_i   (evt_dma_error),
     .evt_acq_error_i   (evt_acq_error),
@@ -423,6 +470,7 @@ module acg_top #(
     .fe_clr_i       (fe_clr),
     .fe_stat_o      (fe_stat),
     .band_ctrl_i    (band_ctrl),
+    .quiesce_stop_i (band_stop),
     .band_evt_o     (band_evt),
     .band_decim_o   (band_decim),
     .band_wr_valid_o(band_wr_valid),
@@ -481,7 +529,7 @@ module acg_top #(
       .sbuf_rd_rsp_t(sbuf_rd_rsp_t),
       .band_status_t(band_status_t)
     ) u_sbuf (
-      .clk_i         (clk_core_i),
+      .clk_i         (clk_unit[acg_pwr_pkg::CgBand0+b]),
       .rst_ni        (rst_core_n),
       .band_run_i    (band_evt[b].running),
       .wr_valid_i    (band_wr_valid[b]),
@@ -500,6 +548,8 @@ module acg_top #(
 
   // ---- Correlator lanes and their schedulers ------------------------------------------------
   logic       [NumLanes-1:0] epoch_valid;
+  logic       [NumLanes-1:0] lane_act;  // clock-gate activity of each lane
+  logic       [NumLanes-1:0] lane_parked;  // no grant, not busy, no epoch held
   logic       [NumLanes-1:0] epoch_ready;
   epoch_out_t [NumLanes-1:0] epoch_out;
   logic       [NumLanes-1:0] upd_valid;
@@ -518,6 +568,7 @@ module acg_top #(
     logic                         grant_ready;
     slot_grant_t                  grant;
     logic                         upd_lane_stored;
+    logic                         busy_lane;
     logic                         done_valid;
     slot_done_t                   done;
     logic                         ram_cmd_valid;
@@ -560,11 +611,11 @@ module acg_top #(
       .host_cmd_refused_o   (host_cmd_refused[l]),
       .host_readback_valid_o(readback_valid[l]),
       .host_readback_o      (readback[l]),
-      .ho_cmd_valid_i       (ho_cmd_valid[l]),
-      .ho_cmd_ready_o       (ho_cmd_ready[l]),
+      .ho_cmd_valid_i       (ho_arb_valid[l]),
+      .ho_cmd_ready_o       (ho_arb_ready[l]),
       .ho_cmd_i             (ho_cmd),
-      .ho_cmd_done_o        (ho_cmd_done[l]),
-      .ho_cmd_refused_o     (ho_cmd_refused[l]),
+      .ho_cmd_done_o        (ho_arb_done[l]),
+      .ho_cmd_refused_o     (ho_arb_refused[l]),
       .cmd_valid_o          (cmd_valid),
       .cmd_ready_i          (cmd_ready),
       .cmd_o                (cmd),
@@ -631,7 +682,7 @@ module acg_top #(
       .mcode_wr_t    (mcode_wr_t),
       .epoch_out_t   (epoch_out_t)
     ) u_lane (
-      .clk_i             (clk_core_i),
+      .clk_i             (clk_unit[acg_pwr_pkg::CgLane0+l]),
       .rst_ni            (rst_core_n),
       .slot_grant_valid_i(grant_valid),
       .slot_grant_ready_o(grant_ready),
@@ -666,7 +717,15 @@ module acg_top #(
 
     // The acquisition's handover latency ends at the lane's first-slot grant handshake.
     assign grant_first[l] = grant_valid && grant_ready && grant.first;
-    assign grant_chan[l]  = grant.chan;
+    assign grant_chan[l] = grant.chan;
+
+    // Clock-gate activity of the lane: every valid offered to it (held by its handshake), its
+    // own busy, an epoch it holds and its read requests waiting (doc/units/pwr.rst). The lane
+    // has no pulse-only input.
+    assign lane_act[l] = grant_valid || busy_lane || epoch_valid[l] || ram_cmd_valid
+                      || upd_valid[l] || mcode_wr_valid || (|rd_rsp_valid) || (|rd_req_valid);
+    assign lane_parked[l] = !grant_valid && !busy_lane && !epoch_valid[l];
+    assign busy_lane = lane_busy[l];
 
   end
 
@@ -686,7 +745,7 @@ module acg_top #(
     .reg_req_t   (acg_pkg::reg_req_t),
     .reg_rsp_t   (acg_pkg::reg_rsp_t)
   ) u_lock (
-    .clk_i          (clk_core_i),
+    .clk_i          (clk_unit[acg_pwr_pkg::CgLoop]),
     .rst_ni         (rst_core_n),
     .epoch_valid_i  (epoch_valid),
     .epoch_ready_o  (epoch_ready),
@@ -716,7 +775,7 @@ module acg_top #(
     .reg_req_t     (acg_pkg::reg_req_t),
     .reg_rsp_t     (acg_pkg::reg_rsp_t)
   ) u_loop (
-    .clk_i          (clk_core_i),
+    .clk_i          (clk_unit[acg_pwr_pkg::CgLoop]),
     .rst_ni         (rst_core_n),
     .epoch_valid_i  (lock_valid),
     .epoch_ready_o  (lock_ready),
@@ -735,19 +794,22 @@ module acg_top #(
   );
 
   // ---- Results DMA ----------------------------------------------------------------------------
-  logic        dma_idle;
-  logic        map_valid;
-  logic        map_ready;
-  rec_beat_t   map_beat;
-  logic        snap_valid;
-  logic        snap_ready;
-  rec_beat_t   snap_beat;
-  logic        dma_rd_req_valid;
-  logic        dma_rd_req_ready;
-  dma_rd_req_t dma_rd_req;
-  logic        dma_rd_rsp_valid;
-  logic        dma_rd_rsp_ready;
-  dma_rd_rsp_t dma_rd_rsp;
+  logic              dma_idle;
+  logic              dma_drained;
+  logic        [1:0] dma_drain_blocked;
+  logic              dma_evt_pending;
+  logic              map_valid;
+  logic              map_ready;
+  rec_beat_t         map_beat;
+  logic              snap_valid;
+  logic              snap_ready;
+  rec_beat_t         snap_beat;
+  logic              dma_rd_req_valid;
+  logic              dma_rd_req_ready;
+  dma_rd_req_t       dma_rd_req;
+  logic              dma_rd_rsp_valid;
+  logic              dma_rd_rsp_ready;
+  dma_rd_rsp_t       dma_rd_rsp;
 
   acg_dma #(
     .Cfg           (Cfg),
@@ -760,7 +822,7 @@ module acg_top #(
     .axi_req_t     (axi_req_t),
     .axi_rsp_t     (axi_rsp_t)
   ) u_dma (
-    .clk_core_i     (clk_core_i),
+    .clk_core_i     (clk_unit[acg_pwr_pkg::CgDma]),
     .rst_core_ni    (rst_core_n),
     .clk_bus_i      (clk_bus_i),
     .rst_bus_ni     (rst_bus_n),
@@ -791,6 +853,10 @@ module acg_top #(
     .evt_ring_o     (evt_ring),
     .evt_error_o    (evt_dma_error),
     .idle_o         (dma_idle),
+    .drain_i        (dma_drain),
+    .drained_o      (dma_drained),
+    .drain_blocked_o(dma_drain_blocked),
+    .evt_pending_o  (dma_evt_pending),
     .test_mode_i    (test_mode_i)
   );
 
@@ -808,7 +874,7 @@ module acg_top #(
     .reg_req_t    (acg_pkg::reg_req_t),
     .reg_rsp_t    (acg_pkg::reg_rsp_t)
   ) u_acq (
-    .clk_i             (clk_core_i),
+    .clk_i             (clk_unit[acg_pwr_pkg::CgAcq]),
     .rst_ni            (rst_core_n),
     .band_status_i     (band_status),
     .rd_req_valid_o    (acq_rd_req_valid),
@@ -842,7 +908,8 @@ module acg_top #(
     .reg_rsp_o         (acq_reg_rsp),
     .evt_job_done_o    (evt_job_done),
     .evt_error_o       (evt_acq_error),
-    .idle_o            (acq_idle)
+    .idle_o            (acq_idle),
+    .drain_i           (refuse_work)
   );
 
   // ---- Snapshot capture --------------------------------------------------------------------
@@ -897,16 +964,18 @@ module acg_top #(
     .idle_o         (snap_idle)
   );
 
-  // ---- Q-Channel ------------------------------------------------------------------------------
+  // ---- Power control: Q-Channel, drain, clock gates ----------------------------------------
   // The block is idle when no band runs, no channel is starting or running (a channel's slot in
   // flight or queued grant keeps it running), no lane computes or holds an epoch, the loop
   // engine, the acquisition unit (ACQ_STATUS idle), the snapshot unit (not busy) and the DMA
   // (both clocks) have nothing in flight, and the register file has no work-starting write
-  // pending or settling; only then is a quiesce accepted (the draining
-  // quiesce comes with power control). The wide AND is registered once; the register file's
-  // term is not, so that a write held in the cycle of the decision is seen.
+  // pending or settling. The wide AND is registered once (QACTIVE's core term; the drain terms
+  // below are each unit's own). The register file's term is not registered, so that a write held
+  // in the cycle of a decision is seen.
   logic block_idle_d;
   logic block_idle_q;
+  logic parked_d;
+  logic parked_q;
 
   always_comb begin : idle_detect
     block_idle_d = dma_idle && lock_idle && loop_idle && acq_idle && snap_idle;
@@ -922,19 +991,125 @@ module acg_top #(
     end
   end
 
-  `ACG_FF(block_idle_q, block_idle_d, 1'b0, clk_core_i, rst_core_n)
+  // Lanes parked, with today's scheduler (doc/units/pwr.rst, "Scheduler ports and today's
+  // wiring"): it cannot hold a channel at its epoch boundary, so the lanes count as parked only
+  // when no channel is starting or running, no grant is offered, no lane is busy and no epoch
+  // is held. With the scheduler's drain ports this becomes the AND of their parked_o.
+  always_comb begin : park_detect
+    parked_d = &lane_parked;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned k = 0; k < NumLocal; k++) begin
+        parked_d &= (chan_state[l][k] != acg_pkg::ChanRunning)
+                 && (chan_state[l][k] != acg_pkg::ChanStarting);
+      end
+    end
+  end
 
-  acg_qch u_qch (
-    .clk_i     (clk_core_i),
-    .rst_ni    (rst_core_n),
-    .qreq_ni   (qreq_ni),
-    .qaccept_no(qaccept_no),
-    .qdeny_o   (qdeny_o),
-    .qactive_o (qactive_o),
-    .idle_i    (block_idle_q && regs_idle),
-    .quiesced_o(quiesced),
-    .wake_i    (work_refused)
+  // Nothing has started in reset: idle, so that a device leaving reset in Q_STOPPED finds it so.
+  `ACG_FF(block_idle_q, block_idle_d, 1'b1, clk_core_i, rst_core_n)
+  `ACG_FF(parked_q, parked_d, 1'b0, clk_core_i, rst_core_n)
+
+  // Handover commands offered while draining or quiesced are refused before the arbiters, as
+  // the schedulers' drain input will refuse them.
+  acg_pwr_ho_refuse #(
+    .NumLanes(NumLanes)
+  ) u_ho_refuse (
+    .clk_i        (clk_core_i),
+    .rst_ni       (rst_core_n),
+    .refuse_i     (refuse_work),
+    .acq_valid_i  (ho_cmd_valid),
+    .acq_ready_o  (ho_cmd_ready),
+    .acq_done_o   (ho_cmd_done),
+    .acq_refused_o(ho_cmd_refused),
+    .arb_valid_o  (ho_arb_valid),
+    .arb_ready_i  (ho_arb_ready),
+    .arb_done_i   (ho_arb_done),
+    .arb_refused_i(ho_arb_refused)
   );
+
+  // Clock-gate activity terms (doc/units/pwr.rst, "Clock gates"): valid inputs held by their
+  // handshakes and each unit's own busy or idle flag; the one-cycle pulse inputs of each unit
+  // are listed apart as well (they are activity, and the gated-clock checks below use them).
+  logic [NumCgUnits-1:0] cg_act;
+  logic [NumCgUnits-1:0] cg_pulse;
+  logic [  NumBands-1:0] band_running;
+
+  for (genvar b = 0; b < NumBands; b++) begin : gen_band_running
+    assign band_running[b] = band_evt[b].running;
+  end
+
+  always_comb begin : cg_activity
+    cg_act   = '0;
+    cg_pulse = '0;
+    for (int unsigned b = 0; b < NumBands; b++) begin
+      cg_act[acg_pwr_pkg::CgBand0+b] = band_running[b] || (|sb_req_valid[b])
+                                     || (|sb_rsp_valid[b]) || band_wr_valid[b] || (|sb_abort[b]);
+      cg_pulse[acg_pwr_pkg::CgBand0+b] = band_wr_valid[b] || (|sb_abort[b]);
+    end
+    cg_act[acg_pwr_pkg::CgAcq] = !acq_idle || (|acq_rd_rsp_valid) || dma_rd_rsp_valid
+                               || map_valid || acq_reg_req_valid || (|grant_first)
+                               || (|ho_cmd_done) || (|ho_cmd_refused);
+    cg_pulse[acg_pwr_pkg::CgAcq] = acq_reg_req_valid || (|grant_first) || (|ho_cmd_done)
+                                 || (|ho_cmd_refused);
+    cg_act[acg_pwr_pkg::CgLoop] = !loop_idle || !lock_idle || (|epoch_valid)
+                                || loop_reg_req_valid || lock_reg_req_valid;
+    cg_pulse[acg_pwr_pkg::CgLoop] = loop_reg_req_valid || lock_reg_req_valid;
+    cg_act[acg_pwr_pkg::CgDma] = !dma_idle || dma_evt_pending || epoch_rec_valid || map_valid
+                               || snap_valid || dma_rd_req_valid || dma_drain
+                               || dma_reg_req_valid;
+    cg_pulse[acg_pwr_pkg::CgDma] = dma_reg_req_valid;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      cg_act[acg_pwr_pkg::CgLane0+l] = lane_act[l];
+    end
+  end
+
+  acg_pwr #(
+    .Cfg      (Cfg),
+    .reg_req_t(acg_pkg::reg_req_t),
+    .reg_rsp_t(acg_pkg::reg_rsp_t)
+  ) u_pwr (
+    .clk_i              (clk_core_i),
+    .rst_ni             (rst_core_n),
+    .clk_bus_i          (clk_bus_i),
+    .rst_bus_ni         (rst_bus_n),
+    .test_mode_i        (test_mode_i),
+    .qreq_ni            (qreq_ni),
+    .qaccept_no         (qaccept_no),
+    .qdeny_o            (qdeny_o),
+    .qactive_o          (qactive_o),
+    .axil_aw_valid_i    (s_axil_awvalid_i),
+    .axil_ar_valid_i    (s_axil_arvalid_i),
+    .drain_o            (drain),
+    .quiesced_o         (quiesced),
+    .refuse_work_o      (refuse_work),
+    .dma_drain_o        (dma_drain),
+    .park_stop_o        (park_stop),
+    .band_stop_o        (band_stop),
+    .work_refused_i     (work_refused),
+    .regs_idle_i        (regs_idle),
+    .block_idle_i       (block_idle_q),
+    .acq_idle_i         (acq_idle),
+    .snap_idle_i        (snap_idle),
+    .lock_idle_i        (lock_idle),
+    .loop_idle_i        (loop_idle),
+    .parked_i           (parked_q),
+    .dma_drained_i      (dma_drained),
+    .dma_drain_blocked_i(dma_drain_blocked),
+    .chan_state_i       (chan_state),
+    .band_running_i     (band_running),
+    .cg_act_i           (cg_act),
+    .cg_pulse_i         (cg_pulse),
+    .cg_en_o            (cg_en),
+    .reg_req_valid_i    (pwr_reg_req_valid),
+    .reg_req_i          (pwr_reg_req),
+    .reg_rsp_valid_o    (pwr_reg_rsp_valid),
+    .reg_rsp_o          (pwr_reg_rsp)
+  );
+
+  // Nothing to stop with today's scheduler: the lanes count as parked only with no channel
+  // running or starting (above). The scheduler's park_stop_i takes this pulse.
+  logic unused_pwr;
+  assign unused_pwr = ^{park_stop, drain};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
@@ -955,6 +1130,35 @@ module acg_top #(
   end
   // An accepted quiesce finds, and keeps, the block idle.
   `ACG_ASSERT(quiesced_idle, quiesced |-> block_idle_q && regs_idle, clk_core_i, rst_core_n)
+  // Per-channel enables: a channel that is not running or starting does no switching. A slot
+  // is granted only to a running or starting channel, and the scheduler's RAM command port is
+  // used only while that lane's scheduler executes a channel command (from its command
+  // handshake to its answer).
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_check_switching
+    localparam int unsigned LaneBits = (NumLanes > 1) ? $clog2(NumLanes) : 0;
+    logic cmd_hs;
+    logic cmd_busy_q;
+    logic [$bits(chan_idx_t)-1:0] grant_local;
+
+    assign cmd_hs      = gen_lane[l].cmd_valid && gen_lane[l].cmd_ready;
+    assign grant_local = gen_lane[l].grant.chan >> LaneBits;
+
+    `ACG_FF(cmd_busy_q,
+            (cmd_busy_q || cmd_hs) && !(gen_lane[l].cmd_done || gen_lane[l].cmd_refused), 1'b0,
+            clk_core_i, rst_core_n)
+
+    `ACG_ASSERT(grant_running_channel,
+                gen_lane[l].grant_valid && gen_lane[l].grant_ready |->
+                (chan_state[l][grant_local] inside {acg_pkg::ChanRunning, acg_pkg::ChanStarting}),
+                clk_core_i, rst_core_n)
+    `ACG_ASSERT(ram_cmd_in_command, gen_lane[l].ram_cmd_valid |-> cmd_busy_q, clk_core_i,
+                rst_core_n)
+  end
+  // No new handover command reaches a scheduler's arbiter while draining or quiesced.
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_check_handover
+    `ACG_ASSERT(no_handover_when_refusing, $rose(ho_arb_valid[l]) |-> !refuse_work, clk_core_i,
+                rst_core_n)
+  end
 `endif
 
 endmodule
