@@ -148,8 +148,8 @@ The handshake, as states ``(QREQn, QACCEPTn, QDENY)``:
 Rules the controller must keep: QREQn falls only in Q_RUN and rises only in Q_STOPPED or
 Q_DENIED (a request is never withdrawn before its answer); each level is held long enough for
 the device's synchronizer (at least two core-clock periods); QREQn is held stable while the
-core reset is asserted: low, the device leaves reset in Q_STOPPED; high, it leaves reset in
-Q_STOPPED and makes the Q_EXIT transition to Q_RUN on its own 3 core cycles later. The device
+core reset is asserted and for two core cycles after it: low, the device leaves reset in
+Q_STOPPED (QACCEPTn low, taken from the pin during reset); high, in Q_RUN. The device
 keeps its answer until QREQn rises and answers every change of QREQn about 3 core cycles later
 (a request: after its drain, below). QACCEPTn low together with
 QDENY high never occurs. QACTIVE is high whenever the block has work (see idle below); it is a
@@ -185,8 +185,7 @@ and then the channels with new start values. An AXI4-Lite access while quiesced 
 from a bus-clock flop and waits in the register crossing while the core clock is stopped.
 Until the scheduler's drain ports are on this tree, a drain with running channels is denied at
 the limit (:doc:`units/pwr`, "Scheduler ports and today's wiring"). The idle rules above still
-describe what "drained" means for the other units; the device leaves reset in Q_STOPPED when
-QREQn is low (and passes through Q_EXIT when it is high).
+describe what "drained" means for the other units.
 
 Synthesis
 ---------

@@ -195,9 +195,10 @@ side, 8 + l lane l; 5 .. 7 and absent bands unused).
    work_refused_i                               pulse: acg_regs refused a work-starting write
    regs_idle_i                                  acg_regs idle_o
    block_idle_i                                 registered block idle (QACTIVE's core term)
-   acq_idle_i, lock_idle_i, loop_idle_i         drained terms (idle_o of each unit)
+   acq_idle_i, snap_idle_i                      drained terms (idle_o of each unit)
+   lock_idle_i, loop_idle_i
    parked_i                                     lanes parked (registered)
-   dma_drained_i, dma_drain_blocked_i           acg_dma drained_o, drain_blocked_o
+   dma_drained_i, dma_drain_blocked_i[2]        acg_dma drained_o, drain_blocked_o
    chan_state_i[NL][NC/NL] : chan_state_e       channel states (PWR_QSTOP, stop step)
    band_running_i[NB]                           band running levels (stop step)
    park_stop_o                                  pulse: stop the parked channels
@@ -215,8 +216,10 @@ The DMA, acquisition and front-end hooks:
                                                 yet covered by one
                  drained_o                      nothing held, queued or in flight, every B
                                                 received (core and bus side)
-                 drain_blocked_o                a ring stopped on an error, or a running ring
-                                                with no free slot and a record offered
+                 drain_blocked_o[2]             [0] a ring stopped on an error, [1] a running
+                                                ring with no free slot and a record offered
+                 evt_pending_o                  records exposed and not yet covered by a
+                                                threshold event (a clock-gate activity term)
    acg_acq       drain_i                        level: start no descriptor fetch; idle_o is
                                                 the drained term
    acg_frontend  quiesce_stop_i                 pulse: every running band stops,

@@ -24,9 +24,17 @@ Features not yet built
   the per-channel state RAMs are given unused words so that they exceed 4,096 bits and map to
   macros (:doc:`units/lock`, "Microarchitecture"); a mapping of such small arrays to the 32-word
   macros would make that unnecessary (not available in ``rtl/tech/asap7`` yet).
-- Power control (clock-gate enables, duty-cycled tracking idle, the draining Q-Channel
-  quiesce): not yet built; the Q-Channel accepts a request only when the block is already idle,
-  denies it otherwise, and while accepted refuses the register writes that would start work.
+- Power control: built (``rtl/pwr``, :doc:`units/pwr`): the draining Q-Channel quiesce (drain,
+  flush and stop steps, deny reasons, ``PWR_DRAIN_LIMIT``), the reset state for the QREQn level,
+  the wake from the bus clock, per-unit clock gates at ``acg_top`` with ``PWR_CG_EN``, the
+  per-lane gated-cycle counters and the register window 0x07000. Not built: the duty-cycled
+  tracking idle of the requirements (no specification or RTL yet).
+- Draining quiesce with channels running: the scheduler's drain ports (``drain_i``,
+  ``parked_o``, ``park_stop_i``) are not on main yet; until they are, ``acg_top`` counts the
+  lanes as parked only with no channel running or starting, so a quiesce request while a
+  channel runs is denied at ``PWR_DRAIN_LIMIT`` (``DenyLimit``) and the block runs on; the park
+  stop and ``PWR_QSTOP`` are wired but have nothing to stop (:doc:`units/pwr`, "Scheduler ports
+  and today's wiring").
 - Register description and driver for power control (0x07000): :doc:`registers` specifies the
   window, but the unit is not in the RTL on main, so ``rtl/regs/acg_regs.rdl`` does not list it
   yet (the register walk would fail on every access there; the register-bus scoreboard leaves
@@ -71,11 +79,51 @@ Failing tests
   test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
   the handset variant passes). Not analysed further. test: loop_aiding_w
 
+- Q-Channel tests written for the idle-only device: the page's device drains before it
+  answers (:doc:`units/pwr`, "Quiesce sequence"), so the accept of an idle block comes after
+  the drain, flush and stop steps, not within the 5 (``top_regs_qchannel``) or 8
+  (``top_regs_qchannel_quiesced``) core cycles these tests allow; a running band is stopped by
+  the quiesce instead of denying it, and any AXI4-Lite access while quiesced raises QACTIVE.
+  Run on the wearable top (the committed tests): ``request (accepted expected): pins still (1,
+  0) after 5 core cycles`` and ``request with the block idle: pins (1, 0)``; the handset
+  variants were not run and fail the same way. Test out of date with the page.
+  test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
+  test: top_regs_qchannel_quiesced_wearable, test: top_regs_qchannel_quiesced_handset
+- Register-map tests that probe 0x07000 as an unlisted region: the register page maps it to
+  power control (:doc:`registers`, "Power control (0x07000)"), which answers OKAY. Run on the
+  wearable top: ``unmapped unlisted read: read 0x07000 answered 0, expected 2``
+  (``top_regs_map``), ``unmapped write: write 0x07000 ... answered 0, expected 2``
+  (``top_regs_traffic``), ``unmapped 0x07000: read 0x07000 answered 0, expected 2``
+  (``top_regs_rdl``, which also differs at 0x0D000 and IRQ bit 6 on this tree); the handset
+  variants were not run. Test out of date with the page.
+  test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_wearable,
+  test: top_regs_traffic_handset, test: top_regs_rdl_wearable, test: top_regs_rdl_handset
+
 Other tests: see :doc:`testplan`, "What was run".
 
 Limits of the implementation
 ----------------------------
 
+- Power control, clock-gate hold: a unit's clock stays on for ``CgHoldCycles`` = 32 cycles
+  after its last activity term, to cover pipeline tails its busy or idle flag does not show
+  (lane write-back, DMA crossings, the acquisition back end); that 32 cycles cover every tail
+  is argued from the units' flags, not proven or measured. Gating with ``PWR_CG_EN`` set was
+  not run in any test by the power-control RTL's author; the enables default to 0 (always on).
+- Power control, handover during a drain: a handover command refused while draining ends its
+  job with ``NoChannel``; after a deny it is not repeated, so a denied quiesce can lose a
+  handover that a job would otherwise have made (the rest of the block resumes unchanged).
+- Power control, wake: an AXI4-Lite access while the power controller has stopped the core
+  clock waits in the register crossing with no bound until the clock runs again.
+- Power control, reset: the Q-Channel state and QACCEPTn flops take their reset value from
+  ``qreq_ni`` (an asynchronous load, the design's one pin-valued reset); Yosys elaborates it
+  (``$aldff``), but no synthesis to ASAP7 cells has been run with it.
+- Power control, not gated: the front-end conditioners (sample clocks, port counters and
+  crossings must run) and the snapshot unit (not in this release's gate list).
+- Power control, gated-clock checks: a concurrent assertion on the core clock that reads a
+  flop of a gated clock was seen to get a post-edge sampled value in Verilator at the top
+  level (:doc:`units/pwr`, "Verilator and gated clocks"), so the gate is checked through its
+  enable only (a pulse input never arrives while the unit's enable is low), not at the gated
+  clock itself.
 - Loop engine area: ``make synth CONFIG=wearable UNIT=acg_loop`` (commits ``9561e36`` and
   ``3a9c1bf``) gave
   75,964 cells and 10,073 flops (setup slack +101.5 ps); with the lock unit's 53,036 cells and
@@ -195,8 +243,9 @@ Limits of the implementation
   ``ICGx1_ASAP7_75t_R`` with ``keep`` and ``dont_touch`` attributes; OpenROAD does not read the
   attributes, and ``syn/`` has no ``set_dont_touch`` for the synchronizer flops yet (needed
   before placement and repair, :doc:`integration`). The synchronizer mapping went through
-  ``make synth`` of the wearable front end (:doc:`integration`); the clock gate has no instance
-  in the design yet, so its mapping was only linted.
+  ``make synth`` of the wearable front end (:doc:`integration`); the clock gate now has one
+  instance per gated unit at ``acg_top`` (:doc:`units/pwr`, "Clock gates"), but no synthesis
+  has been run with them, so its mapping was only linted.
 - Crossings, reset window: a side sees the other side's reset ``Stages`` to ``Stages + 1`` of
   its clock edges after the assertion (the price of never resetting a flop from another domain):
   a FIFO destination may deliver for those cycles words completed before a source reset, and a

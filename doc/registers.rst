@@ -392,8 +392,9 @@ nothing. Counters are read LO then HI as every 48-bit pair.
        (state 1 to 3, RO), [5:4] deny reason of the last denied request (0 none, 1 ring
        stopped on an error, 2 ring full with records waiting, 3 drain limit; RO, 0 after an
        accept), [8] acquisition drained, [9] lanes parked,
-       [10] lock unit and loop engine idle, [11] DMA drained, [12] DMA drain blocked (RO, live
-       terms), [16] a request was accepted, [17] a request was denied (W1C, sticky)
+       [10] lock unit and loop engine idle, [11] DMA drained, [12] DMA drain blocked, [13]
+       snapshot unit idle (RO, live terms), [16] a request was accepted, [17] a request was
+       denied (W1C, sticky)
    * - 0x07008
      - PWR_DRAIN_LIMIT = 0x0009C000
      - RW

@@ -416,10 +416,14 @@ until Q_EXIT), ``drained_o`` and ``drain_blocked_o``.
   one event may follow another as records keep being exposed during the flush.
 * ``drained_o`` is ``idle_o``: nothing held, queued or in flight on either clock, every B and
   every read beat received.
-* ``drain_blocked_o`` (registered): some ring is stopped on an error (RING_STATUS bit 1 set,
-  the ring in ``Drain`` or ``Idle``: its records can never be written), or a running ring has no
-  free slot (``slot_room`` clear) while a record is offered at its input (the epoch stream or
-  the map input valid). A quiesce request is then denied, with that reason, instead of waiting.
+* ``drain_blocked_o`` (two bits, registered): [0] some ring is stopped on an error
+  (RING_STATUS bit 1 set, the ring in ``Drain`` or ``Idle``: its records can never be written),
+  [1] a running ring has no free slot (``slot_room`` clear) while a record is offered at its
+  input (the epoch, map or snapshot input valid). A quiesce request is then denied, with that
+  reason, instead of waiting.
+* ``evt_pending_o``: some ring has records exposed and not yet covered by a threshold event;
+  its coalescing timer runs although the unit may be otherwise idle, so power control keeps the
+  unit's clock on.
 
 Clocks, resets and crossings
 ----------------------------

@@ -82,6 +82,8 @@ What "drained" means, term by term (each an input of ``acg_pwr``):
   channel at an epoch boundary). START and handover commands are refused while draining.
 * lock unit and loop engine: their ``idle_o`` (every closed epoch passed through, every loop
   update stored).
+* snapshot unit: its ``idle_o`` (a capture in progress completes; arming it is a work-starting
+  write, refused while draining).
 * DMA: its ``drained_o``: nothing held, nothing in flight, every B received (the core and bus
   sides; the records of the parked epochs are written).
 * register file: ``idle_o`` (no work-starting write pending or settling). A work-starting
@@ -139,16 +141,18 @@ coalescing timeout would (an event covers every pending record).
 
 Reset
    The Q-Channel leaves reset in the state that the *AMBA Low Power Interface Specification*
-   asks for the QREQn level at reset: the state register resets to ``PwrStopped`` (QACCEPTn
-   low, QDENY low) and the QREQn synchronizer to 0 (low). With QREQn low at reset the device
-   is in Q_STOPPED out of reset, as the specification requires, and the controller brings it
-   to Q_RUN by raising QREQn (Q_EXIT). With QREQn high at reset, the device makes the Q_EXIT
-   transition on its own: QACCEPTn rises 3 core cycles after the reset ends (two
-   synchronizer stages and the state register). A reset-time QACCEPTn that follows QREQn
-   while in reset would need a flop loaded asynchronously from QREQn, which the flop macros
-   do not have; the three cycles of Q_EXIT after reset are listed in :doc:`../known_issues`.
-   While ``PwrStopped`` out of reset the block is idle (nothing has been started), and the
-   register file refuses work-starting writes as while quiesced.
+   asks for the QREQn level at reset, which the controller holds stable around the reset:
+   QREQn low gives Q_STOPPED (``PwrStopped``, QACCEPTn low, QDENY low), QREQn high gives Q_RUN
+   (``PwrRun``, QACCEPTn high). The state register and the QACCEPTn flop take their reset
+   value from the ``qreq_ni`` pin (an asynchronous load while the core reset is asserted: the
+   flop follows the stable pin in reset and keeps its level at the release); QDENY resets low.
+   The QREQn synchronizer resets to a constant, so the device ignores the synchronized request
+   for ``SyncStages`` = 2 cycles after the reset, by which time it holds the pin's level. Out
+   of reset in ``PwrStopped`` the block is idle (nothing has been started) and the register
+   file refuses work-starting writes as while quiesced; the controller brings the device to
+   Q_RUN by raising QREQn (Q_EXIT, 3 core cycles). The asynchronous load maps to a flop with
+   asynchronous set and clear (or a reset flop and a multiplexer) in synthesis; it is the one
+   flop of the design whose reset value is a pin.
 
 Wake and QACTIVE
 ----------------
@@ -208,8 +212,10 @@ Clock gates
        either, an update or record valid held
    * - 4
      - DMA core side (``u_dma``'s core clock)
-     - not ``idle_o``, an epoch or map record valid, a read request valid, a window request,
-       the bus reset (synchronized into the core clock) asserted
+     - not ``idle_o``, a threshold event pending (``evt_pending_o``: the coalescing timer
+       runs while the unit is otherwise idle), an epoch, map or snapshot record valid, a read
+       request valid, a window request, ``drain_i``, the bus reset (synchronized into the core
+       clock) asserted
    * - 8 + l
      - lane l with its code generator and channel RAM (``gen_lane[l].u_lane``)
      - grant valid, ``busy_o``, an epoch output valid, a RAM command valid, a loop update
@@ -248,7 +254,8 @@ Not gated:
   feed the write side of their asynchronous FIFOs; gating them would stop the port count and
   break the time tags, and the crossings' clear handshakes need both clocks running;
 * the scheduler, the register file, the command arbiters, the AXI4-Lite subordinate and power
-  control itself: they hold the state that decides activity.
+  control itself: they hold the state that decides activity;
+* the snapshot unit (not in the unit list of this release's power control).
 
 Gated-cycle counters: per lane, ``PWR_GATED[l]`` (48 bits, LO then HI) counts the core cycles
 in which lane l's enable was low; ``PWR_CYCLES`` (48 bits) counts every core cycle since the
@@ -316,6 +323,14 @@ combinational output with the clock that drives it (a derived clock is evaluated
 active region as the edge that makes it), so the gates need no delay or special scheduling in
 simulation. The experiment is not part of the test suite.
 
+One limit was found at ``acg_top``: a concurrent assertion on the core clock that compared a
+flop on a gated clock with its ``$past`` value (to see that a gated edge happened) failed at
+the first pulse of a top-level test although the gated flop had toggled at both edges, as
+``$display`` calls in processes on both clocks showed: in the full design Verilator's sampled
+value of a gated-clock flop for a core-clock assertion is not always its pre-edge value. RTL
+processes were not affected (a process on the core clock read the pre-edge value in every
+printed cycle). The design therefore has no concurrent assertion on the core clock that reads a
+flop of a gated clock; the gate check is the enable check of ``acg_pwr_cg`` (below).
 Assertions
 ----------
 
@@ -325,7 +340,9 @@ blocking condition; answers held until QREQn rises and withdrawn only after it; 
 counter never passes the limit in ``PwrDrain`` or ``PwrFlush``; ``PwrStop`` ends within 64
 cycles; ``park_stop_o`` and ``band_stop_o`` one-cycle pulses, one per accept; in
 ``PwrStopped`` the block is idle (asserted at ``acg_top``, as before); for each gated unit, no
-pulse-only input of that unit is high in a cycle its enable is low; the enable is high
+pulse-only input of that unit is high in a cycle its enable is low (``acg_top`` lists each
+unit's pulse inputs apart from its activity terms, so the check catches a pulse missing from
+the activity list); the enable is high
 whenever ``test_mode_i`` is; the register answer one cycle after each request and only then.
 At ``acg_top``: a slot grant handshake names a channel in ``ChanRunning`` or
 ``ChanStarting``; the scheduler's RAM command port is valid only while that lane's scheduler
