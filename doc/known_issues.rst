@@ -24,13 +24,26 @@ Features not yet built
   the per-channel state RAMs are given unused words so that they exceed 4,096 bits and map to
   macros (:doc:`units/lock`, "Microarchitecture"); a mapping of such small arrays to the 32-word
   macros would make that unnecessary (not available in ``rtl/tech/asap7`` yet).
-- Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
-  the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
-  built and tested in the DMA's unit harness).
-- Power control (clock-gate enables, duty-cycled tracking idle, the draining Q-Channel
-  quiesce): not yet built; the Q-Channel accepts a request only when the block is already idle,
-  denies it otherwise, and while accepted refuses the register writes that would start work.
-- Register header and driver in ``sw/``: not yet written.
+- Power control: built (``rtl/pwr``, :doc:`units/pwr`): the draining Q-Channel quiesce (drain,
+  flush and stop steps, deny reasons, ``PWR_DRAIN_LIMIT``), the reset state for the QREQn level,
+  the wake from the bus clock, per-unit clock gates at ``acg_top`` with ``PWR_CG_EN``, the
+  per-lane gated-cycle counters and the register window 0x07000. Not built: the duty-cycled
+  tracking idle of the requirements (no specification or RTL yet).
+- Draining quiesce with channels running: the scheduler's drain ports (``drain_i``,
+  ``parked_o``, ``park_stop_i``) are not on main yet; until they are, ``acg_top`` counts the
+  lanes as parked only with no channel running or starting, so a quiesce request while a
+  channel runs is denied at ``PWR_DRAIN_LIMIT`` (``DenyLimit``) and the block runs on; the park
+  stop and ``PWR_QSTOP`` are wired but have nothing to stop (:doc:`units/pwr`, "Scheduler ports
+  and today's wiring").
+- Register description and driver for power control (0x07000): :doc:`registers` specifies the
+  window, but the unit is not in the RTL on main, so ``rtl/regs/acg_regs.rdl`` does not list it
+  yet (the register walk would fail on every access there; the register-bus scoreboard leaves
+  unlisted regions unchecked) and the driver has no quiesce function (the Q-Channel is pins;
+  the draining quiesce's registers are in the power-control window).
+- Driver in ``sw/``: SHADOW, aiding, override, loop RESET, the snapshot's strobe mode and
+  abort, and the lock window's global writes are written but no top-level test calls them; the
+  driver has run on the wearable top only (``top_driver_track_wearable``,
+  ``top_driver_acq_wearable``).
 - ``make coverage``, ``make formal`` and ``make mutants``: not yet written; they join CI once
   every unit runs at the top level.
 - Channel state RAM on one-port RAMs: not yet built. The lane still keeps its channels in
@@ -49,15 +62,6 @@ Features not yet built
 Failing tests
 -------------
 
-- ``pulse_sync_reset_core_to_sample``: the test still voids a pulse sent before a reset at the
-  assertion (the rule before the clear handshake); the design gives ``dst_pulse_o`` at
-  201,614 ps for a pulse sent at 172,302 ps, after the reset at 190,913 ps, which the reset-
-  crossing rule of :doc:`common_cells` allows for ``Stages + 1`` destination edges. Test out of
-  date with the page (its check was not updated). test: pulse_sync_reset_core_to_sample
-- ``pulse_sync_reset_sample_to_core``: the design's assertion ``src_pulse_not_busy``
-  (``acg_pulse_sync``) fails at 2,108,000 ps: a source pulse while ``src_busy_o`` is high.
-  Whether the test's source ignored busy around a reset or busy fell early was not analysed.
-  test: pulse_sync_reset_sample_to_core
 - Sample-path tests that do not show their fault on the design before the fixes (commit
   ``23d75e2``, the tests of the current tree): ``sbuf_boundary_w`` (sample-buffer boundary)
   and ``fe_w_restart_burst`` (run-generation aliasing) pass there, so they do not reproduce the
@@ -76,23 +80,6 @@ Failing tests
   the shortest a confirmation allows (4 and 9 blocks), still waits for the front end's prefill
   (same figures at ``21073de``). test: acq_busy_handover_w, test: acq_busy_handover
 
-- ``dma_random_errors``, ``dma_random_errors_w``: fewer error events than causes. The
-  specification raises ``evt_error_o`` once per ring run stopped by a write error and once per
-  read burst with a beat not OKAY (:doc:`units/dma`, "Error stop" and "Read path"); when a ring
-  stop and a read error reach the core side together, one ``evt_error_o`` cycle comes for the
-  two. Handset: 8,862 events for 2,051 stopped runs and 6,934 failing read bursts (123 short);
-  the first: a read burst at ``0x00000c63a0`` answered SLVERR (RLAST at bus cycle 645) and the
-  snapshot ring stopped by SLVERR on its burst at ``0x010f081000`` (B at bus cycle 646) gave one
-  event where two were expected. Wearable: 8,904 events for 2,000 runs and 7,004 bursts (100
-  short); the first: a read burst at ``0x00000cf540`` (DECERR, RLAST at bus cycle 390) and the
-  snapshot ring's stop (DECERR, B at bus cycle 391). On the wearable run's record of causes and
-  events, an isolated ring stop gives its event 4.0 to 5.0 core cycles after its B handshake and
-  an isolated read error 5.0 to 6.0 after its RLAST; every one of the 99 clusters short of an
-  event holds a read error and a ring stop whose events fall in the same core cycle. IRQ_STATUS
-  bit 3 is sticky, so software loses no interrupt; RD_ERR_COUNT counted every failing burst and
-  every other check of the test passed (records lost 0, no index ahead of its data, no ring
-  stopped by another's error). test: dma_random_errors, test: dma_random_errors_w
-
 - ``lock_cn0`` (handset), on the RTL of commit ``0bcf41d``: ``FIGURE lock_cn0_err_30dbhz 1.07 dB
   target <=1``; every output matches the model, so this is the page's estimator, whose standard
   deviation at 30 dB-Hz is about 0.45 dB: :doc:`units/lock`, "Accuracy", puts a single reading
@@ -100,24 +87,55 @@ Failing tests
   35 dB-Hz on), and this seed's reading is outside it. The bound stays the page's 1 dB; a reading
   that meets it with a higher probability needs a larger A. test: lock_cn0
 
-- ``loop_readback``, ``loop_readback_w``: the loop engine page was changed so that the
-  false-lock correction enters the carrier base only when applied (``enable`` set, no
-  override); the reference model still adds it with ``enable = 0`` (channel 102: RTL
-  ``0xbaf5f42f``, model ``0xbba2502f``, the difference the previous epoch's ``carr_corr``). The
-  model has not yet followed the page. test: loop_readback, test: loop_readback_w
-- ``loop_cmd_traffic``, ``loop_cmd_traffic_w``: the page now counts an epoch claimed before a
-  command write as in flight (it is taken up to 4 cycles after the write); the test still allows
-  2 cycles. The test has not yet followed the page. test: loop_cmd_traffic,
-  test: loop_cmd_traffic_w
 - ``loop_aiding_w``: after the override is released the carrier is 3.4 Hz off against the
   test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
   the handset variant passes). Not analysed further. test: loop_aiding_w
+
+- Q-Channel tests written for the idle-only device: the page's device drains before it
+  answers (:doc:`units/pwr`, "Quiesce sequence"), so the accept of an idle block comes after
+  the drain, flush and stop steps, not within the 5 (``top_regs_qchannel``) or 8
+  (``top_regs_qchannel_quiesced``) core cycles these tests allow; a running band is stopped by
+  the quiesce instead of denying it, and any AXI4-Lite access while quiesced raises QACTIVE.
+  Run on the wearable top (the committed tests): ``request (accepted expected): pins still (1,
+  0) after 5 core cycles`` and ``request with the block idle: pins (1, 0)``; the handset
+  variants were not run and fail the same way. Test out of date with the page.
+  test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
+  test: top_regs_qchannel_quiesced_wearable, test: top_regs_qchannel_quiesced_handset
+- Register-map tests that probe 0x07000 as an unlisted region: the register page maps it to
+  power control (:doc:`registers`, "Power control (0x07000)"), which answers OKAY. Run on the
+  wearable top: ``unmapped unlisted read: read 0x07000 answered 0, expected 2``
+  (``top_regs_map``), ``unmapped write: write 0x07000 ... answered 0, expected 2``
+  (``top_regs_traffic``), ``unmapped 0x07000: read 0x07000 answered 0, expected 2``
+  (``top_regs_rdl``, which also differs at 0x0D000 and IRQ bit 6 on this tree); the handset
+  variants were not run. Test out of date with the page.
+  test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_wearable,
+  test: top_regs_traffic_handset, test: top_regs_rdl_wearable, test: top_regs_rdl_handset
 
 Other tests: see :doc:`testplan`, "What was run".
 
 Limits of the implementation
 ----------------------------
 
+- Power control, clock-gate hold: a unit's clock stays on for ``CgHoldCycles`` = 32 cycles
+  after its last activity term, to cover pipeline tails its busy or idle flag does not show
+  (lane write-back, DMA crossings, the acquisition back end); that 32 cycles cover every tail
+  is argued from the units' flags, not proven or measured. Gating with ``PWR_CG_EN`` set was
+  not run in any test by the power-control RTL's author; the enables default to 0 (always on).
+- Power control, handover during a drain: a handover command refused while draining ends its
+  job with ``NoChannel``; after a deny it is not repeated, so a denied quiesce can lose a
+  handover that a job would otherwise have made (the rest of the block resumes unchanged).
+- Power control, wake: an AXI4-Lite access while the power controller has stopped the core
+  clock waits in the register crossing with no bound until the clock runs again.
+- Power control, reset: the Q-Channel state and QACCEPTn flops take their reset value from
+  ``qreq_ni`` (an asynchronous load, the design's one pin-valued reset); Yosys elaborates it
+  (``$aldff``), but no synthesis to ASAP7 cells has been run with it.
+- Power control, not gated: the front-end conditioners (sample clocks, port counters and
+  crossings must run) and the snapshot unit (not in this release's gate list).
+- Power control, gated-clock checks: a concurrent assertion on the core clock that reads a
+  flop of a gated clock was seen to get a post-edge sampled value in Verilator at the top
+  level (:doc:`units/pwr`, "Verilator and gated clocks"), so the gate is checked through its
+  enable only (a pulse input never arrives while the unit's enable is low), not at the gated
+  clock itself.
 - Loop engine area: ``make synth CONFIG=wearable UNIT=acg_loop`` (commits ``9561e36`` and
   ``3a9c1bf``) gave
   75,964 cells and 10,073 flops (setup slack +101.5 ps); with the lock unit's 53,036 cells and
@@ -237,8 +255,9 @@ Limits of the implementation
   ``ICGx1_ASAP7_75t_R`` with ``keep`` and ``dont_touch`` attributes; OpenROAD does not read the
   attributes, and ``syn/`` has no ``set_dont_touch`` for the synchronizer flops yet (needed
   before placement and repair, :doc:`integration`). The synchronizer mapping went through
-  ``make synth`` of the wearable front end (:doc:`integration`); the clock gate has no instance
-  in the design yet, so its mapping was only linted.
+  ``make synth`` of the wearable front end (:doc:`integration`); the clock gate now has one
+  instance per gated unit at ``acg_top`` (:doc:`units/pwr`, "Clock gates"), but no synthesis
+  has been run with them, so its mapping was only linted.
 - Crossings, reset window: a side sees the other side's reset ``Stages`` to ``Stages + 1`` of
   its clock edges after the assertion (the price of never resetting a flop from another domain):
   a FIFO destination may deliver for those cycles words completed before a source reset, and a
@@ -345,6 +364,23 @@ Limits of the implementation
 Verification gaps
 -----------------
 
+- Register page against the RTL (found by ``top_regs_rdl_wearable``; the description in
+  ``rtl/regs/acg_regs.rdl`` states the RTL's behaviour): LOCK_IEN and ACQ_HO_POOL keep only the
+  bits of channels below num_channels (bits 8..31 read 0 and are ignored on write on the
+  wearable), which the lock unit page says of LOCK_CHG only and :doc:`registers` not of
+  ACQ_HO_POOL; ACQ_BASE_HI stores bits [31:8] (read back; a nonzero value makes the enable
+  refuse the base as above 2^40), where :doc:`registers` lists only [39:32] in [7:0] (its
+  RING_BASE_HI entry says the same of the ring bases).
+- The register-bus scoreboard checks the regions the description lists only, and of the
+  stored fields only those no hardware path changes (the description's ``hw = r``); after a
+  bus reset it forgets them until written again.
+- Snapshot capture: the unit has been run only on the wearable top and outside the suite
+  (:doc:`units/snap`, "What was run"); not yet exercised: the handset configuration, a band stop
+  or an ABORT during a snapshot, the arm refusals for the band and the length, a strobe before
+  the stream's start, and the wearable's end inside a data beat (one group delivered, four
+  marker samples). The strobe start relies on the start tag having reached the core once the
+  band's write index is at 256 samples (the front-end page states no latency for it; see the
+  START_TAG entry below).
 - The bound checkers' known-value rules need a four-state simulator; Verilator is two-state,
   so they are not effective in these runs.
 - The lane harness reads the lane's internal slot-load request (``u_dut.ld_req``,
@@ -436,13 +472,12 @@ Targets not yet measured
   error responses are in flight. Interleaved read data cannot be exercised against the DMA, which
   reads with one ID: the memory agent's interleaving is checked against cocotbext-axi's manager
   only (``axi_adversary_legal``).
-- Testbench, still to do: the ``dv/env`` folder is flat (one module per class) and is to be
-  grouped into folders per unit and agent once the units' environments are stable; at the top
-  level the memory stays ``SysMem`` (AxiRam with error windows) unless ``+axi_mem`` names an
-  adversarial profile, and ``RegAgent`` is a wrapper of cocotbext-axi's AxiLiteMaster without a
-  monitor or sequences (the unit harnesses' register port is an agent); the adversarial memory
-  runs at the top in ``top_open_loop_wearable_adv`` and ``top_regs_irq_dma_wearable_adv`` only
-  (no handset top-level run against it).
+- Testbench, still to do: at the top level ``RegAgent`` is a wrapper of cocotbext-axi's
+  AxiLiteMaster without a monitor or sequences (the unit harnesses' register port is an agent);
+  the adversarial memory runs at the top in ``top_open_loop_wearable_adv``,
+  ``top_open_loop_handset_adv`` and ``top_regs_irq_dma_wearable_adv``, the other top-level
+  tests against the memory agent's cooperative subordinate (AxiRam), whose monitor feeds the
+  ring hosts' written-and-acknowledged check in every tracking test.
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 
 Fixed in the sample path

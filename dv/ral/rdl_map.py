@@ -25,6 +25,7 @@ class Field:
     reset: int | None
     walk_zero: bool    # a register walk writes 0 here (an action or a checked value)
     encoding: str | None
+    hw: str            # hardware access: "r", "w", "rw" or "na" (a constant)
 
     @property
     def mask(self) -> int:
@@ -43,12 +44,22 @@ class Field:
         """A software value that reads back."""
         return self.sw == "rw" and not self.w1c
 
+    @property
+    def config(self) -> bool:
+        """Stored, and never changed by the hardware: reads what software last wrote."""
+        return self.stored and "w" not in self.hw
+
+    @property
+    def constant(self) -> bool:
+        return self.sw == "r" and self.hw == "na"
+
 
 @dataclasses.dataclass(frozen=True)
 class Reg:
     path: str
     addr: int
     command: bool
+    volatile: bool     # changes by itself while the block is idle (a free-running counter)
     fields: tuple[Field, ...]
 
     def mask(self, pred) -> int:
@@ -108,8 +119,8 @@ class Reg:
 
 def regs(cfg_name: str) -> list[Reg]:
     """Every register of the configuration, by address."""
-    return [Reg(path, addr, command, tuple(Field(*f) for f in fields))
-            for path, addr, command, fields in gen.REGS[cfg_name]]
+    return [Reg(path, addr, command, volatile, tuple(Field(*f) for f in fields))
+            for path, addr, command, volatile, fields in gen.REGS[cfg_name]]
 
 
 def by_path(cfg_name: str) -> dict[str, Reg]:

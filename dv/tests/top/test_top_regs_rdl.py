@@ -21,6 +21,8 @@ of the map (the description then disagrees with the RTL) and must fail on it.
 
 from __future__ import annotations
 
+import dataclasses
+
 import cocotb
 import pyuvm
 
@@ -47,11 +49,10 @@ def with_reset_fault(regs: list[rdl_map.Reg], spec: str) -> list[rdl_map.Reg]:
             for f in reg.fields:
                 if f.name == name:
                     assert f.reset is not None, f"{spec} has no reset value to change"
-                    f = rdl_map.Field(f.name, f.lsb, f.width, f.sw, f.w1c,
-                                      f.reset ^ ((1 << f.width) - 1), f.walk_zero, f.encoding)
+                    f = dataclasses.replace(f, reset=f.reset ^ ((1 << f.width) - 1))
                     hit = True
                 fields.append(f)
-            reg = rdl_map.Reg(reg.path, reg.addr, reg.command, tuple(fields))
+            reg = dataclasses.replace(reg, fields=tuple(fields))
         out.append(reg)
     assert hit, f"no field {spec} in the map"
     return out
@@ -80,7 +81,7 @@ class TopRegsRdlTest(RegsTestBase):
         await self.check_unmapped()
         await self.check_all_expected("at the end")
         self.report(f"{len(regs)} registers of the description walked, "
-                    f"{self.bus.accesses + self.env.regs.accesses} accesses")
+                    f"{self.env.regs.accesses} accesses")
 
     # ---- Steps ---------------------------------------------------------------------------------
     async def check_reset(self):
@@ -171,6 +172,10 @@ class TopRegsRdlTest(RegsTestBase):
     async def check_reg(self, reg: rdl_map.Reg, when: str) -> None:
         got = await self.expect_read(reg.addr, OKAY, f"{when}: {reg.path}")
         want = self.expected[reg.addr]
+        if reg.volatile:
+            # A free-running counter: its reserved bits only.
+            keep = rdl_map.MASK32 & ~reg.read_mask
+            got, want = got & keep, want & keep
         if got != want:
             self.fail(f"{when}: {reg.path} ({reg.addr:#07x}) reads {got:#010x}, expected "
                       f"{want:#010x} (differing bits {got ^ want:#010x})")

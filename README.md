@@ -88,19 +88,41 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   boundaries for E1, L5 and E5a, symbol sign and soft value in the epoch record, lock-change
   interrupt with per-channel status, enable and clear; per-channel state in one-port RAMs, one
   epoch every four cycles.
+- Snapshot capture (`doc/units/snap.rst`): a window of a band buffer from an absolute sample
+  index or from the time-capture strobe (captured port count, start tag and decimation factor,
+  plus a signed offset), of programmable length, read through the band's snapshot port only
+  once written and written to the snapshot ring as records of 2,032 samples in interleaved
+  signed bytes with a header and a trailer; a start already overwritten is refused, a window
+  the writer overtakes ends with its lost samples marked (never stale samples), flagged in the
+  record, in SNAP_STATUS and with IRQ_STATUS bit 6.
 - Registers over AXI4-Lite with the crossing to the core clock, level interrupts, AMBA
   Q-Channel device interface (accepts only when the block is idle); the loop engine's, lock
-  unit's, DMA's and acquisition unit's windows forwarded to their units.
+  unit's, DMA's, acquisition unit's and snapshot unit's windows forwarded to their units.
 - Clock-domain crossings: each side reset only by its own reset, a one-sided reset reaching
   the other side through a clear handshake (`doc/common_cells.rst`); a port reset stops its
   running band with a cause in `BAND_STATUS`; a test-mode pin into every crossing.
 - ASAP7 technology mapping (synthesis): RAM wrappers on the platform's one- and two-port macros,
   synchronizer flops kept together, the clock gate on the integrated clock-gate cell, and
   simulation models of the macros for gate-level simulation (not yet run on a netlist).
+- Register description: the whole map in SystemRDL, `rtl/regs/acg_regs.rdl` (every field's
+  reset value, access type and encoding, both configurations by its parameters), compiled by
+  systemrdl-compiler; `make regs` writes the C header `sw/include/acg_regs.h` (PeakRDL-cheader)
+  with the encodings `sw/include/acg_regs_enums.h`, the register reference
+  `doc/registers_reference.md` (PeakRDL-markdown), IP-XACT `rtl/regs/ipxact/` (PeakRDL-ipxact)
+  and the testbench's map `dv/ral/acg_regs_map.py`; `make lint` checks that they match it. The
+  RTL decode stays hand written and is checked against the description register by register
+  (`top_regs_rdl_*`) and on every top-level access (the register-bus scoreboard).
+- Driver in `sw/` (`sw/include/acg_drv.h`, C11): init and idle, ports and bands, finger
+  profiles, channel START / STOP / SHADOW / READ, loop parameters, aiding and override, loop
+  coefficients designed from Bn, T and the sample rate, lock parameters, rings and their
+  interrupt service, acquisition descriptors, job completion, snapshots, the start index and
+  the start values of a tracking channel from an acquisition result (code phase referred to
+  the prompt tap); built by `make sw` (part of `make lint`) and run against the RTL in the
+  top-level tests through a bridge to the register bus (`dv/fw`).
 
-Not yet built (listed with reasons in `doc/known_issues.rst`): snapshot capture, the
-power-control features (clock-gate enables, duty-cycled idle, draining quiesce), and the
-register header and driver in `sw/`.
+Not yet built (listed with reasons in `doc/known_issues.rst`): the power-control features
+(clock-gate enables, duty-cycled idle, draining quiesce), their registers in the register
+description and their functions in the driver.
 
 ## Configurations
 
@@ -120,6 +142,7 @@ Tools: Verilator 5.040 or newer, slang, Verible, Yosys with read_slang, Python 3
 - Set up and run the tests, lint and elaboration checks (what CI runs, `.ci/run`):
   `make lint test elab`
 - One group of tests: `make test TESTS='dma_*'`
+- Register map files from the description: `make regs`; the driver library: `make sw`
 
 - Main top-level scenario (four closed-loop GPS L1 C/A channels on port 0, records checked
   against the model, summary printed): `make scenario`
@@ -138,7 +161,7 @@ in `doc/known_issues.rst`.
 | bit sync at 35 dB-Hz (energy search, 20 channels, each edge offset), worst time; symbol errors | 2.44 s handset, 2.92 s wearable; 0 errors | the page's 3.4 s | `make test TESTS='lock_bitsync*'` |
 | epoch-record DMA write-data utilization, coalesced (DMA harness) | 96.3 % handset, 86.7 % wearable | at least 80 % | `make test TESTS='dma_utilization*'` |
 | epoch-record DMA write-data utilization at a 256-cycle write-response latency, adversarial memory | 96.3 % handset, 85.6 % wearable | at least 80 % | `make test TESTS='dma_util_latency*'` |
-| DMA random error test: 10,000 injected SLVERR/DECERR on all rings and reads | 0 records lost, 0 indices exposing unacknowledged data, 0 other rings stopped (the error-event count is short: known issue) | | `make test TESTS='dma_random_errors*'` |
+| DMA random error test: 10,000 injected SLVERR/DECERR on all rings and reads | 0 records lost, 0 indices exposing unacknowledged data, 0 other rings stopped; one error event per stopped ring run and per failing read burst (handset 8,985 = 2,051 + 6,934, wearable 9,004 = 2,000 + 7,004) | | `make test TESTS='dma_random_errors*'` |
 | main scenario: four channels, 76 epoch records, all bit-exact with the model (lane, lock unit on its reset parameters, loop engine) | passed | | `make scenario` |
 | lock, C/N0, bit sync and symbols at `acg_top` (wearable, 41 to 45 dB-Hz, 80 epochs of 249 us) | every record bit-exact with the model; bit sync in 11 to 19 epochs, 15 to 17 symbols per channel equal to the bits; C/N0 within 1.0 dB of the floating-point estimate | `doc/testplan.rst`, `top_lock_wearable` | `make test TESTS=top_lock_wearable` |
 | acquisition detection against an independent floating-point search (model Monte-Carlo, handset, GPS L1 C/A, 1 ms x 10, eight 500 Hz bins) | 100 % at 45 and 40 dB-Hz, 21.7 % at 35 dB-Hz (float search 33.3 %), 0 % at 30 dB-Hz; false alarms 0 %; implementation loss 0.76 dB | targets in `doc/testplan.rst`, "Acquisition sensitivity" | `make test` (pytest `test_acq_sensitivity`) |
