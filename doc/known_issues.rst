@@ -51,7 +51,11 @@ Features not yet built
   accumulators), read and written in the same cycle by different clients; the merged words read
   together at a slot load, the schedule of one load and one store per slot at least six cycles
   apart, and the wearable's contexts in RAM macros (deeper, narrower words) instead of flops are
-  not done, so the wearable's eight contexts stay in flops by the mapping rule.
+  not done, so the wearable's eight contexts stay in flops by the mapping rule. The loop
+  target epoch is still kept whole (32 bits per entry): an entry stays valid until the
+  channel's next START, and a current-run update may be stored before the boundary two
+  epochs ahead of its target was opened (``lane_stale_update``), so a shorter target would need
+  a rule for clearing entries that the timing contract does not give.
 - Secondary code per channel: the configuration word still holds the 128-bit ``sec_code`` of
   each channel; an index into a table shared by the channels needs a register-map change
   (CHAN_CFG) and is not built.
@@ -312,9 +316,6 @@ Limits of the implementation
 - Correlator lane, window frames: a window ended early by the epoch boundary or an overrun pads
   its frame, so stage F takes no group for up to ``W - 1`` cycles after it (one on the handset,
   three on the wearable) once per epoch of a channel; ``busy_o`` stays high in those cycles.
-- Correlator lane, loop shadow: an entry keeps eight bits of its target epoch; a loop update
-  that reaches the channel state RAM 256 or more boundaries of its channel after its target
-  would be taken for the update of a later boundary (:doc:`units/chanram`, "Loop shadow").
 - ``preint_samples`` (the pre-integration window, 16 samples in both shipped configurations) is
   not in the register map's configuration words; software cannot read it from the block.
 - Sample buffer: the read-slot schedule serves at most two lanes (both shipped configurations
@@ -398,9 +399,7 @@ Verification gaps
   register window is not covered by these tests.
 - Lane timing contract, readings not tested (:doc:`model`, "Choices where the specification is
   silent"): a loop update targeted at epoch 1 after a host commit applied at the start (the
-  model applies it, the channel state RAM drops it; no update can target epoch 1), and a loop
-  update arriving 256 or more boundaries after its target (the model never applies it, the
-  design's eight-bit target would).
+  model applies it, the channel state RAM drops it; no update can target epoch 1).
 - The end-to-end top-level tests (``top_open_loop_*``, ``top_closed_loop_*``,
   ``top_reset_records_handset``, ``top_main_scenario``, ``top_lock_wearable``) run the core and
   bus clocks eight times slower than nominal and port 0 at 4.092 or 8.184 MHz (the record

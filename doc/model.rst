@@ -310,9 +310,9 @@ specification must say otherwise.
   0 for epoch 2) and no test sends one; the architecture page should say whether the start
   counts.
 * A loop update that arrives after its boundary is never applied by the model. The channel
-  state RAM keeps eight bits of the target epoch, so the design would apply one that arrives
-  256 or more of the channel's boundaries late (:doc:`units/chanram`, "Loop shadow"); no test
-  sends one.
+  state RAM keeps the whole 32-bit target epoch (:doc:`units/chanram`, "Loop shadow"), so the
+  design would apply one only 2^32 of the channel's boundaries late; no test sends a late one
+  of that kind.
 * A start ``sec_idx`` at or above ``sec_len`` (``sec_len >= 2``) and a shadow with
   ``code_rate`` above ``CodeRateMax`` are refused by the model (raise).
 * ``epoch_out_t`` has no band; the epoch record's band byte is an argument of

@@ -87,8 +87,8 @@ address in one cycle return the old word), except the flags, which are flops.
      - START, SHADOW
      - slot load
    * - loop shadow
-     - two ``loop_shadow_t`` entries of 72 bits (the low ``LoopTargetWidth`` = 8 bits of the
-       target epoch, code rate, carrier rate), written separately through the write mask
+     - two ``loop_shadow_t`` entries of 96 bits (target epoch, code rate, carrier rate),
+       written separately through the write mask
      - loop update (entry = parity of the target epoch)
      - slot load (entry = parity of the loaded context's epoch index)
    * - accumulators
@@ -108,21 +108,15 @@ Two loop-shadow entries are needed because the timing contract lets the update c
 epoch ``e + 1`` (target boundary ``e + 3``) arrive before the lane has opened epoch ``e + 2``
 with the update from epoch ``e``: the scheduler may hold the channel while other channels run.
 Entry ``e mod 2`` then still holds the update for ``e + 2``. An entry applies only when its
-target equals the low eight bits of the epoch index being opened, so a late update (one that
-arrives after the lane opened its target epoch without it) is not applied at another boundary.
+target epoch equals the epoch index being opened, so a late update (one that arrives after the
+lane opened its target epoch without it) is never applied at another boundary.
 
 Loop shadow
-   The entry keeps only the low ``LoopTargetWidth`` = 8 bits of the target epoch (24 bits less
-   per entry than the full index). In the cycle after a slot load that opens an epoch, the
-   ``loop_valid`` bit of that epoch's parity is cleared (the clear wins over an update stored in
-   the same cycle, which is late). The entry seen at boundary k was therefore written after
-   boundary ``k - 2`` was opened: an update for k (on time; the update for ``k + 2`` is computed
-   from epoch k and cannot arrive before ``k + 1`` is opened), or a late one for ``k - 2``,
-   ``k - 4`` and so on, which matches k only if it arrives 256 or more boundaries of its channel
-   after its target. The specification's loop latency (epoch close to NCO write-back within
-   1,500 cycles) keeps an update far below that for epochs of 6 cycles or more; the lane cannot
-   open epochs faster than one per slot, and a slot of a channel takes at least the pipeline's
-   ``7 + W`` cycles plus the prefetch before its next slot.
+   The entry keeps the whole 32-bit target epoch. An entry stays valid from its update until
+   the channel's next START and applies at the one boundary whose epoch index equals its
+   target. Fewer target bits with a clear at every boundary of the entry's parity would not
+   do: an update of the current run may be stored before the boundary two epochs ahead of its
+   target is opened (at a restart, ``lane_stale_update``) and must still apply.
 
 Operations
 ----------

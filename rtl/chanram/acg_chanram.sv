@@ -131,8 +131,6 @@ module acg_chanram #(
   logic                       [                   NCL-1:0]      host_prev_q;
   logic                                                         ld_host_prev_d;
   logic                       [                       1:0]      ld_loop_valid_d;
-  logic                                                         open_clear_q;
-  lchan_t                                                       open_chan_q;
   acg_pkg::chan_gen_t         [                   NCL-1:0]      gen_d;
   acg_pkg::chan_gen_t         [                   NCL-1:0]      gen_q;
 
@@ -368,11 +366,6 @@ module acg_chanram #(
     if (loop_store) begin
       loop_valid_d[loop_chan][loop_upd_i.target_epoch[0]] = 1'b1;
     end
-    // The cycle after a load that opened an epoch: its parity's entry is used or stale, and is
-    // cleared (over a late update stored in that cycle).
-    if (open_clear_q) begin
-      loop_valid_d[open_chan_q][ld_ctx_o.epoch_idx[0]] = 1'b0;
-    end
     if (shadow_write) begin
       host_pending_d[cmd_chan] = 1'b1;
     end
@@ -401,8 +394,6 @@ module acg_chanram #(
   `ACG_FF(host_prev_q, host_prev_d, '0, clk_i, rst_ni)
   `ACG_FFLNR(ld_host_prev_o, ld_host_prev_d, ld_req_i, clk_i)
   `ACG_FFLNR(ld_loop_valid_sampled, ld_loop_valid_d, ld_req_i, clk_i)
-  `ACG_FF(open_clear_q, ld_req_i && epoch_open_q[ld_chan_i], 1'b0, clk_i, rst_ni)
-  `ACG_FFLNR(open_chan_q, ld_chan_i, ld_req_i, clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks

@@ -24,13 +24,11 @@ package acg_lane_pkg;
     acg_pkg::epoch_flags_t               flags;        // flags of the open epoch so far
   } lane_ctx_t;
 
-  // Low bits of a loop update's target epoch kept in the loop shadow. An entry is cleared when
-  // the boundary of its parity opens, so an entry seen at boundary k was written after boundary
-  // k - 2 opened: it targets k, or it is late; a late one matches k only when it arrives 2^8 or
-  // more boundaries after its target (doc/units/chanram.rst, "Loop shadow").
-  localparam int unsigned LoopTargetWidth = 8;
+  // Target epoch bits kept in a loop-shadow entry: the whole epoch index. An entry stays valid
+  // until its channel's next START, so fewer bits would let a stale entry match a later boundary.
+  localparam int unsigned LoopTargetWidth = acg_pkg::EpochIdxWidth;
 
-  // Loop shadow entry: NCO words for the boundary that opens the epoch of target_epoch's low bits.
+  // Loop shadow entry: NCO words for the boundary that opens epoch target_epoch.
   typedef struct packed {
     logic [LoopTargetWidth-1:0]        target_epoch;
     logic [acg_pkg::CodeRateWidth-1:0] code_rate;
