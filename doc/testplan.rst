@@ -808,8 +808,7 @@ samples a test reads, the writer moves at the lane's rate instead of standing st
   an update for boundary 2 is held valid in every cycle from before the START until after it:
   with the replaced run's generation (stored before the START's cycle, dropped in and after
   it, never applied in the new run) and with the new run's (dropped before and in the START's
-  cycle, stored after it, then cleared by the slot load that opens the new run's epoch 0,
-  whose entry parity it shares, and never applied). Every epoch of every run (split by the epoch's
+  cycle, stored and applied after it). Every epoch of every run (split by the epoch's
   generation and the slots between the STARTs) and of the second channel equals the model
   with only the current-generation updates of its run; each update is taken before the slot
   load that opens its target; every case occurs and every run has epochs with

@@ -14,9 +14,8 @@ boundary 2 is held valid in every cycle from before the START command until afte
 at the first restart with the generation of the run being replaced (stored while that run is
 current, dropped in the START's cycle and after it, and not applied in the new run, whose
 START clears the loop shadow), at the second with the new run's generation (dropped before and
-in the START's cycle, stored after it, then cleared when the slot load that opens the new run's
-epoch 0 clears the entry of that parity, channel state RAM page, "Loop shadow": boundary 2
-takes only an update stored after that load, never the held one).
+in the START's cycle, stored after it, and applied at the new run's boundary 2 unless a later
+update of that run for boundary 2 replaces it).
 
 Checks: loop_upd_stored_o in the cycle of every update (1 exactly for an update of the current
 generation outside a START's cycle); every epoch of every run of X and of Y equal to the
@@ -272,10 +271,9 @@ class LaneStaleUpdateTest(LaneLoopUpdateTest):
             if held is not None:
                 self.check_held(samples, ch.t0, new_gen_held=(r == 2))
                 if r == 2:
-                    # Stored after the START, before the slot load that opens the new run's
-                    # epoch 0, which clears the entry of its parity (channel state RAM page,
-                    # "Loop shadow"): boundary 2 takes only an update stored after that load.
-                    ch.held_last = samples[-1][2]
+                    # Stored after the START: it is the new run's update for boundary 2.
+                    ch.loop_updates.append((2, held[2]))
+                    ch.due.append((2, samples[-1][2]))
             runs_x.append(ch)
             await self.play(ch)
         runs_x[-1].t1 = None
@@ -289,10 +287,6 @@ class LaneStaleUpdateTest(LaneLoopUpdateTest):
         for ch in runs_x:
             view = RunView(mon, ch.chan, ch.gen, ch.t0, ch.t1)
             opens = sb.boundary_loads(ch, view)
-            if hasattr(ch, "held_last"):
-                assert opens and ch.held_last < opens[0], \
-                    f"stimulus: the held update of generation {ch.gen} was valid up to cycle " \
-                    f"{ch.held_last}, not before the slot load opening epoch 0 ({opens[:1]})"
             for target, cycle in ch.due:
                 if target < len(opens):
                     assert cycle < opens[target], \
