@@ -385,28 +385,24 @@ F.
 What was run
 ------------
 
-In the lane harness ``dv/tb/lane/acg_tb_lane.sv`` (tests written from the specification
-independently of the design, expected values from the reference model), both configurations:
+On the rearranged correlator (windows of ``preint_samples`` samples, the shared mixer bank),
+commit ``98e4d16`` on its branch after a merge of main, with the reference model and tests
+rewritten from this page and the architecture page by another engineer:
 
-* ``make test TESTS='lane_*' BUILD=build/lane JOBS=2``: all 19 pass: ``lane_single``,
-  ``lane_interleaved``, ``lane_partial_start``, ``lane_back_to_back`` (back-to-back slots of
-  eight channels: 0 idle arithmetic cycles between slots and one group per cycle, measured),
-  ``lane_shadow_same_cycle`` (host commits landing at R - 2 .. R + 2 of the boundary's shadow
-  read), ``lane_loop_update`` and ``lane_loop_update_early`` (loop updates for e + 2, none,
-  stale updates, a host commit on the same boundary, updates arriving before the previous
-  boundary was opened), ``lane_short_code`` (code lengths 2 to 5), ``lane_overrun``, each with
-  its wearable variant ``_w``, and ``lane_saturation``; every epoch is bit-exact against the
-  model.
-* ``make test TESTS='codegen_*' BUILD=build/lane JOBS=2``: the 14 code generator tests pass
-  (see :doc:`codegen`).
-* ``make lint-handset lint-wearable`` (Verilator ``-Wall``, slang ``-Wextra -Werror`` with
-  ``acg_top`` as top) and ``make elab`` (Yosys: no latch, loop or multiple driver): clean.
-  Verible format check and lint clean on ``rtl/lane``, ``rtl/codegen`` and ``rtl/chanram``.
+* ``dv/run_tests.py 'lane_*' 'codegen_*'`` (lane harness ``dv/tb/lane/acg_tb_lane.sv`` and code
+  generator harness, both configurations): the 46 tests pass. Lane: ``single``,
+  ``interleaved``, ``shadow_same_cycle``, ``partial_start``, ``back_to_back``, ``overrun``,
+  ``short_code``, ``loop_update``, ``loop_update_early``, ``stale_update``, ``late_update``,
+  ``restart_closed``, ``overrun_restart``, ``preint_loss``, each with its wearable variant
+  ``_w``, and ``saturation``, ``saturation_neg``; every epoch bit-exact against the model.
+  ``lane_preint_loss`` prints ``FIGURE lane_preint_loss 0.218 dB target <=0.29`` (handset)
+  and ``0.223 dB`` (wearable). The code generator's 16 tests pass (see
+  :doc:`codegen`).
+* ``make lint-handset lint-wearable``, ``make lint-format lint-style`` and ``make elab``:
+  clean.
+* ``make synth CONFIG=wearable UNIT=acg_lane``: before and after in :doc:`../integration`
+  ("Synthesis"); after, 96,799 cells, 16,576 flops, worst setup slack +401.9 ps at the slow
+  corner (the START's LFSR seek; the new blocks +628 to +830 ps). The handset lane was not
+  synthesized.
 
-Not run: synthesis and static timing (the stage estimates above are not yet measured);
-coverage.
-
-After the run generation (context bits [395:392], ``epoch_out_t.gen``) and
-``loop_upd_stored_o`` were added: ``make lint-handset lint-wearable``, ``make elab``, Verible
-format and lint, and the 19 ``lane_*`` tests, all passing in both configurations (their loop
-updates carry the generation of the channel's START count).
+Not run: coverage; the handset lane's synthesis; layout.
