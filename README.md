@@ -94,9 +94,16 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   signed bytes with a header and a trailer; a start already overwritten is refused, a window
   the writer overtakes ends with its lost samples marked (never stale samples), flagged in the
   record, in SNAP_STATUS and with IRQ_STATUS bit 6.
-- Registers over AXI4-Lite with the crossing to the core clock, level interrupts, AMBA
-  Q-Channel device interface (accepts only when the block is idle); the loop engine's, lock
-  unit's, DMA's, acquisition unit's and snapshot unit's windows forwarded to their units.
+- Registers over AXI4-Lite with the crossing to the core clock, level interrupts; the loop
+  engine's, lock unit's, DMA's, acquisition unit's, snapshot unit's and power control's
+  windows forwarded to their units.
+- Power control (`rtl/pwr`): AMBA Q-Channel device with a draining quiesce (new work refused,
+  the acquisition job and the DMA's records completed, every write response received, then
+  the bands stopped with cause quiesce; denied on a stopped or full ring or at a programmable
+  bound), the reset state of the QREQn level, QACTIVE from the bus clock for an access while
+  quiesced, and a clock gate per band buffer, lane, acquisition unit, loop engine with lock
+  unit and DMA core side with per-lane gated-cycle counters. A drain with channels running is
+  denied until the scheduler's drain ports are on main; the duty-cycled idle is not built.
 - Clock-domain crossings: each side reset only by its own reset, a one-sided reset reaching
   the other side through a clear handshake (`doc/common_cells.rst`); a port reset stops its
   running band with a cause in `BAND_STATUS`; a test-mode pin into every crossing.
