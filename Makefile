@@ -5,6 +5,8 @@
 #   make elab                 Yosys elaboration of each configuration: no loop, multiple driver
 #                             or latch (the clock-gate model's latch excepted)
 #   make test [TESTS=glob]    cocotb tests of dv/testlist.py (dv/run_tests.py)
+#   make bench [TESTS=glob]   the bench entries of dv/testlist.py: measurements that run for
+#                             hours (tracking capacity at the nominal clocks); not in CI
 #   make scenario             the main top-level scenario with its printed summary
 #   make regs                 the register map's generated files from rtl/regs/acg_regs.rdl
 #   make sw [SW_LIB=path]     the C driver of sw/ as a shared library (the tests load it)
@@ -52,8 +54,8 @@ CLK_GATE_SRC   := a:src=*/acg_tech_clk_gate.sv:* a:src=acg_tech_clk_gate.sv:* %u
 elab_checks     = hierarchy -top $(1); proc; check -assert; \
                   select -assert-none $(LATCHES) $(CLK_GATE_SRC) %d
 
-.PHONY: all venv lint lint-cells lint-asap7 lint-format lint-style elab elab-cells test scenario clean \
-        regs lint-regs sw \
+.PHONY: all venv lint lint-cells lint-asap7 lint-format lint-style elab elab-cells test bench \
+        scenario clean regs lint-regs sw \
         synth $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
@@ -183,6 +185,9 @@ elab-cells:
 test: $(VENV)/.installed
 	$(VENV)/bin/python -m pytest -q -p no:cacheprovider dv/model/tests dv/tests/sw
 	$(VENV)/bin/python dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test '$(TESTS)'
+
+bench: $(VENV)/.installed
+	$(VENV)/bin/python dv/run_tests.py --bench --jobs $(JOBS) --build $(BUILD)/test '$(TESTS)'
 
 # ---- Synthesis ---------------------------------------------------------------------------------
 # The stock OpenROAD flow with syn/config.mk and syn/acg.sdc: yosys synthesis (the flow's cell

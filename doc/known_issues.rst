@@ -438,6 +438,10 @@ Targets not yet measured
   ``top_open_loop_handset_adv`` and ``top_regs_irq_dma_wearable_adv``, the other top-level
   tests against the memory agent's cooperative subordinate (AxiRam), whose monitor feeds the
   ring hosts' written-and-acknowledged check in every tracking test.
+- Bench entries (``make bench``, left out of ``make test`` and CI, each named by the runner
+  when a pattern matches it): ``top_lock_handset``, the lock test of ``top_lock_wearable`` on
+  the handset top, ran for more than 90 minutes on this machine under load without finishing
+  (the wearable run takes about 11 minutes); not yet run to completion.
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 
 Fixed in the sample path

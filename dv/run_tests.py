@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Run the cocotb tests of dv/testlist.py on Verilator.
 
-Usage: dv/run_tests.py [--jobs N] [--build DIR] [--known-issues FILE] [GLOB ...]
+Usage: dv/run_tests.py [--jobs N] [--build DIR] [--known-issues FILE] [--bench] [GLOB ...]
 
 Every distinct build (toplevel, sources, file list, defines, parameters, build arguments) is
 compiled once under DIR/<toplevel>-<hash>/ with cocotb_tools.runner (and skipped while nothing it
@@ -14,7 +14,9 @@ line that matches it (a test that proves a checker fires). A test named in doc/k
 by a line `test: <name>` still runs and is reported KNOWN-FAIL when it fails and FIXED when it
 passes; neither fails the run. One line is printed per test, the last line is
 `N passed, N failed`, and the exit code is non-zero when a test failed, did not run, crashed,
-timed out or left no results file.
+timed out or left no results file. An entry marked `bench` (a measurement that runs for hours,
+such as the tracking capacity at the nominal clocks) runs only with --bench (`make bench`);
+without it the runner names every bench entry its patterns match and leaves out.
 """
 
 from __future__ import annotations
@@ -53,7 +55,7 @@ DEFAULT_TEST_TIMEOUT_S = 300
 REQUIRED_KEYS = {"name", "toplevel", "test"}
 OPTIONAL_KEYS = {
     "sources", "filelist", "includes", "defines", "parameters", "build_args", "plusargs", "seed",
-    "timeout", "expect_log",
+    "timeout", "expect_log", "bench",
 }
 
 
@@ -235,6 +237,8 @@ def main() -> int:
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "test")
     parser.add_argument("--known-issues", type=Path, default=KNOWN_ISSUES,
                         help="list of known failures (default doc/known_issues.rst)")
+    parser.add_argument("--bench", action="store_true",
+                        help="run the bench entries the patterns match, and only those")
     parser.add_argument("--worker", type=Path, help=argparse.SUPPRESS)
     args = parser.parse_args()
     if args.worker:
@@ -242,6 +246,12 @@ def main() -> int:
 
     tests = [t for t in load_testlist()
              if any(fnmatch.fnmatchcase(t["name"], g) for g in args.globs)]
+    benches = [t["name"] for t in tests if t.get("bench")]
+    if args.bench:
+        tests = [t for t in tests if t.get("bench")]
+    elif benches:
+        tests = [t for t in tests if not t.get("bench")]
+        print(f"left out (bench entries, run by make bench): {' '.join(benches)}", flush=True)
     if not tests:
         print(f"no test matches {' '.join(args.globs)}")
         print("0 passed, 0 failed")

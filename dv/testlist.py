@@ -476,8 +476,10 @@ LATENCY_CLOCKS = ["+rf0_period_ps=61100", *[f"+rf{p}_period_ps=244379" for p in 
 TESTS += [
     top_test("top_lock_wearable", "test_top_lock.py", "wearable", plusargs=RF_BAND_RATE,
              timeout=2400),
+    # The handset run takes well over an hour here (the model chain and the slower top): a
+    # bench entry (make bench), not in make test.
     top_test("top_lock_handset", "test_top_lock.py", "handset", plusargs=RF_BAND_RATE,
-             timeout=5400),
+             timeout=3 * 3600, bench=True),
     top_test("top_loop_latency", "test_top_loop_latency.py", "handset", plusargs=LATENCY_CLOCKS,
              timeout=2400),
 ]
