@@ -484,6 +484,15 @@ TESTS += [
              timeout=2400),
 ]
 
+# Snapshot capture through the top (snapshot unit page; test_top_snap.py): port 0 at 3 ns per
+# sample (D = 1, D = 2 for the strobe case) so that the wearable buffer is lapped within about
+# 60 us; every record in the snapshot ring against the model (acg_model.snap).
+SNAP_CASES = ("absolute", "strobe", "overtaken", "overwritten", "future")
+TESTS += [
+    *[top_test(f"top_snap_{c}_wearable", "test_top_snap.py", "wearable",
+               plusargs=["+rf0_period_ps=3000", f"+case={c}"], timeout=1500) for c in SNAP_CASES],
+]
+
 # ==== Correlation path: code generator, correlator lane, channel state RAM, scheduler ==========
 # Unit harnesses in dv/tb/codegen/, dv/tb/lane/ and dv/tb/sched/; the harness package
 # dv/tb/lane/acg_tb_lane_pkg.sv expands ACG_TYPEDEF_CORE for the configuration of the file list.
