@@ -35,15 +35,12 @@ Features not yet built
   channel runs is denied at ``PWR_DRAIN_LIMIT`` (``DenyLimit``) and the block runs on; the park
   stop and ``PWR_QSTOP`` are wired but have nothing to stop (:doc:`units/pwr`, "Scheduler ports
   and today's wiring").
-- Register description and driver for power control (0x07000): :doc:`registers` specifies the
-  window, but the unit is not in the RTL on main, so ``rtl/regs/acg_regs.rdl`` does not list it
-  yet (the register walk would fail on every access there; the register-bus scoreboard leaves
-  unlisted regions unchecked) and the driver has no quiesce function (the Q-Channel is pins;
-  the draining quiesce's registers are in the power-control window).
 - Driver in ``sw/``: SHADOW, aiding, override, loop RESET, the snapshot's strobe mode and
-  abort, and the lock window's global writes are written but no top-level test calls them; the
-  driver has run on the wearable top only (``top_driver_track_wearable``,
-  ``top_driver_acq_wearable``).
+  abort, the lock window's global writes, the drain bound, clock gating and the counters'
+  clear are written but no top-level test calls them, and no test runs the driver through a
+  quiesce (the request is the Q-Channel's pins; ``acg_pwr_stopped_channels`` is for the host's
+  restart after one); the driver has run on the wearable top only
+  (``top_driver_track_wearable``, ``top_driver_acq_wearable``).
 - ``make coverage``, ``make formal`` and ``make mutants``: not yet written; they join CI once
   every unit runs at the top level.
 
@@ -93,11 +90,11 @@ Failing tests
   power control (:doc:`registers`, "Power control (0x07000)"), which answers OKAY. Run on the
   wearable top: ``unmapped unlisted read: read 0x07000 answered 0, expected 2``
   (``top_regs_map``), ``unmapped write: write 0x07000 ... answered 0, expected 2``
-  (``top_regs_traffic``), ``unmapped 0x07000: read 0x07000 answered 0, expected 2``
-  (``top_regs_rdl``, which also differs at 0x0D000 and IRQ bit 6 on this tree); the handset
-  variants were not run. Test out of date with the page.
+  (``top_regs_traffic``); the handset variants were not run. Test out of date with the page.
+  ``top_regs_rdl`` now has the power window in its description (``top_regs_rdl_wearable``
+  passes); its handset variant stays listed until it has run with it.
   test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_wearable,
-  test: top_regs_traffic_handset, test: top_regs_rdl_wearable, test: top_regs_rdl_handset
+  test: top_regs_traffic_handset, test: top_regs_rdl_handset
 
 Other tests: see :doc:`testplan`, "What was run".
 

@@ -22,8 +22,7 @@ Register description
    written; ``top_regs_rdl_*`` checks it against the description register by register. Where
    this page leaves a behaviour open the description states the RTL's (bits of channels beyond
    the configuration, the upper bits of ``ACQ_BASE_HI``); those points are listed in
-   :doc:`known_issues`. Power control (0x07000) is not yet in the description (its unit is
-   not yet in the RTL).
+   :doc:`known_issues`.
 
 A 48-bit value is read as LO then HI: reading LO captures HI into a holding register that the
 HI read returns, so the pair is coherent.

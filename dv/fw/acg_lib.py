@@ -88,6 +88,10 @@ SnapStatus = _struct("acg_snap_status_t", _u32s(
     "busy", "waiting", "done", "lost", "refused", "band_stopped", "aborted", "status", "seq")
     + [("first", u64), ("delivered", u32)])
 
+PwrStatus = _struct("acg_pwr_status_t", _u32s(
+    "state", "draining", "deny_reason", "acq_drained", "lanes_parked", "lock_loop_idle",
+    "dma_drained", "dma_drain_blocked", "snap_idle", "accepted", "denied", "drain_cycles"))
+
 P = C.POINTER
 D = P(Dev)
 SIGNATURES = {
@@ -134,6 +138,12 @@ SIGNATURES = {
     "acg_snap_abort": (C.c_int, [D]),
     "acg_snap_status": (C.c_int, [D, P(SnapStatus)]),
     "acg_snap_wait": (C.c_int, [D, P(SnapStatus)]),
+    "acg_pwr_status": (C.c_int, [D, P(PwrStatus)]),
+    "acg_pwr_clear_events": (C.c_int, [D]),
+    "acg_pwr_drain_limit": (C.c_int, [D, u32]),
+    "acg_pwr_clock_gating": (C.c_int, [D, u32]),
+    "acg_pwr_counters": (C.c_int, [D, P(u64), P(u64), u32]),
+    "acg_pwr_stopped_channels": (C.c_int, [D, P(u32)]),
     "acg_acq_project": (C.c_int, [D, P(AcqDesc), P(JobDone), u32, u32, u32, u32, P(ChanStart),
                                   P(ChanShadow)]),
 }

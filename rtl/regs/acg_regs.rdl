@@ -154,6 +154,22 @@ enum acq_status_e {
   AcqBadCode = 21 { desc = "descriptor refused: a code description"; };
 };
 
+enum pwr_state_e {
+  PwrRun = 0 { desc = "running"; };
+  PwrDrain = 1 { desc = "draining: no new work, open work completing"; };
+  PwrFlush = 2 { desc = "flushing the DMA"; };
+  PwrStop = 3 { desc = "stopping the lanes"; };
+  PwrStopped = 4 { desc = "quiesced (Q_STOPPED), and in reset until QREQn high is seen"; };
+  PwrDenied = 5 { desc = "the last request was denied"; };
+};
+
+enum pwr_deny_e {
+  PwrDenyNone = 0 { desc = "no deny (0 after an accept)"; };
+  PwrDenyRingError = 1 { desc = "a ring stopped on an error"; };
+  PwrDenyRingFull = 2 { desc = "a ring full with records waiting"; };
+  PwrDenyLimit = 3 { desc = "the drain limit was reached"; };
+};
+
 enum snap_mode_e {
   SnapModeAbsolute = 0 { desc = "the first sample is SNAP_START"; };
   SnapModeStrobe = 1 { desc = "the time-capture strobe of the band's port plus SNAP_OFFSET"; };
@@ -716,6 +732,102 @@ addrmap acg_perf #(longint unsigned NUM_LANES = 2) {
     desc = "slots granted on lane l, saturating";
     ro_f value[31:0];
   } LANE_SLOTS[NUM_LANES] @ 0x020 += 4;
+};
+
+// ---- 0x07000 Power control (decoded by power control) --------------------------------------
+regfile acg_pwr_gated {
+  name = "Gated-cycle counter";
+  reg {
+    acg_volatile = true;
+    desc = "core cycles with the lane's clock gated since the last clear [31:0]; the read
+            captures [47:32]";
+    ro_f value[31:0];
+  } LO @ 0x0;
+  reg {
+    desc = "[47:32] held by the last LO read";
+    ro_f value[15:0];
+  } HI @ 0x4;
+};
+
+addrmap acg_pwr #(
+  longint unsigned NUM_BANDS = 2,
+  longint unsigned NUM_LANES = 2,
+  longint unsigned QSTOP_WORDS = 4,
+  longint unsigned QSTOP_BITS = 32
+) {
+  name = "Power control";
+  desc = "Q-Channel drain, clock-gate enables, gated-cycle counters.";
+
+  reg {
+    acg_command = true;
+    name = "Power control";
+    wo_f clear[0:0];
+    clear->desc = "writing 1 clears every gated-cycle counter and PWR_CYCLES";
+  } PWR_CTRL @ 0x000;
+
+  reg {
+    name = "Power status";
+    ro_f state[2:0];
+    state->encode = pwr_state_e;
+    state->desc = "PwrStopped in reset, PwrRun once QREQn high is seen";
+    ro_f draining[3:3];
+    ro_f deny_reason[5:4];
+    deny_reason->encode = pwr_deny_e;
+    ro_f acq_drained[8:8];
+    ro_f lanes_parked[9:9];
+    ro_f lock_loop_idle[10:10];
+    ro_f dma_drained[11:11];
+    ro_f dma_drain_blocked[12:12];
+    ro_f snap_idle[13:13];
+    w1c_f accepted[16:16] = 0;
+    accepted->desc = "a request was accepted";
+    w1c_f denied[17:17] = 0;
+    denied->desc = "a request was denied";
+  } PWR_STATUS @ 0x004;
+
+  reg {
+    rw_f limit[31:0] = 0x0009C000;
+    limit->desc = "drain bound in core cycles";
+  } PWR_DRAIN_LIMIT @ 0x008;
+  reg {
+    desc = "core cycles of the last drain, from its start to its accept or deny (saturating)";
+    ro_f value[31:0] = 0;
+  } PWR_DRAIN_CYCLES @ 0x00C;
+  reg {
+    name = "Clock-gate enables";
+    desc = "Hardware clock gating allowed; bits of absent bands or lanes read 0.";
+    rw_f sbuf0[0:0] = 0;
+    rw_f sbuf1[1:1] = 0;
+    sbuf1->ispresent = NUM_BANDS > 1;
+    rw_f acq[2:2] = 0;
+    rw_f loop_lock[3:3] = 0;
+    rw_f dma[4:4] = 0;
+    rw_f lane0[8:8] = 0;
+    rw_f lane1[9:9] = 0;
+    lane1->ispresent = NUM_LANES > 1;
+    sbuf0->acg_walk_zero = true;
+    sbuf1->acg_walk_zero = true;
+    acq->acg_walk_zero = true;
+    loop_lock->acg_walk_zero = true;
+    dma->acg_walk_zero = true;
+    lane0->acg_walk_zero = true;
+    lane1->acg_walk_zero = true;
+  } PWR_CG_EN @ 0x010;
+  reg {
+    acg_volatile = true;
+    desc = "core cycles since the last clear [31:0]; the read captures [47:32]";
+    ro_f value[31:0];
+  } PWR_CYCLES_LO @ 0x020;
+  reg {
+    acg_volatile = true;
+    desc = "[47:32] held by the last LO read";
+    ro_f value[15:0];
+  } PWR_CYCLES_HI @ 0x024;
+  acg_pwr_gated PWR_GATED[NUM_LANES] @ 0x040 += 8;
+  reg {
+    w1c_f chan[QSTOP_BITS] = 0;
+    chan->desc = "bit j: channel 32w + j was stopped by an accepted quiesce";
+  } PWR_QSTOP[QSTOP_WORDS] @ 0x100 += 4;
 };
 
 // ---- 0x08000 Results DMA rings (decoded by the results DMA) --------------------------------
@@ -1298,6 +1410,11 @@ addrmap acg_regs #(
 
   acg_mcode mcode @ 0x05000;
   acg_perf #(.NUM_LANES(NUM_LANES)) perf @ 0x06000;
+  acg_pwr #(
+    .NUM_BANDS(NUM_BANDS), .NUM_LANES(NUM_LANES),
+    .QSTOP_WORDS(NUM_CHANNELS >= 32 ? NUM_CHANNELS / 32 : 1),
+    .QSTOP_BITS(NUM_CHANNELS >= 32 ? 32 : NUM_CHANNELS)
+  ) pwr @ 0x07000;
   acg_dma dma @ 0x08000;
   acg_loop #(.LOOP_SETS(4 * NUM_BANDS)) loop @ 0x0A000;
   acg_lock #(

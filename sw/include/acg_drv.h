@@ -306,6 +306,42 @@ int acg_snap_status(acg_dev_t *dev, acg_snap_status_t *status);
 /* Polls until the snapshot has ended, then clears its sticky bits; *status the final state. */
 int acg_snap_wait(acg_dev_t *dev, acg_snap_status_t *status);
 
+/* ---- Power control -------------------------------------------------------------------------- */
+/* The quiesce itself is the SoC's Q-Channel request (pins); software sets its drain bound and
+ * the clock gating, reads why a request was denied, and after an accepted quiesce restarts the
+ * channels it stopped. */
+typedef struct {
+  uint32_t state;        /* pwr_state_e */
+  uint32_t draining;     /* state drain, flush or stop */
+  uint32_t deny_reason;  /* pwr_deny_e of the last denied request */
+  uint32_t acq_drained, lanes_parked, lock_loop_idle, dma_drained, dma_drain_blocked, snap_idle;
+  uint32_t accepted, denied;  /* sticky */
+  uint32_t drain_cycles;      /* core cycles of the last drain */
+} acg_pwr_status_t;
+
+enum {
+  ACG_CG_BAND0 = 1u << 0,
+  ACG_CG_BAND1 = 1u << 1,
+  ACG_CG_ACQ = 1u << 2,
+  ACG_CG_LOOP_LOCK = 1u << 3,
+  ACG_CG_DMA = 1u << 4,
+  ACG_CG_LANE0 = 1u << 8,
+  ACG_CG_LANE1 = 1u << 9
+};
+
+int acg_pwr_status(acg_dev_t *dev, acg_pwr_status_t *status);
+/* Clears the sticky accepted and denied bits. */
+int acg_pwr_clear_events(acg_dev_t *dev);
+int acg_pwr_drain_limit(acg_dev_t *dev, uint32_t core_cycles);
+/* Hardware clock gating allowed for the units of ACG_CG_* (absent bands and lanes ignored). */
+int acg_pwr_clock_gating(acg_dev_t *dev, uint32_t units);
+/* PWR_CYCLES and each lane's gated cycles since the last clear (48 bits each; gated has
+ * num_lanes entries); clear != 0 then clears them. */
+int acg_pwr_counters(acg_dev_t *dev, uint64_t *cycles, uint64_t *gated, uint32_t clear);
+/* The channels an accepted quiesce stopped (bit c % 32 of word c / 32), read and cleared;
+ * words holds max(1, num_channels / 32) words. */
+int acg_pwr_stopped_channels(acg_dev_t *dev, uint32_t *words);
+
 #ifdef __cplusplus
 }
 #endif

@@ -846,6 +846,138 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t LANE_SLOTS[2];
 } acg_perf_t;
 
+// reg - acg_pwr::PWR_CTRL
+#define ACG_PWR__PWR_CTRL__CLEAR_bm 0x1
+#define ACG_PWR__PWR_CTRL__CLEAR_bp 0
+#define ACG_PWR__PWR_CTRL__CLEAR_bw 1
+
+// reg - acg_pwr::PWR_STATUS
+#define ACG_PWR__PWR_STATUS__STATE_bm 0x7
+#define ACG_PWR__PWR_STATUS__STATE_bp 0
+#define ACG_PWR__PWR_STATUS__STATE_bw 3
+#define ACG_PWR__PWR_STATUS__DRAINING_bm 0x8
+#define ACG_PWR__PWR_STATUS__DRAINING_bp 3
+#define ACG_PWR__PWR_STATUS__DRAINING_bw 1
+#define ACG_PWR__PWR_STATUS__DENY_REASON_bm 0x30
+#define ACG_PWR__PWR_STATUS__DENY_REASON_bp 4
+#define ACG_PWR__PWR_STATUS__DENY_REASON_bw 2
+#define ACG_PWR__PWR_STATUS__ACQ_DRAINED_bm 0x100
+#define ACG_PWR__PWR_STATUS__ACQ_DRAINED_bp 8
+#define ACG_PWR__PWR_STATUS__ACQ_DRAINED_bw 1
+#define ACG_PWR__PWR_STATUS__LANES_PARKED_bm 0x200
+#define ACG_PWR__PWR_STATUS__LANES_PARKED_bp 9
+#define ACG_PWR__PWR_STATUS__LANES_PARKED_bw 1
+#define ACG_PWR__PWR_STATUS__LOCK_LOOP_IDLE_bm 0x400
+#define ACG_PWR__PWR_STATUS__LOCK_LOOP_IDLE_bp 10
+#define ACG_PWR__PWR_STATUS__LOCK_LOOP_IDLE_bw 1
+#define ACG_PWR__PWR_STATUS__DMA_DRAINED_bm 0x800
+#define ACG_PWR__PWR_STATUS__DMA_DRAINED_bp 11
+#define ACG_PWR__PWR_STATUS__DMA_DRAINED_bw 1
+#define ACG_PWR__PWR_STATUS__DMA_DRAIN_BLOCKED_bm 0x1000
+#define ACG_PWR__PWR_STATUS__DMA_DRAIN_BLOCKED_bp 12
+#define ACG_PWR__PWR_STATUS__DMA_DRAIN_BLOCKED_bw 1
+#define ACG_PWR__PWR_STATUS__SNAP_IDLE_bm 0x2000
+#define ACG_PWR__PWR_STATUS__SNAP_IDLE_bp 13
+#define ACG_PWR__PWR_STATUS__SNAP_IDLE_bw 1
+#define ACG_PWR__PWR_STATUS__ACCEPTED_bm 0x10000
+#define ACG_PWR__PWR_STATUS__ACCEPTED_bp 16
+#define ACG_PWR__PWR_STATUS__ACCEPTED_bw 1
+#define ACG_PWR__PWR_STATUS__ACCEPTED_reset 0x0
+#define ACG_PWR__PWR_STATUS__DENIED_bm 0x20000
+#define ACG_PWR__PWR_STATUS__DENIED_bp 17
+#define ACG_PWR__PWR_STATUS__DENIED_bw 1
+#define ACG_PWR__PWR_STATUS__DENIED_reset 0x0
+
+// reg - acg_pwr::PWR_DRAIN_LIMIT
+#define ACG_PWR__PWR_DRAIN_LIMIT__LIMIT_bm 0xffffffff
+#define ACG_PWR__PWR_DRAIN_LIMIT__LIMIT_bp 0
+#define ACG_PWR__PWR_DRAIN_LIMIT__LIMIT_bw 32
+#define ACG_PWR__PWR_DRAIN_LIMIT__LIMIT_reset 0x9c000
+
+// reg - acg_pwr::PWR_DRAIN_CYCLES
+#define ACG_PWR__PWR_DRAIN_CYCLES__VALUE_bm 0xffffffff
+#define ACG_PWR__PWR_DRAIN_CYCLES__VALUE_bp 0
+#define ACG_PWR__PWR_DRAIN_CYCLES__VALUE_bw 32
+#define ACG_PWR__PWR_DRAIN_CYCLES__VALUE_reset 0x0
+
+// reg - acg_pwr::PWR_CG_EN
+#define ACG_PWR__PWR_CG_EN__SBUF0_bm 0x1
+#define ACG_PWR__PWR_CG_EN__SBUF0_bp 0
+#define ACG_PWR__PWR_CG_EN__SBUF0_bw 1
+#define ACG_PWR__PWR_CG_EN__SBUF0_reset 0x0
+#define ACG_PWR__PWR_CG_EN__SBUF1_bm 0x2
+#define ACG_PWR__PWR_CG_EN__SBUF1_bp 1
+#define ACG_PWR__PWR_CG_EN__SBUF1_bw 1
+#define ACG_PWR__PWR_CG_EN__SBUF1_reset 0x0
+#define ACG_PWR__PWR_CG_EN__ACQ_bm 0x4
+#define ACG_PWR__PWR_CG_EN__ACQ_bp 2
+#define ACG_PWR__PWR_CG_EN__ACQ_bw 1
+#define ACG_PWR__PWR_CG_EN__ACQ_reset 0x0
+#define ACG_PWR__PWR_CG_EN__LOOP_LOCK_bm 0x8
+#define ACG_PWR__PWR_CG_EN__LOOP_LOCK_bp 3
+#define ACG_PWR__PWR_CG_EN__LOOP_LOCK_bw 1
+#define ACG_PWR__PWR_CG_EN__LOOP_LOCK_reset 0x0
+#define ACG_PWR__PWR_CG_EN__DMA_bm 0x10
+#define ACG_PWR__PWR_CG_EN__DMA_bp 4
+#define ACG_PWR__PWR_CG_EN__DMA_bw 1
+#define ACG_PWR__PWR_CG_EN__DMA_reset 0x0
+#define ACG_PWR__PWR_CG_EN__LANE0_bm 0x100
+#define ACG_PWR__PWR_CG_EN__LANE0_bp 8
+#define ACG_PWR__PWR_CG_EN__LANE0_bw 1
+#define ACG_PWR__PWR_CG_EN__LANE0_reset 0x0
+#define ACG_PWR__PWR_CG_EN__LANE1_bm 0x200
+#define ACG_PWR__PWR_CG_EN__LANE1_bp 9
+#define ACG_PWR__PWR_CG_EN__LANE1_bw 1
+#define ACG_PWR__PWR_CG_EN__LANE1_reset 0x0
+
+// reg - acg_pwr::PWR_CYCLES_LO
+#define ACG_PWR__PWR_CYCLES_LO__VALUE_bm 0xffffffff
+#define ACG_PWR__PWR_CYCLES_LO__VALUE_bp 0
+#define ACG_PWR__PWR_CYCLES_LO__VALUE_bw 32
+
+// reg - acg_pwr::PWR_CYCLES_HI
+#define ACG_PWR__PWR_CYCLES_HI__VALUE_bm 0xffff
+#define ACG_PWR__PWR_CYCLES_HI__VALUE_bp 0
+#define ACG_PWR__PWR_CYCLES_HI__VALUE_bw 16
+
+// reg - acg_pwr_gated::LO
+#define ACG_PWR_GATED__LO__VALUE_bm 0xffffffff
+#define ACG_PWR_GATED__LO__VALUE_bp 0
+#define ACG_PWR_GATED__LO__VALUE_bw 32
+
+// reg - acg_pwr_gated::HI
+#define ACG_PWR_GATED__HI__VALUE_bm 0xffff
+#define ACG_PWR_GATED__HI__VALUE_bp 0
+#define ACG_PWR_GATED__HI__VALUE_bw 16
+
+// regfile - acg_pwr_gated
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} acg_pwr_gated_t;
+
+// reg - acg_pwr::PWR_QSTOP
+#define ACG_PWR__PWR_QSTOP__CHAN_bm 0xffffffff
+#define ACG_PWR__PWR_QSTOP__CHAN_bp 0
+#define ACG_PWR__PWR_QSTOP__CHAN_bw 32
+#define ACG_PWR__PWR_QSTOP__CHAN_reset 0x0
+
+// addrmap - acg_pwr
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t PWR_CTRL;
+    uint32_t PWR_STATUS;
+    uint32_t PWR_DRAIN_LIMIT;
+    uint32_t PWR_DRAIN_CYCLES;
+    uint32_t PWR_CG_EN;
+    uint8_t RESERVED_14_1f[0xc];
+    uint32_t PWR_CYCLES_LO;
+    uint32_t PWR_CYCLES_HI;
+    uint8_t RESERVED_28_3f[0x18];
+    acg_pwr_gated_t PWR_GATED[2];
+    uint8_t RESERVED_50_ff[0xb0];
+    uint32_t PWR_QSTOP[4];
+} acg_pwr_t;
+
 // reg - acg_ring::RING_BASE_LO
 #define ACG_RING__RING_BASE_LO__BASE_LO_bm 0xffffffff
 #define ACG_RING__RING_BASE_LO__BASE_LO_bp 0
@@ -1790,7 +1922,9 @@ typedef struct __attribute__ ((__packed__)) {
     acg_mcode_t mcode;
     uint8_t RESERVED_5008_5fff[0xff8];
     acg_perf_t perf;
-    uint8_t RESERVED_6028_7fff[0x1fd8];
+    uint8_t RESERVED_6028_6fff[0xfd8];
+    acg_pwr_t pwr;
+    uint8_t RESERVED_7110_7fff[0xef0];
     acg_dma_t dma;
     uint8_t RESERVED_8110_9fff[0x1ef0];
     acg_loop_t loop;

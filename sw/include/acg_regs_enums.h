@@ -99,6 +99,22 @@ enum loop_timing_e {
   ACG_LOOP_TIMING_BAD = 3,
 };
 
+enum pwr_deny_e {
+  ACG_PWR_DENY_NONE = 0,
+  ACG_PWR_DENY_RING_ERROR = 1,
+  ACG_PWR_DENY_RING_FULL = 2,
+  ACG_PWR_DENY_LIMIT = 3,
+};
+
+enum pwr_state_e {
+  ACG_PWR_RUN = 0,
+  ACG_PWR_DRAIN = 1,
+  ACG_PWR_FLUSH = 2,
+  ACG_PWR_STOP = 3,
+  ACG_PWR_STOPPED = 4,
+  ACG_PWR_DENIED = 5,
+};
+
 enum rf_fmt_e {
   ACG_RF_FMT2_BIT = 0,
   ACG_RF_FMT4_BIT = 1,

@@ -788,3 +788,57 @@ int acg_snap_wait(acg_dev_t *dev, acg_snap_status_t *st) {
   TRY(acg_snap_status(dev, st));
   return wr(dev, REG(snap.SNAP_STATUS), w & SNAP_STICKY);
 }
+
+/* ---- Power control -------------------------------------------------------------------------- */
+#define PWR_GATED_STRIDE ((uint32_t)sizeof(acg_pwr_gated_t))
+
+int acg_pwr_status(acg_dev_t *dev, acg_pwr_status_t *st) {
+  uint32_t w = 0;
+  TRY(rd(dev, REG(pwr.PWR_STATUS), &w));
+  TRY(rd(dev, REG(pwr.PWR_DRAIN_CYCLES), &st->drain_cycles));
+  st->state = GET(ACG_PWR__PWR_STATUS__STATE, w);
+  st->draining = GET(ACG_PWR__PWR_STATUS__DRAINING, w);
+  st->deny_reason = GET(ACG_PWR__PWR_STATUS__DENY_REASON, w);
+  st->acq_drained = GET(ACG_PWR__PWR_STATUS__ACQ_DRAINED, w);
+  st->lanes_parked = GET(ACG_PWR__PWR_STATUS__LANES_PARKED, w);
+  st->lock_loop_idle = GET(ACG_PWR__PWR_STATUS__LOCK_LOOP_IDLE, w);
+  st->dma_drained = GET(ACG_PWR__PWR_STATUS__DMA_DRAINED, w);
+  st->dma_drain_blocked = GET(ACG_PWR__PWR_STATUS__DMA_DRAIN_BLOCKED, w);
+  st->snap_idle = GET(ACG_PWR__PWR_STATUS__SNAP_IDLE, w);
+  st->accepted = GET(ACG_PWR__PWR_STATUS__ACCEPTED, w);
+  st->denied = GET(ACG_PWR__PWR_STATUS__DENIED, w);
+  return ACG_OK;
+}
+
+int acg_pwr_clear_events(acg_dev_t *dev) {
+  return wr(dev, REG(pwr.PWR_STATUS),
+            ACG_PWR__PWR_STATUS__ACCEPTED_bm | ACG_PWR__PWR_STATUS__DENIED_bm);
+}
+
+int acg_pwr_drain_limit(acg_dev_t *dev, uint32_t core_cycles) {
+  return wr(dev, REG(pwr.PWR_DRAIN_LIMIT), core_cycles);
+}
+
+int acg_pwr_clock_gating(acg_dev_t *dev, uint32_t units) {
+  uint32_t present = ACG_CG_BAND0 | ACG_CG_ACQ | ACG_CG_LOOP_LOCK | ACG_CG_DMA | ACG_CG_LANE0;
+  if (dev->num_bands > 1u) present |= ACG_CG_BAND1;
+  if (dev->num_lanes > 1u) present |= ACG_CG_LANE1;
+  return wr(dev, REG(pwr.PWR_CG_EN), units & present);
+}
+
+int acg_pwr_counters(acg_dev_t *dev, uint64_t *cycles, uint64_t *gated, uint32_t clear) {
+  TRY(read48(dev, REG(pwr.PWR_CYCLES_LO), cycles));
+  for (uint32_t l = 0; l < dev->num_lanes; l++) {
+    TRY(read48(dev, REG(pwr.PWR_GATED[0].LO) + l * PWR_GATED_STRIDE, &gated[l]));
+  }
+  return clear ? wr(dev, REG(pwr.PWR_CTRL), ACG_PWR__PWR_CTRL__CLEAR_bm) : ACG_OK;
+}
+
+int acg_pwr_stopped_channels(acg_dev_t *dev, uint32_t *words) {
+  uint32_t n = dev->num_channels >= 32u ? dev->num_channels / 32u : 1u;
+  for (uint32_t w = 0; w < n; w++) {
+    TRY(rd(dev, REG(pwr.PWR_QSTOP[0]) + 4u * w, &words[w]));
+    if (words[w]) TRY(wr(dev, REG(pwr.PWR_QSTOP[0]) + 4u * w, words[w]));
+  }
+  return ACG_OK;
+}

@@ -18,7 +18,8 @@ delay line gives it; "Mixer": the bin's carrier word); the channel started on th
 every epoch record it writes equals the model chain's records of a channel started on the
 same values (TopTrackTestBase.model_track); a snapshot of the job's first samples taken through the
 driver (acg_snap_arm, acg_snap_wait, the snapshot ring) equals the model's snapshot record
-(acg_model.snap)."""
+(acg_model.snap); power control read through the driver shows the block running, nothing
+denied, accepted or stopped by a quiesce."""
 
 from __future__ import annotations
 
@@ -60,6 +61,7 @@ SNAP_SIZE_CODE = 1
 SNAP_SAMPLES = 512
 SNAP_ABSOLUTE = rdl_map.enum("snap_mode_e")["SnapModeAbsolute"]
 SNAP_OK = rdl_map.enum("snap_status_e")["SnapOk"]
+PWR_RUN = rdl_map.enum("pwr_state_e")["PwrRun"]
 
 
 @pyuvm.test()
@@ -177,6 +179,24 @@ class TopDriverAcqTest(DriverSteps, TopAcqTestBase):
                     f"bin {job.peak[0].bin}, equal to the model's record")
         await self.snapshot(n0)
         await self.start_from_result(desc, job)
+        await self.power_status()
+
+    async def power_status(self) -> None:
+        """Power control through the driver with no quiesce requested: running, nothing denied
+        or accepted, no channel stopped by a quiesce, the cycle counter running and no lane
+        gated (gating not allowed)."""
+        status = L.PwrStatus()
+        await self.fw.pwr_status(C.byref(status))
+        assert (status.state, status.accepted, status.denied) == (PWR_RUN, 0, 0), \
+            f"power status {L.as_dict(status)}"
+        cycles = L.u64()
+        gated = (L.u64 * 2)()
+        await self.fw.pwr_counters(C.byref(cycles), gated, 0)
+        assert cycles.value > 0 and gated[0] == 0, f"PWR_CYCLES {cycles.value}, gated {gated[0]}"
+        stopped = (L.u32 * 1)()
+        await self.fw.pwr_stopped_channels(stopped)
+        assert stopped[0] == 0, f"PWR_QSTOP {stopped[0]:#x} without a quiesce"
+        self.report(f"driver: power control running, {cycles.value} core cycles counted")
 
     async def snapshot(self, n0: int) -> None:
         """The job's first SNAP_SAMPLES band samples captured through the driver (absolute

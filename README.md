@@ -121,14 +121,14 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
 - Driver in `sw/` (`sw/include/acg_drv.h`, C11): init and idle, ports and bands, finger
   profiles, channel START / STOP / SHADOW / READ, loop parameters, aiding and override, loop
   coefficients designed from Bn, T and the sample rate, lock parameters, rings and their
-  interrupt service, acquisition descriptors, job completion, snapshots, the start index and
-  the start values of a tracking channel from an acquisition result (code phase referred to
-  the prompt tap); built by `make sw` (part of `make lint`) and run against the RTL in the
+  interrupt service, acquisition descriptors, job completion, snapshots, power-control status,
+  drain bound, clock gating and the channels a quiesce stopped, the start index and the start
+  values of a tracking channel from an acquisition result (code phase referred to the prompt
+  tap); built by `make sw` (part of `make lint`) and run against the RTL in the
   top-level tests through a bridge to the register bus (`dv/fw`).
 
 Not yet built (listed with reasons in `doc/known_issues.rst`): the power-control features
-(clock-gate enables, duty-cycled idle, draining quiesce), their registers in the register
-description and their functions in the driver.
+(clock-gate enables, duty-cycled idle, draining quiesce).
 
 ## Configurations
 

@@ -25,6 +25,7 @@ select a 4 KiB region, a region not listed answers SLVERR.</p>
 |0x4000|  profile |       Finger profiles       |
 |0x5000|   mcode  |         Memory codes        |
 |0x6000|   perf   |  Scheduler and performance  |
+|0x7000|    pwr   |        Power control        |
 |0x8000|    dma   |         Results DMA         |
 |0xA000|   loop   |     Tracking-loop engine    |
 |0xB000|   lock   |   Lock, C/N0 and bit sync   |
@@ -7561,6 +7562,290 @@ MCODE_ADDR.word then increments, wrapping within the slot.</p>
 |----|----------|------|-----|----|
 |31:0|   value  |   r  |  —  |  — |
 
+## pwr address map
+
+- Absolute Address: 0x7000
+- Base Offset: 0x7000
+- Size: 0x110
+
+<p>Q-Channel drain, clock-gate enables, gated-cycle counters.</p>
+
+|Offset|   Identifier   |        Name       |
+|------|----------------|-------------------|
+| 0x000|    PWR_CTRL    |   Power control   |
+| 0x004|   PWR_STATUS   |    Power status   |
+| 0x008| PWR_DRAIN_LIMIT|         —         |
+| 0x00C|PWR_DRAIN_CYCLES|         —         |
+| 0x010|    PWR_CG_EN   | Clock-gate enables|
+| 0x020|  PWR_CYCLES_LO |         —         |
+| 0x024|  PWR_CYCLES_HI |         —         |
+| 0x040|  PWR_GATED[0]  |Gated-cycle counter|
+| 0x048|  PWR_GATED[1]  |Gated-cycle counter|
+| 0x100|  PWR_QSTOP[0]  |         —         |
+| 0x104|  PWR_QSTOP[1]  |         —         |
+| 0x108|  PWR_QSTOP[2]  |         —         |
+| 0x10C|  PWR_QSTOP[3]  |         —         |
+
+### PWR_CTRL register
+
+- Absolute Address: 0x7000
+- Base Offset: 0x0
+- Size: 0x4
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|  0 |   clear  |   w  |  —  |  — |
+
+#### clear field
+
+<p>writing 1 clears every gated-cycle counter and PWR_CYCLES</p>
+
+### PWR_STATUS register
+
+- Absolute Address: 0x7004
+- Base Offset: 0x4
+- Size: 0x4
+
+|Bits|    Identifier   |  Access |Reset|Name|
+|----|-----------------|---------|-----|----|
+| 2:0|      state      |    r    |  —  |  — |
+|  3 |     draining    |    r    |  —  |  — |
+| 5:4|   deny_reason   |    r    |  —  |  — |
+|  8 |   acq_drained   |    r    |  —  |  — |
+|  9 |   lanes_parked  |    r    |  —  |  — |
+| 10 |  lock_loop_idle |    r    |  —  |  — |
+| 11 |   dma_drained   |    r    |  —  |  — |
+| 12 |dma_drain_blocked|    r    |  —  |  — |
+| 13 |    snap_idle    |    r    |  —  |  — |
+| 16 |     accepted    |rw, woclr| 0x0 |  — |
+| 17 |      denied     |rw, woclr| 0x0 |  — |
+
+#### state field
+
+<p>PwrStopped in reset, PwrRun once QREQn high is seen</p>
+
+#### accepted field
+
+<p>a request was accepted</p>
+
+#### denied field
+
+<p>a request was denied</p>
+
+### PWR_DRAIN_LIMIT register
+
+- Absolute Address: 0x7008
+- Base Offset: 0x8
+- Size: 0x4
+
+|Bits|Identifier|Access| Reset |Name|
+|----|----------|------|-------|----|
+|31:0|   limit  |  rw  |0x9C000|  — |
+
+#### limit field
+
+<p>drain bound in core cycles</p>
+
+### PWR_DRAIN_CYCLES register
+
+- Absolute Address: 0x700C
+- Base Offset: 0xC
+- Size: 0x4
+
+<p>core cycles of the last drain, from its start to its accept or deny (saturating)</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |   r  | 0x0 |  — |
+
+### PWR_CG_EN register
+
+- Absolute Address: 0x7010
+- Base Offset: 0x10
+- Size: 0x4
+
+<p>Hardware clock gating allowed; bits of absent bands or lanes read 0.</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|  0 |   sbuf0  |  rw  | 0x0 |  — |
+|  1 |   sbuf1  |  rw  | 0x0 |  — |
+|  2 |    acq   |  rw  | 0x0 |  — |
+|  3 | loop_lock|  rw  | 0x0 |  — |
+|  4 |    dma   |  rw  | 0x0 |  — |
+|  8 |   lane0  |  rw  | 0x0 |  — |
+|  9 |   lane1  |  rw  | 0x0 |  — |
+
+### PWR_CYCLES_LO register
+
+- Absolute Address: 0x7020
+- Base Offset: 0x20
+- Size: 0x4
+
+<p>core cycles since the last clear [31:0]; the read captures [47:32]</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |   r  |  —  |  — |
+
+### PWR_CYCLES_HI register
+
+- Absolute Address: 0x7024
+- Base Offset: 0x24
+- Size: 0x4
+
+<p>[47:32] held by the last LO read</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|15:0|   value  |   r  |  —  |  — |
+
+## PWR_GATED register file
+
+- Absolute Address: 0x7040
+- Base Offset: 0x40
+- Size: 0x8
+- Array Dimensions: [2]
+- Array Stride: 0x8
+- Total Size: 0x10
+
+|Offset|Identifier|Name|
+|------|----------|----|
+|  0x0 |    LO    |  — |
+|  0x4 |    HI    |  — |
+
+### LO register
+
+- Absolute Address: 0x7040
+- Base Offset: 0x0
+- Size: 0x4
+
+<p>core cycles with the lane's clock gated since the last clear [31:0]; the read
+captures [47:32]</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |   r  |  —  |  — |
+
+### HI register
+
+- Absolute Address: 0x7044
+- Base Offset: 0x4
+- Size: 0x4
+
+<p>[47:32] held by the last LO read</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|15:0|   value  |   r  |  —  |  — |
+
+## PWR_GATED register file
+
+- Absolute Address: 0x7048
+- Base Offset: 0x40
+- Size: 0x8
+- Array Dimensions: [2]
+- Array Stride: 0x8
+- Total Size: 0x10
+
+|Offset|Identifier|Name|
+|------|----------|----|
+|  0x0 |    LO    |  — |
+|  0x4 |    HI    |  — |
+
+### LO register
+
+- Absolute Address: 0x7048
+- Base Offset: 0x0
+- Size: 0x4
+
+<p>core cycles with the lane's clock gated since the last clear [31:0]; the read
+captures [47:32]</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|31:0|   value  |   r  |  —  |  — |
+
+### HI register
+
+- Absolute Address: 0x704C
+- Base Offset: 0x4
+- Size: 0x4
+
+<p>[47:32] held by the last LO read</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|15:0|   value  |   r  |  —  |  — |
+
+### PWR_QSTOP register
+
+- Absolute Address: 0x7100
+- Base Offset: 0x100
+- Size: 0x4
+- Array Dimensions: [4]
+- Array Stride: 0x4
+- Total Size: 0x10
+
+|Bits|Identifier|  Access |Reset|Name|
+|----|----------|---------|-----|----|
+|31:0|   chan   |rw, woclr| 0x0 |  — |
+
+#### chan field
+
+<p>bit j: channel 32w + j was stopped by an accepted quiesce</p>
+
+### PWR_QSTOP register
+
+- Absolute Address: 0x7104
+- Base Offset: 0x100
+- Size: 0x4
+- Array Dimensions: [4]
+- Array Stride: 0x4
+- Total Size: 0x10
+
+|Bits|Identifier|  Access |Reset|Name|
+|----|----------|---------|-----|----|
+|31:0|   chan   |rw, woclr| 0x0 |  — |
+
+#### chan field
+
+<p>bit j: channel 32w + j was stopped by an accepted quiesce</p>
+
+### PWR_QSTOP register
+
+- Absolute Address: 0x7108
+- Base Offset: 0x100
+- Size: 0x4
+- Array Dimensions: [4]
+- Array Stride: 0x4
+- Total Size: 0x10
+
+|Bits|Identifier|  Access |Reset|Name|
+|----|----------|---------|-----|----|
+|31:0|   chan   |rw, woclr| 0x0 |  — |
+
+#### chan field
+
+<p>bit j: channel 32w + j was stopped by an accepted quiesce</p>
+
+### PWR_QSTOP register
+
+- Absolute Address: 0x710C
+- Base Offset: 0x100
+- Size: 0x4
+- Array Dimensions: [4]
+- Array Stride: 0x4
+- Total Size: 0x10
+
+|Bits|Identifier|  Access |Reset|Name|
+|----|----------|---------|-----|----|
+|31:0|   chan   |rw, woclr| 0x0 |  — |
+
+#### chan field
+
+<p>bit j: channel 32w + j was stopped by an accepted quiesce</p>
+
 ## dma address map
 
 - Absolute Address: 0x8000
@@ -13755,6 +14040,30 @@ Fields: loop.LOOP_CMD.timing
 |1|LoopTimingCommit|pending until the channel's next host commit|
 |2|LoopTimingEpoch|pending until the boundary of epoch STG_AT_EPOCH|
 |3|LoopTimingBad|refused|
+
+### pwr_deny_e
+
+Fields: pwr.PWR_STATUS.deny_reason
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|PwrDenyNone|no deny (0 after an accept)|
+|1|PwrDenyRingError|a ring stopped on an error|
+|2|PwrDenyRingFull|a ring full with records waiting|
+|3|PwrDenyLimit|the drain limit was reached|
+
+### pwr_state_e
+
+Fields: pwr.PWR_STATUS.state
+
+|Value|Name|Meaning|
+|-----|----|-------|
+|0|PwrRun|running|
+|1|PwrDrain|draining: no new work, open work completing|
+|2|PwrFlush|flushing the DMA|
+|3|PwrStop|stopping the lanes|
+|4|PwrStopped|quiesced (Q_STOPPED), and in reset until QREQn high is seen|
+|5|PwrDenied|the last request was denied|
 
 ### rf_fmt_e
 
