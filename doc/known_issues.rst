@@ -346,8 +346,8 @@ Verification gaps
 - The register-bus scoreboard checks the regions the description lists only, and of the
   stored fields only those no hardware path changes (the description's ``hw = r``); after a
   bus reset it forgets them until written again.
-- Snapshot capture: the unit has been run only on the wearable top and outside the suite
-  (:doc:`units/snap`, "What was run"); not yet exercised: the handset configuration, a band stop
+- Snapshot capture: the unit has been run outside the suite only (:doc:`units/snap`, "What was
+  run": five cases on the wearable top, two on the handset); not yet exercised: a band stop
   or an ABORT during a snapshot, the arm refusals for the band and the length, a strobe before
   the stream's start, and the wearable's end inside a data beat (one group delivered, four
   marker samples). The strobe start relies on the start tag having reached the core once the

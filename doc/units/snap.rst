@@ -332,8 +332,10 @@ IRQ_STATUS bit 6):
   window inside the limit delivered). Four of the five runs then failed on that test's
   band-word scoreboard at the end of the stream (one word fewer than the played stream when
   the test ended), a check of the test's stream ending; the overwritten case passed whole.
+* The same test's absolute and future cases on the handset top (8-sample groups, one per
+  data beat): every record and register equal to the model, and both runs passed whole.
 * With the unit in place: ``top_regs_*_wearable`` (11 tests: map, windows, code and
   performance, traffic, reset, interrupts, Q-Channel, quiesced, ``irq_dma`` plain and
   adversarial) and ``top_open_loop_wearable`` pass.
-* Not run: the handset top-level tests, synthesis and timing (the timing design above is an
+* Not run: the handset ``top_regs_*`` and tracking tests, synthesis and timing (the timing design above is an
   estimate), formal proofs, coverage.
