@@ -8,8 +8,8 @@
 // drain_limit_i cycles, or a blocking reason during it, is denied (qdeny_o high). The answer
 // holds until the request is withdrawn (Q_EXIT, Q_CONTINUE). Reset: the state and QACCEPTn are
 // loaded from the QREQn level while rst_ni is low (QREQn low: Stopped, QACCEPTn low; high: Run),
-// and the synchronized request is ignored for SyncStages cycles after reset, until it holds the
-// level. qactive_o is the registered inverse of idle_i, and is high in Stopped from a wake_i
+// and the request and idle_i are ignored for SettleCycles after reset (their synchronizers
+// settle). qactive_o is the registered inverse of idle_i, and is high in Stopped from a wake_i
 // pulse until the device leaves it.
 // Glitch-free outputs: qaccept_no, qdeny_o and qactive_o are flops.
 // Latency: a request is answered 3 core cycles after qreq_ni falls (two synchronizer stages,
@@ -21,7 +21,10 @@
 
 module acg_qch #(
   parameter int unsigned SyncStages = 2,  // synchronizer stages of qreq_ni
-  parameter int unsigned StopCyclesMax = 64  // bound of the stop steps (asserted)
+  parameter int unsigned StopCyclesMax = 64,  // bound of the stop steps (asserted)
+  // Cycles after reset in which the request and idle_i are not looked at: the synchronizers of
+  // the request and of the units' idle flags still hold their reset values.
+  parameter int unsigned SettleCycles = SyncStages + 2
 ) (
   input  logic                             clk_i,            // core clock
   input  logic                             rst_ni,           // core reset, synchronized
@@ -54,7 +57,7 @@ module acg_qch #(
   import acg_pwr_pkg::*;
 
   localparam int unsigned StopCntWidth = $clog2(StopCyclesMax + 1);
-  localparam int unsigned SettleWidth = $clog2(SyncStages + 1);
+  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
 
   pwr_state_e                      state_d;
   pwr_state_e                      state_q;
@@ -201,7 +204,7 @@ module acg_qch #(
 
   `ACG_FF(state_q, state_d, reset_state, clk_i, rst_ni)
   `ACG_FF(accept_n_q, state_d != PwrStopped, qreq_ni, clk_i, rst_ni)
-  `ACG_FF(settle_q, settle_d, SettleWidth'(SyncStages), clk_i, rst_ni)
+  `ACG_FF(settle_q, settle_d, SettleWidth'(SettleCycles), clk_i, rst_ni)
   `ACG_FF(deny_q, state_d == PwrDenied, 1'b0, clk_i, rst_ni)
   `ACG_FF(reason_q, reason_d, DenyNone, clk_i, rst_ni)
   `ACG_FF(cnt_q, cnt_d, '0, clk_i, rst_ni)
@@ -215,7 +218,7 @@ module acg_qch #(
   assign wake_d = (state_q == PwrStopped) && (state_d == PwrStopped) && (wake_q || wake_i);
 
   `ACG_FF(wake_q, wake_d, 1'b0, clk_i, rst_ni)
-  `ACG_FF(qactive_q, !idle_i || wake_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(qactive_q, settled && (!idle_i || wake_d), 1'b0, clk_i, rst_ni)
 
   // ---- Outputs (the pins from flops only) ----------------------------------------------------
   assign qaccept_no = accept_n_q;
@@ -234,6 +237,7 @@ module acg_qch #(
   // ---- Parameter checks ----------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_sync_stages, SyncStages >= 2)
   `ACG_ASSERT_INIT(check_stop_cycles, StopCyclesMax >= 8)
+  `ACG_ASSERT_INIT(check_settle_cycles, SettleCycles >= SyncStages)
 
   // ---- Assertions ----------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED

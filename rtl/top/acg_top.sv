@@ -1129,7 +1129,10 @@ module acg_top #(
                 clk_core_i, rst_core_n)
   end
   // An accepted quiesce finds, and keeps, the block idle.
-  `ACG_ASSERT(quiesced_idle, quiesced |-> block_idle_q && regs_idle, clk_core_i, rst_core_n)
+  // (Out of reset in Q_STOPPED, the units' idle flags settle first: the DMA's bus-side idle
+  // crosses a synchronizer.)
+  `ACG_ASSERT(quiesced_idle, quiesced && u_pwr.u_qch.settled |-> block_idle_q && regs_idle,
+              clk_core_i, rst_core_n)
   // Per-channel enables: a channel that is not running or starting does no switching. A slot
   // is granted only to a running or starting channel, and the scheduler's RAM command port is
   // used only while that lane's scheduler executes a channel command (from its command
