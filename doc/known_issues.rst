@@ -76,16 +76,49 @@ Failing tests
   test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
   the handset variant passes). Not analysed further. test: loop_aiding_w
 
-- Q-Channel tests written for the idle-only device: the page's device drains before it
-  answers (:doc:`units/pwr`, "Quiesce sequence"), so the accept of an idle block comes after
-  the drain, flush and stop steps, not within the 5 (``top_regs_qchannel``) or 8
-  (``top_regs_qchannel_quiesced``) core cycles these tests allow; a running band is stopped by
-  the quiesce instead of denying it, and any AXI4-Lite access while quiesced raises QACTIVE.
-  Run on the wearable top (the committed tests): ``request (accepted expected): pins still (1,
-  0) after 5 core cycles`` and ``request with the block idle: pins (1, 0)``; the handset
-  variants were not run and fail the same way. Test out of date with the page.
-  test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
-  test: top_regs_qchannel_quiesced_wearable, test: top_regs_qchannel_quiesced_handset
+- ``top_regs_qchannel_wearable``, ``top_regs_qchannel_handset``: the tests now follow the
+  draining quiesce (:doc:`units/pwr`, "Quiesce sequence": an idle block accepted after the
+  drain steps, a running band stopped with cause quiesce, any access while quiesced raising
+  QACTIVE). They fail where the page has a starting channel stopped by the quiesce
+  (``ChanIdle``, its ``PWR_QSTOP`` bit): with today's scheduler wiring nothing can stop a
+  channel in ``ChanStarting``, and a request with one is not accepted within the 64 core
+  cycles the test allows for an idle block (what follows was not looked at). On the RTL of
+  ``cdc1bac`` (wearable): ``request (accepted expected): pins still (1, 0) after 64 core
+  cycles`` at the first request with a starting channel; the handset variant was not run.
+  ``top_regs_qchannel_quiesced_wearable`` passes with the update (the handset variant was not
+  run). test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
+  test: top_regs_qchannel_quiesced_handset
+- ``top_pwr_drain_wearable`` (quiesce with four channels running and records pending): the
+  request is denied at ``PWR_DRAIN_LIMIT`` instead of accepted once the lanes park, because the
+  scheduler's drain ports are not on main (entry above). On the RTL of ``cdc1bac``: ``drain:
+  request denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)`` (the limit set
+  to four epochs, 50,992 cycles). test: top_pwr_drain_wearable
+- ``top_pwr_reset_low_wearable`` (every reset with QREQn low): the design's own assertion
+  ``quiesced_idle`` (``acg_top``: the block is idle in ``PwrStopped``) fails at 253,000 ps, the
+  first core cycles out of reset in Q_STOPPED, before any access of the test. Not analysed
+  further (which term is not idle out of reset). test: top_pwr_reset_low_wearable
+- ``top_pwr_errored_wearable`` (the requirements' corner case, a quiesce at the AW handshake of
+  an epoch-ring burst answered SLVERR, records pending): every check of the test passed on the
+  RTL of ``cdc1bac`` (denied 12 core cycles after the request with ``DenyRingError``, the ring
+  stopped with the burst's address and SLVERR logged and the DMA error event, the channels
+  running on, 22 records exposed and equal to the model plus 10 in ``RING_DROPPED`` = the 32
+  epochs the channels closed, a second request accepted with the band stopped by the quiesce);
+  the run then fails in the register-bus scoreboard: ``read band.BAND[0].BAND_STATUS (0x02004)
+  = 0x00000010: bits 0x00000010 are reserved or write-only``: the register description does not
+  have ``BAND_STATUS`` bit 4 (stopped by a quiesce) of the register page yet. Every test that
+  reads ``BAND_STATUS`` after a quiesce stop fails the same way until it does
+  (``top_pwr_drain_wearable`` once accepted, ``top_regs_qchannel_*``). The three random
+  variants were not run; they end with the same second request and are listed for that reason.
+  test: top_pwr_errored_wearable, test: top_pwr_errored_random1_wearable,
+  test: top_pwr_errored_random2_wearable, test: top_pwr_errored_random3_wearable
+- Power control and snapshot verification not done: the handset variants of the new tests (the
+  handset top build did not fit the time; no handset entry is in the test list for them), the
+  random seeds of the errored-burst test (above), and one-line faults for
+  ``top_pwr_reset_high_wearable``, ``top_pwr_wake_wearable``, ``top_pwr_cg_wearable``,
+  ``top_pwr_deny_full_wearable`` and ``top_pwr_errored_wearable`` (:doc:`testplan`, "Power
+  control and snapshot capture at the top level"). The clock-gate test checks lane 0's clock
+  and the lanes' gated-cycle counters; the gating of the other units is seen only through
+  every record matching the model.
 - Register-map tests that probe 0x07000 as an unlisted region: the register page maps it to
   power control (:doc:`registers`, "Power control (0x07000)"), which answers OKAY. Run on the
   wearable top: ``unmapped unlisted read: read 0x07000 answered 0, expected 2``

@@ -484,6 +484,25 @@ TESTS += [
              timeout=2400),
 ]
 
+# Power control through the top (power control unit page): the power window, reset with either
+# QREQn level and the wake from the bus clock at the nominal clocks (test_top_pwr_states.py);
+# the draining quiesce with four channels tracking and records pending, its deny cases and the
+# quiesce during an errored burst (directed and three random seeds) at the tracking tests'
+# clocks (test_top_pwr_quiesce.py); tracking with every clock gate allowed (test_top_pwr_cg.py).
+PWR_STATE_CASES = ("idle", "reset_low", "reset_high", "wake")
+PWR_QUIESCE_CASES = ("drain", "deny_limit", "deny_full", "deny_error", "errored")
+TESTS += [
+    *[top_test(f"top_pwr_{c}_wearable", "test_top_pwr_states.py", "wearable",
+               plusargs=[f"+case={c}"]) for c in PWR_STATE_CASES],
+    *[top_test(f"top_pwr_{c}_wearable", "test_top_pwr_quiesce.py", "wearable",
+               plusargs=[*RF_BAND_RATE, f"+case={c}"], timeout=2400) for c in PWR_QUIESCE_CASES],
+    *[top_test(f"top_pwr_errored_random{k}_wearable", "test_top_pwr_quiesce.py", "wearable",
+               plusargs=[*RF_BAND_RATE, "+case=errored", "+random", f"+seed={k}"], timeout=2400)
+      for k in (1, 2, 3)],
+    top_test("top_pwr_cg_wearable", "test_top_pwr_cg.py", "wearable", plusargs=RF_BAND_RATE,
+             timeout=2400),
+]
+
 # Snapshot capture through the top (snapshot unit page; test_top_snap.py): port 0 at 3 ns per
 # sample (D = 1, D = 2 for the strobe case) so that the wearable buffer is lapped within about
 # 60 us; every record in the snapshot ring against the model (acg_model.snap).

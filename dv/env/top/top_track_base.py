@@ -62,6 +62,7 @@ class TopTrackTestBase(TopTestBase):
     NOISE_SIGMA = 1.0
     AMPLITUDE = 0.6
     EPOCHS = 8               # epochs per channel that must arrive
+    FIRST_RECORDS = None     # records per channel run_tracking waits for (None: EPOCHS)
     CLOSED = False
     CODE_ERR_CHIPS = 0.0
     FREQ_ERR_HZ = 0.0
@@ -324,7 +325,7 @@ class TopTrackTestBase(TopTestBase):
             track.required = min(self.EPOCHS, len(track.records))
             assert track.required == self.EPOCHS, f"channel {track.chan}: the model closes " \
                 f"only {len(track.records)} epochs in the played samples"
-            self.rec_sb.expect(track.chan, track.records, track.required)
+            self.rec_sb.expect(track.chan, track.records, self.FIRST_RECORDS or track.required)
         # Wait for every required record.
         epoch_ps = self.epoch_samples * decim * self.tb_cfg.rf_ps[0]
         limit_ps = (self.EPOCHS + 6) * epoch_ps

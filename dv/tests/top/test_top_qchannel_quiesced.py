@@ -4,8 +4,9 @@
 * the block idle, a request accepted (Q_STOPPED);
 * the writes that would give a unit work answer SLVERR and change nothing: BAND_CTRL with
   enable set, CHAN_CMD (a legal START), MCODE_DATA, RING_CTRL with enable set, LOOP_CMD (a
-  legal READ); their status registers (BAND_STATUS, CHAN_CMD_STATUS, CHAN_STATE,
-  MCODE_ADDR, RING_STATUS, RING_CTRL, LOOP_CMD_STATUS) keep their values;
+  legal READ), SNAP_CMD with ARM; their status registers (BAND_STATUS, CHAN_CMD_STATUS,
+  CHAN_STATE, MCODE_ADDR, RING_STATUS, RING_CTRL, LOOP_CMD_STATUS, SNAP_STATUS, PWR_STATUS)
+  keep their values;
 * the first refused write raises QACTIVE, which stays high while Q_STOPPED lasts; QACCEPTn
   stays low (the device holds its answer);
 * reads and every other write work: FE_CFG, IRQ_ENABLE, staging registers, BAND_CTRL and
@@ -23,10 +24,14 @@ from env.regs import regmap as rm
 from env.regs import regs_chan as rc
 from env.regs.regs_bus import OKAY, SLVERR
 from env.regs.regs_test_base import RegsTestBase
+from env.pwr import pwr_regmap as pr
+from env.snap import snap_regmap as sr
 
 RING_BASE = 0x0020_0000
 SETTLE_CYCLES = 16
 CHAN_STARTING = 1
+# The accept of an idle block follows the drain, flush and stop steps (power control page).
+IDLE_ACCEPT_MAX = 64
 
 
 @pyuvm.test()
@@ -67,7 +72,7 @@ class TopQChannelQuiescedTest(RegsTestBase):
     async def request(self):
         await FallingEdge(self.dut.clk_core_o)
         self.dut.qreq_ni.value = 0
-        for _ in range(8):
+        for _ in range(IDLE_ACCEPT_MAX):
             await FallingEdge(self.dut.clk_core_o)
             if self.pins() != (1, 0):
                 break
@@ -97,6 +102,8 @@ class TopQChannelQuiescedTest(RegsTestBase):
                 "RING_STATUS": dr.reg(0, dr.STATUS),
                 "RING_CTRL": dr.reg(0, dr.CTRL),
                 "LOOP_CMD_STATUS": lm.LOOP_WINDOW + lm.REG_LOOP_CMD_STATUS,
+                "SNAP_STATUS": sr.SNAP_STATUS,
+                "PWR_STATUS": pr.PWR_STATUS,
                 "IRQ_RAW": rm.IRQ_RAW}
         return {name: await self.expect_read(addr, OKAY, name) for name, addr in regs.items()}
 
@@ -106,7 +113,8 @@ class TopQChannelQuiescedTest(RegsTestBase):
                 ("MCODE_DATA", rm.MCODE_DATA, 0x1234_5678),
                 ("RING_CTRL enable", dr.reg(0, dr.CTRL), dr.ctrl_value(4, 1)),
                 ("LOOP_CMD READ", lm.LOOP_WINDOW + lm.REG_LOOP_CMD,
-                 lm.cmd_word(lm.CMD_READ, self.chan_no))]
+                 lm.cmd_word(lm.CMD_READ, self.chan_no)),
+                ("SNAP_CMD ARM", sr.SNAP_CMD, sr.CMD_ARM)]
 
     async def refused_writes(self):
         before = await self.snapshot()
