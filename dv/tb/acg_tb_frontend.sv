@@ -145,6 +145,8 @@ module acg_tb_frontend #(
     .fe_clr_i       (fe_clr_i),
     .fe_stat_o      (fe_stat_o),
     .band_ctrl_i    (band_ctrl_i),
+    // Quiesce stop of power control: not driven by the unit's tests.
+    .quiesce_stop_i (1'b0),
     .band_evt_o     (band_evt_o),
     .band_decim_o   (band_decim_o),
     .band_wr_valid_o(band_wr_valid_o),

@@ -450,7 +450,9 @@ module acg_tb_acq
     .reg_rsp_o         (reg_rsp),
     .evt_job_done_o    (evt_job_done),
     .evt_error_o       (evt_error),
-    .idle_o            (idle)
+    .idle_o            (idle),
+    // Quiesce drain of power control: not driven by the unit's tests.
+    .drain_i           (1'b0)
   );
 
   acg_tb_acq_checker #(

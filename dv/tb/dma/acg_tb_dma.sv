@@ -216,6 +216,10 @@ module acg_tb_dma
   logic                             evt_error;
   logic                             idle;
 
+  logic                             unused_drained;
+  logic              [         1:0] unused_drain_blocked;
+  logic                             unused_evt_pending;
+
   acg_dma #(
     .Cfg           (Cfg),
     .epoch_rec_in_t(epoch_rec_in_t),
@@ -254,7 +258,12 @@ module acg_tb_dma
     .axi_rsp_i      (axi_rsp),
     .evt_ring_o     (evt_ring),
     .evt_error_o    (evt_error),
-    .idle_o         (idle)
+    .idle_o         (idle),
+    // Quiesce drain of power control: not driven by the unit's tests.
+    .drain_i        (1'b0),
+    .drained_o      (unused_drained),
+    .drain_blocked_o(unused_drain_blocked),
+    .evt_pending_o  (unused_evt_pending)
   );
 
   // AXI4 responses from the test's memory.
