@@ -1,8 +1,9 @@
 """AXI4-Lite register-bus agent: sequencer, driver and passive monitor (`ap`), and the register
-helpers the tests call, each one AxilAccessSeq on the sequencer: whole-word read and write with
-the response checked (OKAY unless SLVERR is expected), byte writes (a partial strobe), 48-bit
-LO/HI pairs, polling; and accesses whose answer is returned instead of checked (bus_read,
-bus_write, raw_read, raw_write: any address and strobe, None when a bus reset flushed them)."""
+access methods the tests call, each one AxilAccessSeq on the sequencer: whole-word read and
+write with the response checked (OKAY unless SLVERR is expected), byte writes (a partial
+strobe), 48-bit LO/HI pairs, polling; and accesses whose answer is returned instead of checked
+(bus_read, bus_write, raw_read, raw_write: any address and strobe, None when a bus reset flushed
+them)."""
 
 from __future__ import annotations
 
