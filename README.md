@@ -127,8 +127,8 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   tap); built by `make sw` (part of `make lint`) and run against the RTL in the
   top-level tests through a bridge to the register bus (`dv/fw`).
 
-Not yet built (listed with reasons in `doc/known_issues.rst`): the power-control features
-(clock-gate enables, duty-cycled idle, draining quiesce).
+Not yet built (listed with reasons in `doc/known_issues.rst`): the duty-cycled tracking idle
+of power control.
 
 ## Configurations
 
