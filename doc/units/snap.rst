@@ -227,16 +227,15 @@ Microarchitecture
 
 ``acg_snap_ctrl``
    A state register (``Idle``, ``Arm``, ``Strobe``, ``Sub``, ``Divide``, ``Offset``,
-   ``Limit``, ``Check``, ``Run``, ``Drain``) and the burst issue. In ``Run`` the issue keeps the next
-   index ``next_idx`` (48 bits) and the groups left to request (32 bits); a burst is
-   ``min(groups left, 64)`` groups. Each cycle registers ``avail = wr_idx - next_idx`` (a 49-bit
-   subtract, negative while the next sample is in the future); the next cycle compares it with
-   the burst's sample count (``groups x L``, a shift). A request is registered and held until
-   the port takes it; ``next_idx`` advances by the burst's samples when the request is
-   registered, and the compare waits one cycle for ``avail`` to be recomputed, so a burst is
-   never requested on a stale difference. Outstanding bursts (requested, ``last`` not yet
-   taken) are counted: at most three, two held by the port and one whose last group waits in
-   the port's output buffer.
+   ``Limit``, ``Check``, ``Run``, ``Drain``) and the burst issue. In ``Run`` the issue keeps the
+   next index ``next_idx`` (48 bits) and the groups left to request (32 bits); a burst is
+   ``min(groups left, 64)`` groups. Each cycle registers ``avail = wr_idx - next_idx`` (a 50-bit
+   signed subtract, negative while the next sample is in the future); the next cycle compares it
+   with the burst's sample count (``groups x L``, a shift). A request is registered and held until
+   the port takes it; ``next_idx`` advances by the burst's samples when the request is registered,
+   and the compare waits one cycle for ``avail`` to be recomputed, so a burst is never requested on
+   a stale difference. Outstanding bursts (requested, ``last`` not yet taken) are counted: at most
+   three, two held by the port and one whose last group waits in the port's output buffer.
 
 ``acg_snap_div``
    Restoring division of a 48-bit dividend by the 6-bit factor ``D`` (1 to 40), one quotient
@@ -334,8 +333,14 @@ IRQ_STATUS bit 6):
   the test ended), a check of the test's stream ending; the overwritten case passed whole.
 * The same test's absolute and future cases on the handset top (8-sample groups, one per
   data beat): every record and register equal to the model, and both runs passed whole.
+* In the suite, on the tree after power control landed: ``top_snap_absolute_wearable``
+  (4,088 samples in 3 records), ``top_snap_strobe_wearable`` (1,024 samples),
+  ``top_snap_overtaken_wearable`` (``SnapOverrun`` after 4,680 samples in 3 records),
+  ``top_snap_overwritten_wearable`` (``SnapRefusedOld``, no record; then 2,032 samples just
+  inside the limit) and ``top_snap_future_wearable`` (4,064 samples in 2 records) pass, every
+  record equal to the model.
 * With the unit in place: ``top_regs_*_wearable`` (11 tests: map, windows, code and
   performance, traffic, reset, interrupts, Q-Channel, quiesced, ``irq_dma`` plain and
   adversarial) and ``top_open_loop_wearable`` pass.
-* Not run: the handset ``top_regs_*`` and tracking tests, synthesis and timing (the timing design above is an
-  estimate), formal proofs, coverage.
+* Not run: the handset ``top_regs_*`` and tracking tests, synthesis and timing (the timing
+  design above is an estimate), formal proofs, coverage.
