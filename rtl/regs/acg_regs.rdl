@@ -55,6 +55,7 @@ enum band_stop_e {
   BandStopDisable = 1 { desc = "BAND_CTRL.enable cleared"; };
   BandStopOverflow = 2 { desc = "a FIFO overflow of its port (BAND_STATUS bit 2)"; };
   BandStopPortReset = 3 { desc = "a reset of its port (BAND_STATUS bit 3)"; };
+  BandStopQuiesce = 4 { desc = "an accepted Q-Channel quiesce (BAND_STATUS bit 4)"; };
 };
 
 enum chan_cmd_op_e {
@@ -437,13 +438,15 @@ regfile acg_band {
   reg {
     name = "Band status";
     desc = "The stop causes of band_stop_e that are kept: BandStopOverflow in bit 2,
-            BandStopPortReset in bit 3.";
+            BandStopPortReset in bit 3, BandStopQuiesce in bit 4.";
     ro_f running[0:0] = 0;
     w1c_f cfg_refused[1:1] = 0;
     w1c_f overflow_stop[2:2] = 0;
     overflow_stop->desc = "stopped by a FIFO overflow (BandStopOverflow)";
     w1c_f port_reset_stop[3:3] = 0;
     port_reset_stop->desc = "stopped by a reset of its port (BandStopPortReset)";
+    w1c_f quiesce_stop[4:4] = 0;
+    quiesce_stop->desc = "stopped by an accepted quiesce (BandStopQuiesce)";
   } BAND_STATUS @ 0x04;
 
   reg {

@@ -385,6 +385,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define ACG_BAND__BAND_STATUS__PORT_RESET_STOP_bp 3
 #define ACG_BAND__BAND_STATUS__PORT_RESET_STOP_bw 1
 #define ACG_BAND__BAND_STATUS__PORT_RESET_STOP_reset 0x0
+#define ACG_BAND__BAND_STATUS__QUIESCE_STOP_bm 0x10
+#define ACG_BAND__BAND_STATUS__QUIESCE_STOP_bp 4
+#define ACG_BAND__BAND_STATUS__QUIESCE_STOP_bw 1
+#define ACG_BAND__BAND_STATUS__QUIESCE_STOP_reset 0x0
 
 // reg - acg_band::WR_IDX_LO
 #define ACG_BAND__WR_IDX_LO__VALUE_bm 0xffffffff

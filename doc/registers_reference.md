@@ -3101,7 +3101,7 @@ above 12) leaves the band stopped with BAND_STATUS bit 1 set.</p>
 - Size: 0x4
 
 <p>The stop causes of band_stop_e that are kept: BandStopOverflow in bit 2,
-BandStopPortReset in bit 3.</p>
+BandStopPortReset in bit 3, BandStopQuiesce in bit 4.</p>
 
 |Bits|   Identifier  |  Access |Reset|Name|
 |----|---------------|---------|-----|----|
@@ -3109,6 +3109,7 @@ BandStopPortReset in bit 3.</p>
 |  1 |  cfg_refused  |rw, woclr| 0x0 |  — |
 |  2 | overflow_stop |rw, woclr| 0x0 |  — |
 |  3 |port_reset_stop|rw, woclr| 0x0 |  — |
+|  4 |  quiesce_stop |rw, woclr| 0x0 |  — |
 
 #### overflow_stop field
 
@@ -3117,6 +3118,10 @@ BandStopPortReset in bit 3.</p>
 #### port_reset_stop field
 
 <p>stopped by a reset of its port (BandStopPortReset)</p>
+
+#### quiesce_stop field
+
+<p>stopped by an accepted quiesce (BandStopQuiesce)</p>
 
 ### WR_IDX_LO register
 
@@ -3183,7 +3188,7 @@ BandStopPortReset in bit 3.</p>
 - Size: 0x4
 
 <p>The stop causes of band_stop_e that are kept: BandStopOverflow in bit 2,
-BandStopPortReset in bit 3.</p>
+BandStopPortReset in bit 3, BandStopQuiesce in bit 4.</p>
 
 |Bits|   Identifier  |  Access |Reset|Name|
 |----|---------------|---------|-----|----|
@@ -3191,6 +3196,7 @@ BandStopPortReset in bit 3.</p>
 |  1 |  cfg_refused  |rw, woclr| 0x0 |  — |
 |  2 | overflow_stop |rw, woclr| 0x0 |  — |
 |  3 |port_reset_stop|rw, woclr| 0x0 |  — |
+|  4 |  quiesce_stop |rw, woclr| 0x0 |  — |
 
 #### overflow_stop field
 
@@ -3199,6 +3205,10 @@ BandStopPortReset in bit 3.</p>
 #### port_reset_stop field
 
 <p>stopped by a reset of its port (BandStopPortReset)</p>
+
+#### quiesce_stop field
+
+<p>stopped by an accepted quiesce (BandStopQuiesce)</p>
 
 ### WR_IDX_LO register
 
