@@ -1129,9 +1129,14 @@ module acg_top #(
                 clk_core_i, rst_core_n)
   end
   // An accepted quiesce finds, and keeps, the block idle.
-  // (Out of reset in Q_STOPPED, the units' idle flags settle first: the DMA's bus-side idle
-  // crosses a synchronizer.)
-  `ACG_ASSERT(quiesced_idle, quiesced && u_pwr.u_qch.settled |-> block_idle_q && regs_idle,
+  // (Checked for a Q_STOPPED entered by an accept: out of reset in Q_STOPPED the units may
+  // still finish their reset-time work, such as a crossing's clear handshake.)
+  logic stopped_by_accept_q;
+
+  `ACG_FF(stopped_by_accept_q, quiesced && (stopped_by_accept_q || u_pwr.evt_accept), 1'b0,
+          clk_core_i, rst_core_n)
+  `ACG_ASSERT(quiesced_idle,
+              quiesced && (stopped_by_accept_q || u_pwr.evt_accept) |-> block_idle_q && regs_idle,
               clk_core_i, rst_core_n)
   // Per-channel enables: a channel that is not running or starting does no switching. A slot
   // is granted only to a running or starting channel, and the scheduler's RAM command port is
