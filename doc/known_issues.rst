@@ -137,8 +137,9 @@ Limits of the implementation
 - Power control, clock-gate hold: a unit's clock stays on for ``CgHoldCycles`` = 32 cycles
   after its last activity term, to cover pipeline tails its busy or idle flag does not show
   (lane write-back, DMA crossings, the acquisition back end); that 32 cycles cover every tail
-  is argued from the units' flags, not proven or measured. Gating with ``PWR_CG_EN`` set was
-  not run in any test by the power-control RTL's author; the enables default to 0 (always on).
+  is argued from the units' flags, not proven or measured. ``top_pwr_cg_wearable`` (tracking
+  with every gate allowed) passed once on the wearable top; no handset run, no gated-fraction
+  figure yet. The enables default to 0 (always on).
 - Power control, handover during a drain: a handover command refused while draining ends its
   job with ``NoChannel``; after a deny it is not repeated, so a denied quiesce can lose a
   handover that a job would otherwise have made (the rest of the block resumes unchanged).
@@ -147,6 +148,12 @@ Limits of the implementation
 - Power control, reset: the Q-Channel state and QACCEPTn flops take their reset value from
   ``qreq_ni`` (an asynchronous load, the design's one pin-valued reset); Yosys elaborates it
   (``$aldff``), but no synthesis to ASAP7 cells has been run with it.
+- Power control, reset in Q_STOPPED: with QREQn low at reset the device is in Q_STOPPED from
+  the reset's release while some unit still reports work for its first cycles (seen as the
+  top's quiesced-idle assertion failing at about 250 ns in ``top_pwr_reset_low_wearable``; the
+  unit was not identified). The assertion now applies only to a Q_STOPPED entered by an
+  accept; QACTIVE is held low for the 4 settling cycles only, so it may rise after them until
+  that unit is idle.
 - Power control, not gated: the front-end conditioners (sample clocks, port counters and
   crossings must run) and the snapshot unit (not in this release's gate list).
 - Power control, gated-clock checks: a concurrent assertion on the core clock that reads a

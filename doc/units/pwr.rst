@@ -108,15 +108,17 @@ written during the drain and repeats it.
 
 Accept: in ``PwrStop`` the unit pulses ``park_stop`` (one cycle): every channel in
 ``ChanRunning`` or ``ChanStarting`` (a started channel that would otherwise enter
-``ChanOverrun`` when its band stops) goes to ``ChanIdle``, the state a STOP command gives,
-without an overrun event and without a partial epoch record (its last epoch closed at the
-boundary where it parked), and its bit in ``PWR_QSTOP`` is set in the same cycle (the stop
-cause software reads: the channel state alone does not tell a quiesce stop from a host STOP).
+``ChanOverrun`` when its band stops) goes to the scheduler's stopped state with stop cause
+quiesce, ``ChanQuiesced`` (``chan_state_e`` value 5, read in CHAN_STATE; :doc:`sched`), without
+an overrun event and without a partial epoch record (its last epoch closed at the boundary
+where it parked), and its bit in ``PWR_QSTOP`` is set in the same cycle (a second place where
+software reads the stop cause, kept across the channel's next START until cleared).
 Once no channel is running or starting, the unit pulses ``band_stop``: every running band
 stops with ``band_stop_e = BandStopQuiesce`` (``BAND_STATUS`` bit 4, W1C), so no channel sees
 its band stop. Once no band runs the device accepts (``PwrStopped``). These steps cannot fail
 and take a few cycles; they are not bounded by the limit (an assertion bounds them to 64
-cycles). Bands that ran keep their ``BAND_CTRL.enable`` set; like a band stopped by a FIFO overflow, a band stopped by a quiesce
+cycles). Bands that ran keep their ``BAND_CTRL.enable`` set; like a band stopped by a FIFO
+overflow, a band stopped by a quiesce
 runs again only at the next enable (write 0, then 1).
 
 After Q_EXIT software restarts the bands and then the channels (START with new start values):
@@ -146,8 +148,10 @@ Reset
    (``PwrRun``, QACCEPTn high). The state register and the QACCEPTn flop take their reset
    value from the ``qreq_ni`` pin (an asynchronous load while the core reset is asserted: the
    flop follows the stable pin in reset and keeps its level at the release); QDENY resets low.
-   The QREQn synchronizer resets to a constant, so the device ignores the synchronized request
-   for ``SyncStages`` = 2 cycles after the reset, by which time it holds the pin's level. Out
+   The QREQn synchronizer resets to a constant, so the device ignores the synchronized request,
+   and its idle input, for ``SettleCycles`` = 4 cycles after the reset, by which time the
+   request synchronizer holds the pin's level and the units' idle flags have settled (the DMA's
+   bus-side idle crosses a synchronizer that resets to "not idle"); QACTIVE stays low meanwhile. Out
    of reset in ``PwrStopped`` the block is idle (nothing has been started) and the register
    file refuses work-starting writes as while quiesced; the controller brings the device to
    Q_RUN by raising QREQn (Q_EXIT, 3 core cycles). The asynchronous load maps to a flop with
@@ -353,6 +357,39 @@ The Q-Channel pins: ``qaccept_no`` and ``qdeny_o`` are core-clock flops; ``qacti
 of a core-clock flop and a bus-clock flop. All three are asynchronous to the controller, which
 synchronizes them; their output delay in ``syn/acg.sdc`` is on the core clock, and the path from
 the bus-clock flop to ``qactive_o`` is one gate.
+
+What was run
+------------
+
+On the tree of the power-control RTL commit and its follow-up (reset settling):
+
+* lint as ``make lint`` runs it for the RTL: Verilator ``--cc -Wall`` and slang ``-Wextra
+  -Werror`` on ``acg_top`` of both configurations (clean), Verible format check and
+  ``verible-verilog-lint`` on the changed sources (clean); ``make elab`` for both
+  configurations (Yosys: no loop, multiple driver or latch but the clock-gate model's; clean).
+  The whole ``make lint`` (cells, ASAP7 cells, register description, driver) was not run.
+* the gated-clock experiment above (not part of the suite);
+* top-level tests on the wearable top (``dv/run_tests.py``), with the test files of the tree at
+  the time: ``top_regs_wearable``, ``top_regs_windows_wearable``,
+  ``top_regs_code_perf_wearable``, ``top_regs_reset_wearable``, ``top_regs_irq_wearable``,
+  ``top_regs_irq_dma_wearable``, ``top_regs_irq_dma_wearable_adv``, ``top_regs_rdl_wearable``,
+  ``top_acq_irq_wearable``, ``top_open_loop_wearable`` pass; ``top_regs_map_wearable`` and
+  ``top_regs_traffic_wearable`` fail at 0x07000, now mapped (:doc:`../known_issues`); the
+  committed idle-only ``top_regs_qchannel_wearable`` and ``top_regs_qchannel_quiesced_wearable``
+  fail on the drain's answer time (:doc:`../known_issues`); ``top_fires_qchannel_wearable``
+  passes (the checker fires). Of the power-control tests being written from this page (the
+  versions in the tree at the time, not yet in the suite): ``top_pwr_idle``,
+  ``top_pwr_reset_high``, ``top_pwr_wake``, ``top_pwr_deny_limit``, ``top_pwr_deny_full``,
+  ``top_pwr_deny_error`` and ``top_pwr_cg`` (tracking with every clock gate allowed) pass on
+  the wearable top; ``top_pwr_drain`` (four channels tracking) is denied at the limit, as
+  today's wiring does until the scheduler's drain ports are on main; ``top_pwr_errored`` is
+  denied 12 cycles after its request as it should be, and failed on the register-bus
+  scoreboard's description, which lacked BAND_STATUS bit 4 (added since); ``top_pwr_reset_low``
+  stopped on the top's quiesced-idle assertion out of reset in Q_STOPPED, which now applies to
+  a Q_STOPPED entered by an accept (the rerun is in :doc:`../known_issues`).
+* the unit harnesses of the DMA, acquisition unit and front end with the hook ports connected:
+  Verilator lint of each harness (clean).
+* not run: the handset top, synthesis.
 
 Register window
 ---------------
