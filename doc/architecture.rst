@@ -342,18 +342,21 @@ Channel scheduler
 Each lane has a scheduler for its channels (channel c runs on lane ``c mod num_lanes``).
 
 Slots
-   A slot runs one channel for up to ``SlotGroupsMax`` = 256 lane groups from its read index.
-   The scheduler grants ``max_groups = min(256, groups fully written)``; a channel with fewer
-   than ``SlotGroupsMin`` = 16 whole groups available is not eligible. The lane ends the slot
-   early at an epoch boundary (a forced context switch), on an overrun, or when ``max_groups``
-   are done; ``slot_done_t`` tells the scheduler the next read index. A channel has at most one
-   slot in flight.
+   A slot runs one channel for up to ``SlotGroupsMax`` = 4,096 lane groups from its read index,
+   normally to the end of the channel's current epoch. The scheduler grants a channel when the
+   samples of its current epoch are written (by the length of its last whole epoch), or when its
+   slack before overwrite falls below the scheduler's urgency threshold, with ``max_groups =
+   min(4096, groups fully written)``, never fewer than ``SlotGroupsMin`` = 16. The lane ends the
+   slot early at an epoch boundary (a forced context switch), on an overrun, or when
+   ``max_groups`` are done; ``slot_done_t`` tells the scheduler the next read index. A channel
+   has at most one slot in flight.
 
 Earliest deadline first
-   Among eligible channels the scheduler grants the one with the smallest weighted slack
-   ``(next_idx + 8*sbuf_words - SbufGuardSamples - wr_idx) * D_band``, the time left before its
-   oldest unread sample is overwritten, in port-sample periods (``D_band`` is the decimation
-   factor of the band's source port). Ties go to the lower channel index.
+   Among the channels waiting for a slot the scheduler grants the one whose epoch deadline (the
+   time its current epoch's samples are written) is earliest, once it is due; times of both
+   bands are in core-clock time, each band's sample count converted with that band's own
+   measured sample period, so ports on different clocks compare correctly. Ties go to the lower
+   channel index (:doc:`units/sched`).
 
 Overrun and errors
    A group returned as ``SbufOverrun`` stops the channel: it emits its partial epoch with the

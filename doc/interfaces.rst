@@ -96,13 +96,27 @@ Channel scheduler: ``acg_sched`` (one per lane)
    band_decim_i[NB]  : logic [5:0]
    mcode_loaded_i[mcode_slots]                  memory-code slots written since reset
    ho_pool_i[NC/NL]                             handover pool bit of each local channel
+   loop_upd_valid_i, loop_upd_i : loop_upd_t    pulse: an update the lane stored (loop gate)
+   slot_granted_o                               pulse: a grant taken by the lane (LANE_SLOTS)
    chan_state_o[NC/NL] : chan_state_e           state of local channel k = global k*NL + lane
    evt_overrun_o, evt_cfg_error_o               one-cycle events for IRQ_STATUS
+   drain_i                                      level: grant no slot that opens an epoch;
+                                                refuse START and HANDOVER
+   parked_o                                     registered level: nothing granted or in
+                                                flight, every running channel at a boundary
+   park_stop_i                                  pulse: running and starting channels to
+                                                ChanQuiesced, no overrun event
 
 START validates the configuration (see :doc:`architecture`, overrun and errors); a refused START
 answers ``host_cmd_done_o`` with the channel in ``ChanCfgError``; ``host_cmd_refused_o`` is for
-commands refused by the register rules of :doc:`registers` (wrong state, unknown operation) and
-for a ``ChanCmdHandover`` whose channel has its ``ho_pool_i`` bit clear at the check.
+commands refused by the register rules of :doc:`registers` (wrong state, unknown operation), for
+a ``ChanCmdHandover`` whose channel has its ``ho_pool_i`` bit clear at the check, for START and
+HANDOVER while ``drain_i`` is high, and for a START whose band stopped or started between its
+check and its channel RAM handshake. ``slot_grant_o.max_groups`` is up to ``SlotGroupsMax`` =
+4,096 groups (``SlotGroupsWidth`` = 13 bits, also the width of ``sbuf_rd_req_t.num_groups``): a
+slot normally runs a whole epoch (:doc:`units/sched`). ``drain_i``, ``parked_o`` and
+``park_stop_i`` are driven and used by power control in ``acg_top``; tied off (0, unused) they
+leave the scheduler as before.
 
 Command arbiter: ``acg_sched_cmd_arb`` (one per lane)
 -----------------------------------------------------

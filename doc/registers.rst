@@ -267,7 +267,8 @@ command write until the command has taken effect in the channel state RAM.
    * - 0x03100 + 4w
      - CHAN_STATE[w]
      - RO
-     - state of channels 8w .. 8w+7, four bits each (``chan_state_e``), channel 8w in [3:0]
+     - state of channels 8w .. 8w+7, four bits each (``chan_state_e``: 0 idle, 1 starting,
+       2 running, 3 overrun, 4 configuration error, 5 quiesced), channel 8w in [3:0]
 
 Finger profiles (0x04000)
 -------------------------
@@ -339,6 +340,11 @@ Scheduler and performance (0x06000)
      - LANE_SLOTS[l]
      - RO
      - slots granted on lane l
+   * - 0x06030 + 4 l
+     - LANE_LOAD[l]
+     - RO
+     - cycles lane l was busy in the last completed window of 65,536 core cycles (0 .. 65,536;
+       load in % = value / 655.36); measured from reset, independent of PERF_CTRL
 
 Results DMA rings (0x08000 + 0x40 * r)
 --------------------------------------

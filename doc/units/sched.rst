@@ -3,20 +3,45 @@ Channel scheduler (``acg_sched``)
 
 One scheduler per correlator lane keeps the run state and the read pointer of the lane's
 channels, executes the host channel commands, and grants lane slots earliest deadline first as
-:doc:`../architecture` ("Channel scheduler", "Timing contract") specifies. Channel ``c`` runs on
-lane ``c mod num_lanes`` at local index ``k = c / num_lanes``; ``NCL = num_channels /
-num_lanes`` local channels per lane (handset 64, wearable 8).
+:doc:`../architecture` ("Channel scheduler", "Timing contract") specifies. A slot normally runs
+one whole epoch of one channel: a channel is granted once the samples of its current epoch are
+written (or once its slack falls below the urgency threshold), and the lane runs it to the
+epoch boundary. Between slots a lane is idle and can be gated.
 
-Files: ``rtl/sched/acg_sched.sv`` (per-channel state, grant register, loop gate, events),
-``rtl/sched/acg_sched_cmd.sv`` (channel command engine), ``rtl/sched/acg_sched_edf.sv``
-(weighted-slack pipeline per channel), ``rtl/sched/acg_sched_min_tree.sv`` (registered
-minimum tree), ``rtl/sched/acg_sched_cmd_arb.sv`` (the command arbiter in front of each
-scheduler, instantiated by ``acg_top``).
+Files:
+
+* ``rtl/sched/acg_sched.sv``: top of the unit: band inputs and time base, the two per-lane
+  RAMs, the slot-end path, the grant check and grant register, events, power hooks.
+* ``rtl/sched/acg_sched_chan.sv``: per-channel control flops (run state, in flight, loop gate,
+  key and its flags), one generate block per local channel.
+* ``rtl/sched/acg_sched_key.sv``: band sample-period measurement and the key pipeline.
+* ``rtl/sched/acg_sched_pick.sv``: the per-band selection trees and the winner register.
+* ``rtl/sched/acg_sched_min_tree.sv``: registered minimum tree on modular keys.
+* ``rtl/sched/acg_sched_cmd.sv``: channel command engine.
+* ``rtl/sched/acg_sched_cmd_arb.sv``: command arbiter in front of each scheduler, instantiated
+  by ``acg_top``.
+
+Lane assignment
+---------------
+
+Channel ``c`` runs on lane ``c mod num_lanes`` at local index ``k = c / num_lanes``; ``NCL =
+num_channels / num_lanes`` local channels per lane (handset 64, wearable 8). The assignment is
+fixed; the hardware does not balance it. The load of a lane is the sum over its running
+channels of ``(band sample rate / lane_samples)`` groups per second, one group per core cycle.
+Software places channels so that every lane carries half of each rate class: at the handset's
+tracking-capacity target (64 channels at 20.46 Msps and 64 at 4.092 Msps) the even channels
+carry 32 of each, and so do the odd ones, which loads each lane to
+``32 * (20.46 + 4.092) / 8 / 409.2 = 24.0 %`` of its cycles plus the per-slot overhead. An
+unbalanced set (all 64 channels at 20.46 Msps on even channel numbers) loads lane 0 to 40.0 %
+and lane 1 to 8.0 %; faster bands or more channels of a rate on one lane pass 50 % although the
+sum over the lanes does not. ``LANE_LOAD[l]`` (below) shows the load of each lane while it
+runs, so software can see an unbalanced placement before a channel overruns.
 
 Parameters and ports
 --------------------
 
-The ports are those of :doc:`../interfaces` plus these additions:
+The ports are those of :doc:`../interfaces`. Beyond the command, RAM-command, slot and band
+ports:
 
 .. list-table::
    :header-rows: 1
@@ -26,31 +51,78 @@ The ports are those of :doc:`../interfaces` plus these additions:
      - use
    * - ``loop_upd_valid_i``, ``loop_upd_i : loop_upd_t``
      - in
-     - a loop update stored in the lane's loop shadow: ``acg_top`` drives them from the lane's
-       ``loop_upd_stored_o`` (the update handshake of this lane, less the updates of an earlier
-       run that the channel state RAM drops, :doc:`chanram`) and the loop engine's ``upd_o[l]``,
-       so the loop gate knows which boundaries have their update
+     - a loop update stored in the lane's loop shadow (``loop_upd_stored_o`` of the lane with
+       the loop engine's ``upd_o[l]``), for the loop gate
    * - ``ho_pool_i[NCL]``
      - in
-     - handover pool bit of each local channel (``ho_pool_o[l]`` of ``acg_acq``): a
-       ``ChanCmdHandover`` is refused for a channel whose bit is clear at the check
+     - handover pool bit of each local channel (``ho_pool_o[l]`` of ``acg_acq``)
    * - ``mcode_loaded_i[mcode_slots]``
      - in
-     - bit s set once memory-code slot s has had an ``MCODE_DATA`` write since reset
-       (``mcode_loaded_o`` of the register file): START refuses a memory-code channel on a slot
-       not loaded
+     - memory-code slot s written since reset (register file)
    * - ``slot_granted_o``
      - out
      - one-cycle pulse per grant taken by the lane (registered), for ``LANE_SLOTS[l]``
-       (``lane_slot_i`` of the register file)
+   * - ``drain_i``
+     - in
+     - level, power control: no slot that begins a new epoch is granted; START and HANDOVER
+       are refused (``host_cmd_refused_o``); SHADOW, READ and STOP execute
+   * - ``parked_o``
+     - out
+     - registered level: no slot granted or in flight, no grant being checked, the slot-end
+       path idle, and every channel in ``ChanStarting`` or ``ChanRunning`` at an epoch
+       boundary (its next slot would open an epoch)
+   * - ``park_stop_i``
+     - in
+     - one-cycle pulse: every channel in ``ChanStarting`` or ``ChanRunning`` goes to
+       ``ChanQuiesced`` (stopped, stop cause quiesce); no overrun event is raised
 
 Parameters: ``Cfg``; the struct types of the ports; ``LaneIdx`` (the lane served);
-``TreeLevelsPerStage`` (comparator levels between registers in the minimum tree, 2).
+``TreeLevelsPerStage`` (comparator levels between registers in the selection trees, 2).
+
+Constants of the unit (``L = lane_samples``, ``R = 8*sbuf_words - SbufGuardSamples``: handset
+65,280, wearable 16,128):
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - ``SlotGroupsMax``
+     - 4,096 (package, ``SlotGroupsWidth`` = 13)
+     - longest slot; a 1 ms epoch at 20.46 Msps is 2,558 groups of eight samples
+   * - ``SlotGroupsMin``
+     - 16 (package)
+     - shortest slot the scheduler grants (a slot may end earlier at a boundary or overrun)
+   * - ``UrgentSamples``
+     - ``8*sbuf_words / 4`` (handset 16,384, wearable 4,096)
+     - urgency threshold: a channel with fewer than this many samples of slack before its
+       oldest unread sample is overwritten is granted whatever else holds it back
+   * - ``NeedMax``
+     - ``min(SlotGroupsMax, (R - UrgentSamples) / L)`` (handset 4,096, wearable 3,008)
+     - most groups a channel waits for
+   * - ``KeyWidth``, ``KeyUnit``
+     - 16 bits, 256 core cycles
+     - EDF key: a time in a free-running counter of ``KeyUnit`` core cycles, modulo
+       ``2^16`` (half range 2^15 units = 8.39 M cycles = 20.5 ms)
+   * - ``KeyAheadMax``
+     - 2^14 units (10.25 ms)
+     - farthest a new key lies ahead of the present
+   * - ``KeyAgeMax``
+     - 2^13 units (5.1 ms)
+     - oldest a waiting key is kept (ageing sweep, below)
+   * - ``PeriodFracBits``
+     - 10
+     - band sample period in core cycles with 10 fractional bits (18 bits)
+   * - ``EpochLenWidth``
+     - 20
+     - epoch length and epoch progress in samples, saturating
 
 Per-channel state
 -----------------
 
-All in flops, reset to the values given.
+Control state in flops (reset to the values given), one set per local channel in
+``acg_sched_chan``:
 
 .. list-table::
    :header-rows: 1
@@ -63,27 +135,68 @@ All in flops, reset to the values given.
      - ``chan_state_e`` (``ChanIdle``)
    * - ``in_flight``
      - 1
-     - a slot is granted and its ``slot_done`` has not come: set when the grant is loaded into
-       the grant register, cleared by the slot end (0)
-   * - ``stop_pend``
+     - a slot is granted and its slot end has not been written back: set when the grant is
+       loaded into the grant register, cleared the cycle after its ``slot_done`` (0)
+   * - ``stop_pend``, ``stop_quiesce``
+     - 2
+     - a STOP (or ``park_stop_i``, with ``stop_quiesce``) met a slot in flight: the channel
+       becomes ``ChanIdle`` (``ChanQuiesced``) at that slot's end (0)
+   * - ``lost_pend``
      - 1
-     - STOP received with a slot in flight: the channel becomes idle at that slot's end (0)
-   * - ``next_idx``
-     - 48
-     - first sample of the channel's next slot: ``start_idx`` at START, ``slot_done.next_idx``
-       at every slot end (0)
+     - the channel's band stopped or restarted while a slot was in flight (0)
    * - ``band``
      - 1
      - band read by the channel, from START (0)
-   * - ``gen``
-     - 2
-     - decision generation, incremented by every grant and every START (host or handover):
-       tells a stale EDF decision from a current one (0). It is not the 4-bit run generation of
-       the architecture page, which the channel state RAM keeps (:doc:`chanram`)
    * - loop gate
-     - 7 + 32
-     - ``loop_closed``, ``at_bnd``, ``have_cur``,
-       ``have_next``, three low bits of the epoch index, the late-update count
+     - 7
+     - ``loop_closed``, ``at_bnd`` (the next slot opens an epoch), ``have_cur``,
+       ``have_next``, three low bits of the epoch index (0)
+   * - ``late_valid``
+     - 1
+     - the late-update count in the RAM is valid; cleared by START, set by the first late grant
+       (0)
+   * - ``key``
+     - 16
+     - EDF key (no reset: read only while ``key_valid``)
+   * - ``key_valid``, ``rekey``, ``keying``
+     - 3
+     - the key is computed; a new key is requested; the channel is in the key pipeline (0)
+
+Datapath state in two RAMs per lane behind ``acg_ram_2p`` (``NCL`` words; the handset's
+64-word RAMs map to ASAP7 register-file macros, the wearable's 8-word ones to flops, see
+:doc:`../integration`):
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM, field
+     - bits
+     - meaning
+   * - pointer RAM ``next_idx``
+     - 48
+     - first sample of the channel's next slot
+   * - pointer RAM ``need``
+     - 13
+     - groups the channel waits for before its next slot (``SlotGroupsMin`` .. ``NeedMax``)
+   * - pointer RAM ``ep_acc``
+     - 20
+     - samples read so far in the current epoch
+   * - pointer RAM ``ep_len``
+     - 20
+     - length of the channel's last whole epoch in samples (saturating)
+   * - pointer RAM ``bnd_seen``, ``len_known``
+     - 2
+     - the current epoch began at a boundary (it is whole); ``ep_len`` holds a whole epoch
+   * - late RAM ``late_count``
+     - 32
+     - late loop updates granted since START (saturating; reads 0 while ``late_valid`` is clear)
+
+Each RAM has one read and one write port. Pointer RAM reads, in priority order: the slot end
+(in its arrival cycle, never delayed), the READ command, the grant check, the key pipeline; the
+read not served waits a cycle. Pointer RAM writes: the slot end (one cycle after its arrival,
+never delayed), then a START's initial values (held in a pending register until the port is
+free). The late RAM is read with the pointer RAM by the grant check and by READ, and written
+only by a late grant. No loop searches either RAM: every access names one channel.
 
 Run state of a channel
 ----------------------
@@ -94,59 +207,247 @@ Run state of a channel
    * - from
      - event
      - to
-   * - ``ChanIdle``, ``ChanOverrun``, ``ChanCfgError``
-     - START with a legal configuration, at the channel RAM handshake
-     - ``ChanStarting`` (``next_idx = start_idx``)
-   * - ``ChanIdle``, ``ChanOverrun``, ``ChanCfgError``
+   * - ``ChanIdle``, ``ChanOverrun``, ``ChanCfgError``, ``ChanQuiesced``
+     - START with a legal configuration, at the channel RAM handshake, its band not stopped or
+       restarted since the check
+     - ``ChanStarting``
+   * - the same
      - START with an illegal configuration
      - ``ChanCfgError`` (configuration-error event, answered as done)
+   * - the same
+     - START whose band stopped or started between its check and its RAM handshake
+     - unchanged; the command is refused (``host_cmd_refused_o``: CHAN_CMD_STATUS "refused")
    * - ``ChanStarting``
      - its first grant is loaded (``first = 1``)
      - ``ChanRunning``
    * - ``ChanRunning``
      - ``slot_done`` with ``overrun`` / ``cfg_error``
      - ``ChanOverrun`` / ``ChanCfgError`` (event)
-   * - ``ChanStarting`` or ``ChanRunning``, no slot in flight or being granted
-     - its band stops (``band_run_q`` falls); for ``ChanRunning`` also its band starts again
+   * - ``ChanStarting`` or ``ChanRunning``, no slot in flight
+     - its band stops; for ``ChanRunning`` also its band starts again
      - ``ChanOverrun`` at once (overrun event)
-   * - ``ChanStarting`` or ``ChanRunning``, a slot in flight or being granted
+   * - ``ChanStarting`` or ``ChanRunning``, a slot in flight
      - the same band stop or start
-     - ``lost_pend`` set; at that slot's end ``ChanOverrun`` (overrun event) whatever the slot
-       reports, unless ``stop_pend`` (``ChanIdle``) or ``cfg_error`` (``ChanCfgError``)
+     - ``lost_pend``; at that slot's end ``ChanOverrun`` (overrun event) whatever the slot
+       reports, unless a STOP (``ChanIdle``), a quiesce stop or ``cfg_error`` is pending
    * - any, no slot in flight
      - STOP
      - ``ChanIdle`` at once
    * - ``ChanRunning`` with a slot in flight
      - STOP
-     - ``ChanIdle`` at that slot's end (``stop_pend``); an overrun reported by that slot still
-       raises its event, but the state becomes ``ChanIdle``
+     - ``ChanIdle`` at that slot's end (``stop_pend``)
+   * - ``ChanStarting`` or ``ChanRunning``, no slot in flight
+     - ``park_stop_i``
+     - ``ChanQuiesced`` at once, no event
+   * - ``ChanRunning`` with a slot in flight
+     - ``park_stop_i``
+     - ``ChanQuiesced`` at that slot's end (``stop_quiesce``); an overrun that slot reports
+       still raises its event
 
-A channel is eligible for a grant when its state is ``ChanStarting`` or ``ChanRunning``, it has
-no slot in flight, no STOP is pending, its band is running, its loop gate is open, and at least
-``SlotGroupsMin`` whole lane groups are written beyond ``next_idx``. A channel whose
-``next_idx`` lies beyond the write index (a start in the future) waits until the writer has
-passed it by ``SlotGroupsMin`` groups; a channel whose ``next_idx`` is older than the buffer
-holds is granted at once with weighted slack 0, and the lane's first read reports the overrun.
+``ChanQuiesced`` (``chan_state_e`` value 5) is a stopped state like ``ChanIdle``; the host reads
+it in CHAN_STATE and restarts the channel with START after the quiesce.
 
 Band stop and restart
    A band stop or start is seen one cycle after ``band_run_q`` moves (``band_prev_q`` holds the
-   previous value), so no grant follows a stop (eligibility reads the stopped ``band_run_q``).
-   A channel of that band that has read its stream (``ChanRunning``), or was started on it
-   (``ChanStarting``, stop only), must not continue on the next run, whose ``wr_idx`` restarts
-   at 0 and whose samples belong to another time base: it enters ``ChanOverrun`` with the
-   overrun event, at once or, with a slot in flight or granted in that cycle, at that slot's
-   end (``lost_pend``), whatever the slot reports (a slot granted just before a quick restart
-   may read the new run). A STOP or a configuration error in the same cycle wins. A channel
-   started while its band is stopped stays ``ChanStarting`` and starts on the next run; the
-   host restarts the stopped channels with START after the band runs again.
+   previous value). A channel of that band that has read its stream (``ChanRunning``), or was
+   started on it (``ChanStarting``, stop only), must not continue on the next run, whose
+   ``wr_idx`` restarts at 0: it enters ``ChanOverrun`` with the overrun event, at once or, with a
+   slot in flight, at that slot's end (``lost_pend``). A STOP or a configuration error in the
+   same cycle wins. A channel started while its band is stopped stays ``ChanStarting`` and
+   starts on the next run (its key is computed again at the band start).
+
+START racing a band stop
+   Each band has a 2-bit run count, incremented at every stop and every start of the band as
+   seen above. The command engine copies the count of the command's band in the check cycle of
+   a START or HANDOVER. At the channel RAM handshake the START takes effect only if the count is
+   unchanged and no stop or start of the band is seen in that cycle; otherwise the command is
+   refused and the channel keeps its stopped state, so a START checked on one run never runs on
+   the next run's time base. (Two bits tell a change apart as long as fewer than four band
+   edges fall between the check and the handshake; the handshake follows the check by the
+   channel RAM's start latency, far shorter than two band runs, which need a register write
+   each.)
+
+Epoch slots and readiness
+-------------------------
+
+A slot runs from ``next_idx`` for ``max_groups`` groups or to the channel's epoch boundary,
+whichever comes first (the lane ends it at the boundary, :doc:`lane`). The scheduler grants a
+channel when ``need`` groups are written beyond its ``next_idx``, with
+
+* ``rem = len_known ? max(ep_len - ep_acc, 0) : 0`` samples left in the epoch by the last
+  whole epoch's length,
+* ``need = clamp(ceil((rem + margin) / L), SlotGroupsMin, NeedMax)``, ``margin = L + ep_len /
+  256`` (one group and 0.4 % of the epoch, for the code rate moving between epochs).
+
+So a channel that knows its epoch length is granted once its epoch's samples (and the margin)
+are written, and its slot runs to the boundary. The epoch length is measured, not computed
+from the configuration (which would need a divide): at every slot end the slot's length
+``slot_done.next_idx - next_idx`` is added to ``ep_acc``; at a slot end with ``epoch_closed``
+the sum is the epoch's length, kept in ``ep_len`` if the epoch began at a boundary
+(``bnd_seen``), and ``ep_acc`` restarts. After a START, the first (partial) epoch and the first
+whole epoch are therefore run in slots of ``SlotGroupsMin`` groups or more (as many as are
+written), and from the second boundary on every epoch is one slot (two when it is longer than
+``NeedMax`` groups or the estimate fell short of the boundary: the remainder is then granted at
+``SlotGroupsMin``). A grant gives ``max_groups = min(groups written, SlotGroupsMax)``, at least
+``need``.
+
+Urgency
+   A channel whose loop gate is closed (below) waits for ``NeedLate = (R - UrgentSamples) / L``
+   groups instead of ``need``: it is granted late only when its slack before overwrite falls
+   below ``UrgentSamples``. An epoch longer than ``NeedMax`` groups is granted when its slack
+   falls to that threshold too, since ``NeedMax`` groups is where the two meet.
+
+Drain
+   While ``drain_i`` is high a channel whose next slot opens an epoch (``at_bnd``) takes no
+   part in the selection; a channel in the middle of an epoch is granted as usual, so every
+   open epoch completes and the lane reaches ``parked_o``.
+
+Earliest-deadline-first key and time base
+-----------------------------------------
+
+The key of a channel is its epoch deadline in core-clock time: the time at which the samples
+it waits for (``need`` groups beyond ``next_idx``, or ``NeedLate`` with a closed gate) are
+written, that is when its current epoch ends. It is a common time for both bands: each band's
+sample count is converted with that band's own sample period, so ports on different clocks or
+decimations compare correctly. Among the channels that take part, the one with the earliest
+key is granted once the key is due (``key <= now``); ties go to the lower local channel index.
+The timing contract's own deadlines (the loop update for ``B_{e+2}``, the overwrite of the
+oldest unread sample) lie a fixed amount of channel time after this epoch end, so granting in
+order of epoch end grants in order of those deadlines for channels of equal epoch time.
+
+Time base
+   ``now`` counts core cycles from reset; keys use ``now / KeyUnit`` modulo ``2^KeyWidth``.
+
+Band sample period
+   ``acg_sched_key`` measures each running band's sample period ``P[b]`` as the core cycles
+   between two crossings of a multiple of 1,024 samples by ``wr_idx`` (so ``P`` is in cycles
+   per sample with ``PeriodFracBits`` = 10, 18 bits, saturating for bands below about 1.6
+   Msps). Until the first measurement of a run, ``P[b] = 5 * D[b] * 1024`` (five core cycles
+   per port sample: the specification's 81.84 MHz sample clock and 409.2 MHz core clock) from
+   ``band_decim_i``.
+
+Key computation (``acg_sched_key``)
+   A channel is (re)keyed when it is requested (``rekey`` set by a slot end, a START, the loop
+   update that opens its gate, the start of its band, or a grant check that found its samples
+   not yet written). One request is taken per cycle (the lowest local index), when the
+   pointer RAM read port is free, through a five-stage pipeline:
+
+   #. pick and RAM read (``keying`` set, ``rekey`` cleared);
+   #. ``ready_idx = next_idx + need * L`` (``NeedLate`` with the gate closed), 48-bit add;
+   #. ``dist = ready_idx - wr_idx[band]``, 48-bit subtract, clamped to 0 .. 2^17 - 1;
+   #. ``dist * P[band]`` (17 x 18 bits), shifted right by 10 + 8 and clamped to
+      ``KeyAheadMax``;
+   #. ``key = now + that`` (at least one unit ahead when ``dist > 0``), written with
+      ``key_valid``; ``keying`` cleared.
+
+   A key only orders the channels: the grant check (below) reads the exact state, so an
+   estimate that is early costs a re-key, never a wrong grant.
+
+Ageing sweep
+   A waiting key that has fallen more than ``KeyAgeMax`` behind ``now`` is moved up to ``now -
+   KeyAgeMax``, one channel per cycle in turn (a shared 16-bit compare), so every key that
+   takes part lies within ``[now - KeyAgeMax - NCL units, now + KeyAheadMax]``, less than half
+   the key range, and the modular comparisons below are exact. Such a channel has waited past
+   its due time by 5 ms (for example through a long ``drain_i``); it keeps the earliest keys.
+
+Selection and grant pipeline
+----------------------------
+
+A channel takes part in the selection when it is ``ChanStarting`` or ``ChanRunning``, has no
+slot in flight, no stop pending, its band running, ``key_valid`` and neither ``rekey`` nor
+``keying``, is not being checked, and not (``drain_i`` and ``at_bnd``). There is no per-channel
+arithmetic: the flops above and the key are all a channel contributes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+     - registers
+   * - trees (``acg_sched_pick``)
+     - per band, ``log2(NCL)`` levels of modular compare-and-select over the channels of the
+       band (``a`` before ``b`` when ``(a - b) mod 2^16`` has its top bit set); registers after
+       every second level and at the root
+     - band winner: valid, index, key
+   * - C (two bands only)
+     - the earlier of the two band winners' keys (the lower index on a tie)
+     - winner: valid, index, key
+   * - W
+     - load the winner register when the winner is due (``(now - key) mod 2^16`` top bit
+       clear), still takes part in the selection in this cycle, no other winner is being
+       checked and the grant register is empty or being taken
+     - winner one-hot and index; the channel is masked from the selection
+   * - R
+     - pointer and late RAM read of the winner (waits while a slot end or READ has the port)
+     - RAM outputs
+   * - A
+     - ``avail = wr_idx[band] - next_idx``, 48-bit subtract
+     - ``avail`` groups (saturated to 2^13), negative flag, ``need`` or ``NeedLate``
+   * - G
+     - grant when not negative and ``avail >= need`` and the channel still takes part
+       (ignoring the mask of its own check); otherwise request a re-key. A late grant (gate
+       closed) writes ``late_count + 1`` (or 1 when ``late_valid`` is clear). The winner's
+       flops are updated the cycle after (``in_flight``), the mask is released in the same
+       cycle
+     - grant register: ``slot_grant_t``
+
+The decision a tree delivers was taken on the selection inputs of its latency before (3 cycles
+handset, 2 wearable, plus C). The W stage takes it only if the named channel still takes part,
+so a channel granted, stopped or masked since then is never loaded; a channel that joined since
+then takes part in the next decision. No decision is dropped and waited for: a decision that W
+does not take is simply followed by the next one, one cycle later. Only one winner is checked at
+a time (W to G, 4 cycles), which bounds grants to one per 4 cycles; with epoch slots a lane
+takes a few thousand grants per second per channel set, and the lane's running slot (at least
+``SlotGroupsMin`` = 16 groups) always outlasts the check of the next one.
+
+Grant register and lane prefetch
+   The grant register holds one grant until the lane takes it (valid/ready).
+   ``slot_grant_o.chan`` is the global channel, ``first`` is set for the first slot after
+   START, ``start_idx = next_idx`` and ``max_groups = min(avail, SlotGroupsMax)``.
+
+Slot-end path
+   ``slot_done`` (a pulse, at most one per cycle) reads the channel's pointer RAM word in its
+   arrival cycle, the run state and loop gate change in that cycle, and in the next cycle the
+   new ``next_idx``, ``ep_acc``, ``ep_len``, ``bnd_seen``, ``len_known`` and ``need`` are written,
+   ``in_flight`` is cleared and a re-key is requested (if the channel still runs). A START or
+   READ of that channel waits in its check while a slot end of the lane is in this path.
+
+Load and grant rate
+   At the handset's target (64 channels at 20.46 Msps and 64 at 4.092 Msps, 1 ms epochs, 32 of
+   each per lane) a lane serves 64 epochs per millisecond, one slot each once the epoch length
+   is known: 64,000 slots per second per lane instead of about 6.1 million, 2,558 or 512 groups
+   long. The lane is busy ``32 * (2558 + 512) / 409,200 = 24.0 %`` of its cycles (plus a few
+   cycles per slot), in runs of 2,558 or 512 consecutive cycles, with the rest idle.
+
+Loop gate
+---------
+
+Unchanged in function. START takes ``loop_closed``; ``loop_upd_t.target_epoch`` is the index of
+the epoch whose opening boundary the update is for (the update from epoch e has ``target_epoch
+= e + 2``).
+
+* At START: ``epoch = 0``, ``at_bnd = 1`` and ``have_cur = have_next = 1``.
+* At a slot end: ``at_bnd = epoch_closed``; when an epoch closed, ``epoch`` increments,
+  ``have_cur = have_next``, ``have_next = 0``.
+* At an accepted loop update (after the slot end of the same cycle): if the low three bits of
+  ``target_epoch`` equal ``epoch``, ``have_cur = 1``; if they equal ``epoch + 1``, ``have_next =
+  1``; otherwise it is stale and ignored. An update that opens a closed gate of a channel with no
+  slot in flight requests a re-key (its key moves from the urgency time to its epoch end).
+* The gate is closed when ``loop_closed and at_bnd and !have_cur``. A closed gate waits for
+  ``NeedLate`` groups; a grant with the gate closed counts one late update (late RAM, read as
+  ``READBACK[9]``, cleared by START).
+
+Ordering the gate relies on: the update computed from epoch e reaches the scheduler after the
+slot end that closed epoch e and, in normal operation, long before epoch e + 2's samples are
+written (one epoch later); the stale-run rule of :doc:`chanram` keeps updates of an earlier run
+away.
 
 Channel commands (``acg_sched_cmd``)
 ------------------------------------
 
 One command at a time; ``host_cmd_ready_o`` is high only in ``CmdIdle``. The command is
-registered at its transfer (the register file may change its staging registers afterwards).
-The command port serves the host and the acquisition handover through the arbiter below; the
-engine does not know which one sent a command.
+registered at its transfer. The command port serves the host and the acquisition handover
+through the arbiter below.
 
 .. list-table::
    :header-rows: 1
@@ -158,330 +459,138 @@ engine does not know which one sent a command.
      - take a command
      - ``CmdCheck``
    * - ``CmdCheck``
-     - check it against the channel's state and act (below); no grant is loaded in this cycle,
-       so that a STOP never meets a grant of the same channel
+     - check it against the channel's state and act (below); no grant is loaded in this cycle.
+       A START, HANDOVER or READ waits here while a slot end of the lane is in the slot-end
+       path; a READ also reads the pointer and late RAMs here (it waits while the port is
+       taken by a slot end)
      - ``CmdIdle``, ``CmdRam`` or ``CmdStopWait``
    * - ``CmdRam``
      - offer ``ChanRamStart``, ``ChanRamShadow`` or ``ChanRamRead``; at the handshake a START
-       makes the channel ``ChanStarting``
-     - ``CmdIdle`` (done), ``CmdReadback`` (READ)
+       makes the channel ``ChanStarting``, or is refused after a band edge (above)
+     - ``CmdIdle`` (done or refused), ``CmdReadback`` (READ)
    * - ``CmdReadback``
      - wait for ``ram_rdback_valid_i``; store ``readback_t`` = {current state, ``next_idx``,
        late-update count, context summary}
      - ``CmdIdle`` (done with ``readback_valid_o``)
    * - ``CmdStopWait``
-     - wait for the slot end that clears ``in_flight`` (and sets ``ChanIdle``)
+     - wait for the slot end that clears ``in_flight``
      - ``CmdIdle`` (done)
 
 Rules checked in ``CmdCheck``:
 
-* START: refused (``host_cmd_refused_o``) unless the channel is ``ChanIdle``, ``ChanOverrun``
-  or ``ChanCfgError``. Then the configuration: ``code_len >= 2``, ``epoch_periods >= 1``,
-  ``code_rate <= CodeRateMax``, ``profile < num_profiles``, ``band < num_bands``; for
-  ``CodeSrcLfsr`` both LFSR lengths in
-  2..14, for ``CodeSrcMemory`` ``mcode_slot < mcode_slots``, the slot loaded since reset
-  (``mcode_loaded_i[mcode_slot]``, from the register file) and ``code_len <= 4096``; and the
-  ranges of :doc:`../formats` for the start values: ``code_chip < code_len``, ``period_idx <
-  epoch_periods``, ``sec_len <= 128``, ``sec_idx < sec_len`` when ``sec_len >= 2``. A failed
+* START: refused while ``drain_i`` is high, and unless the channel is ``ChanIdle``,
+  ``ChanOverrun``, ``ChanCfgError`` or ``ChanQuiesced``. Then the configuration rules of
+  :doc:`../architecture` and the start-value ranges of :doc:`../formats` (``code_len >= 2``,
+  ``epoch_periods >= 1``, ``code_rate <= CodeRateMax``, ``profile < num_profiles``, ``band <
+  num_bands``; LFSR lengths in 2..14 or, for a memory code, ``mcode_slot < mcode_slots``, the
+  slot loaded since reset, ``code_len <= 4096``; ``code_chip < code_len``, ``period_idx <
+  epoch_periods``, ``sec_len <= 128``, ``sec_idx < sec_len`` when ``sec_len >= 2``). A failed
   check puts the channel in ``ChanCfgError``, raises ``evt_cfg_error_o`` and answers done; the
   channel RAM is not written.
-* HANDOVER (``ChanCmdHandover``, from the acquisition unit): the START above in every respect
-  (rules, channel RAM command ``ChanRamStart``, ``ChanStarting``, the channel's new run
-  generation), and also refused (``host_cmd_refused_o``) when the channel's ``ho_pool_i`` bit
-  is clear in the ``CmdCheck`` cycle. The check cycle decides a race with the host: a pool clear
-  before it refuses the handover, and so does a legal host START checked before it (one command
-  runs at a time, and the START has made the channel ``ChanStarting``); a handover checked first
-  owns the channel, and a host STOP, START or pool clear after it acts on the new run. An
-  illegal configuration gives ``ChanCfgError`` and done, as for START.
-* STOP: always accepted. Answered in the next cycle, or at the slot end.
-* SHADOW: refused unless the channel is ``ChanStarting`` or ``ChanRunning``, and refused when
-  the staged ``code_rate`` exceeds ``CodeRateMax`` or the profile is beyond ``num_profiles``.
+* HANDOVER (``ChanCmdHandover``): the START above in every respect, and also refused when the
+  channel's ``ho_pool_i`` bit is clear in the check cycle (the race rules with the host are those
+  of the arbiter below).
+* STOP: always accepted, also while draining. Answered in the next cycle, or at the slot end.
+* SHADOW: refused unless the channel is ``ChanStarting`` or ``ChanRunning``, and refused when the
+  staged ``code_rate`` exceeds ``CodeRateMax`` or the profile is beyond ``num_profiles``.
 * READ: always accepted.
 * Any other operation is refused.
 
-Answers are one-cycle pulses, registered, one cycle after the command took effect (the RAM
-handshake, the readback, the slot end), so ``chan_state_o`` already shows the new state in the
-cycle of the pulse. A START or HANDOVER takes 3 cycles plus the channel RAM's handshake latency
-(the RAM searches the LFSR start state first), a SHADOW 3 cycles plus its handshake, a READ 4
-plus the RAM's; a STOP 2 cycles, or until the slot ends.
+Answers are one-cycle pulses, registered, one cycle after the command took effect, so
+``chan_state_o`` already shows the new state in the cycle of the pulse.
 
 Command arbiter (``acg_sched_cmd_arb``)
 ---------------------------------------
 
-``acg_top`` puts one arbiter between the register file and each scheduler. It has two
-requesters of ``host_cmd_t`` (valid/ready): the host (``acg_regs`` ``host_cmd_*[l]``, the
-payload shared by the lanes) and the handover (``acg_acq`` ``ho_cmd_*[l]``), and drives the
-scheduler's command port.
+``acg_top`` puts one arbiter between the register file and each scheduler, with two
+requesters of ``host_cmd_t`` (valid/ready): the host (``acg_regs`` ``host_cmd_*[l]``) and the
+handover (``acg_acq`` ``ho_cmd_*[l]``).
 
 * While no command is in flight, the port is offered the host command when one is valid, else
-  the handover command; so a host command waiting in the same cycle as a handover command goes
-  first. An offer the scheduler has not yet taken is held (requester and payload) until the
-  transfer, so the port's valid and payload are stable.
-* From the transfer until the scheduler's ``host_cmd_done_o`` or ``host_cmd_refused_o`` pulse
-  the command is in flight: nothing else is offered and neither requester sees ready, so one
-  command per lane is in flight and its answer is unambiguous.
-* The answer goes to the requester recorded at the transfer: done and refused to the host's
-  ``host_cmd_done_i`` / ``host_cmd_refused_i`` (with the READ readback) or to the handover's
-  ``ho_cmd_done_i`` / ``ho_cmd_refused_i``; the other requester sees no pulse.
-* The offer is combinational from the requesters (the transfer is in the requester's cycle);
-  answers are routed in their own cycle; the next command can be offered in the cycle after an
-  answer. A handover command waits at most for the host command in flight and the host
-  commands that are already waiting when it ends (the register file issues one at a time, so
-  at most one).
+  the handover command. An offer not yet taken is held (requester and payload).
+* From the transfer until the scheduler's done or refused pulse the command is in flight:
+  nothing else is offered and neither requester sees ready.
+* The answer goes to the requester recorded at the transfer; the other sees no pulse.
+* The offer is combinational from the requesters; the next command can be offered in the cycle
+  after an answer.
 
 Assertions in the arbiter: requesters' valid held and payload stable (assumed), the host never
-sends ``ChanCmdHandover`` and the handover sends nothing else (assumed), the handover only for
-the lane's channels (assumed), the scheduler answers only a command in flight, once, with a
-readback only for a host READ (assumed); the port's valid held and payload stable, nothing
-offered and no ready while in flight, no transfer in an answer's cycle, a waiting host command
-offered first, one ready at a time and the transfer equal to the requester's, answers one-hot
-and to the owner only, a readback only with the host's done. Cover points: both requesters
-waiting, a handover waiting when a host command ends, a refused handover.
+sends ``ChanCmdHandover`` and the handover sends nothing else (assumed), the scheduler answers
+only a command in flight, once; the port's valid held and payload stable, nothing offered while
+in flight, a waiting host command offered first, answers one-hot and to the owner only. Cover
+points: both requesters waiting, a handover waiting when a host command ends, a refused
+handover.
 
 First-slot grant for the handover latency
-   ``acg_top`` taps the lane's grant handshake: ``grant_first[l] = slot_grant_valid_o and
-   slot_grant_ready_i and slot_grant_o.first``, ``grant_chan[l] = slot_grant_o.chan``, into
-   ``grant_first_i`` / ``grant_chan_i`` of ``acg_acq``, in the cycle the lane takes the grant
-   (the ``ACQ_HO_LATENCY`` end point of :doc:`acq`). The scheduler itself has no port for it.
-   ``acg_top`` connects the arbiters' handover side, ``ho_pool_i`` and these taps to
-   ``acg_acq``.
+   ``acg_top`` taps the lane's grant handshake (``slot_grant_o.first`` and ``chan`` at the
+   transfer) into ``grant_first_i`` / ``grant_chan_i`` of ``acg_acq``.
 
-Earliest-deadline-first selection (``acg_sched_edf``, ``acg_sched_min_tree``)
--------------------------------------------------------------------------------
+Power hooks
+-----------
 
-The weighted slack of channel ``k`` on band ``b`` is ``slack_k * D[b]`` with
-``slack_k = next_idx + R - wr_idx[b]``, ``R = 8*sbuf_words - SbufGuardSamples`` (handset 65,280,
-wearable 16,128) and ``D[b]`` from ``band_decim_i``. No loop searches the channels: every
-channel has its own two-stage pipeline, and registered comparator trees take the minimum.
+``drain_i``, ``parked_o`` and ``park_stop_i`` are the scheduler's part of the Q-Channel quiesce
+("completes open epochs and parks the lanes"); ``acg_top`` connects them to power control.
 
-Because ``D[b]`` is the same for every channel of band ``b``, the channel of band ``b`` with the
-smallest weighted slack is the one with the smallest slack, and the overall minimum is the
-smaller of the band winners' weighted slacks. So each band has a tree over the unweighted slack,
-and only the two band winners are multiplied by their factor and compared. Ties resolve to the
-lower channel index in both steps, as the specification asks of the weighted slack. This is
-exact, and it saves one multiplier per channel.
+* The intended order: raise ``drain_i``; wait for ``parked_o`` of every lane (every open epoch
+  has been run to its boundary and written back); pulse ``park_stop_i`` to stop the channels
+  (``ChanQuiesced``), or lower ``drain_i`` to resume them where they stand.
+* ``parked_o`` is registered from: grant register empty, no winner in the check, no channel
+  in flight, the slot-end path idle, and ``at_bnd`` for every channel in ``ChanStarting`` or
+  ``ChanRunning``. It can fall again only when ``drain_i`` falls or a command changes a channel
+  (STOP never makes it fall).
+* ``park_stop_i`` with a slot in flight (outside the intended order) stops that channel at its
+  slot end, as a STOP does.
+* With no channel running ``parked_o`` is high whether or not ``drain_i`` is.
 
-.. list-table::
-   :header-rows: 1
+Lane load register
+------------------
 
-   * - stage
-     - work
-     - registers (handset widths)
-   * - input
-     - band status and decimation registered once for all channels (in ``acg_sched``)
-     - ``wr_idx``, running, ``D`` per band
-   * - S1 (per channel)
-     - ``avail = wr_idx[band] - next_idx`` (48-bit subtract); ``behind`` (negative) and
-       ``big`` (at least ``2^17``) from the upper bits
-     - ``avail[16:0]``, ``behind``, ``big``, eligibility, gate, band, ``gen``
-   * - S2 (per channel)
-     - ``over = big or avail > R``; ``enough = !behind and (big or avail >= 16 L)``;
-       ``slack = over ? 0 : R - avail``; ``groups = min(256, avail / L)``;
-       ``late = over or avail > R - 256 L``; valid = eligible and enough and (gate open or
-       late)
-     - ``slack`` (16), ``groups`` (9), band, ``gen``, valid
-   * - tree (per band)
-     - ``log2(NCL)`` levels of compare-and-select over the channels of that band; the smaller
-       slack wins, the lower index on a tie; registers after every second level and at the
-       root
-     - root: valid, index, slack, ``groups``, ``gen``
-   * - W (two bands only)
-     - ``slack * D[b]`` of each band winner (16 x 6 multiply)
-     - weighted slack (22), index, ``groups``, ``gen``, valid
-   * - C (two bands only)
-     - the smaller weighted slack, the lower index on a tie
-     - the decision: valid, index, ``groups``, ``gen``
-   * - grant (``acg_sched``)
-     - recheck and load the grant register (below)
-     - ``slot_grant_t``
-
-Wearable widths: ``avail`` 15 bits, ``slack`` 14; with one band there is no W or C stage. The
-trees have 3 register levels for 64 channels (levels 2, 4, 6) and 2 for 8 (levels 2, 3). Each
-stage holds one 48-bit subtract, or a 17-bit subtract with compares, or two comparator levels of
-16 bits with their multiplexers, or one 16 x 6 multiply, or one 22-bit compare.
-
-The tree inputs are masked with each channel's current eligibility and generation, so a channel
-that was just granted leaves the decisions after the trees' latency, not after the whole
-pipeline.
-
-Stale decisions
-   A decision describes the channels as they were up to seven cycles before. The grant stage
-   loads it only if the winner is still eligible now and its generation is unchanged. Every
-   event that changes a channel's ``next_idx`` either needs a slot in flight (a slot end: the
-   channel was not eligible since its grant, and the grant changed the generation) or a START
-   (which changes the generation). So an accepted decision was computed from the current
-   ``next_idx``; the write index can only have grown since, so ``max_groups`` is still fully
-   written, and the slack is at most a few samples pessimistic. A band stop moves every running or
-   starting channel of the band out of the eligible states ("Band stop and restart"), so no
-   decision from the old run is granted on the new one. Two generation bits suffice: within one
-   pipeline latency a channel sees at most one grant and one START (a second grant needs a fresh
-   decision, which takes the whole latency).
-
-Mixed decisions
-   The tree inputs drop a channel granted since the decision's snapshot at once, while a
-   channel that became eligible since then (a slot end, a START, a loop update, a band start)
-   joins the decisions only after the whole EDF latency ``L`` (7 handset, 4 wearable). If both
-   happened since the snapshot, the decision is the earliest deadline of a set that existed in
-   no single cycle: with channel A granted and channel B's slot ended in the same cycle, it can
-   name a channel C with a later deadline than B. The grant stage therefore drops every decision
-   taken while a grant load and such an event both lie less than ``L`` cycles back (two
-   saturating age counters, ``grant_age`` and ``add_age``); the next decision is then consistent
-   with one cycle's state, minus the channels granted since. This costs at most ``L`` cycles on
-   the next grant after a grant that meets a slot end. A channel that becomes eligible only
-   because the writer passes ``SlotGroupsMin`` groups (or the late-update margin) is not counted
-   as an event: its slack is then the largest an eligible channel of its band can have.
-
-Latency
-   From an event (slot end, START, band status change) to ``slot_grant_valid_o``: 1 (state or
-   band registers) + 2 (S1, S2) + tree stages + 2 (W, C; two bands only) + 1 (grant register):
-   9 cycles for the handset (64 local channels, two bands), 6 for the wearable (8 local
-   channels, one band). After a grant is loaded in cycle t, the next can load in cycle t + 1
-   when the decision already names another channel and no slot end, START or loop update took
-   effect in the last ``L`` cycles, and at the latest in cycle t + 1 + ``L``: t + 8 for the
-   handset, t + 5 for the wearable.
-
-Grant register and lane prefetch
-   The grant register holds one grant until the lane takes it (valid/ready); the channel
-   counts as in flight from the load on. ``slot_grant_o.chan`` is the global channel,
-   ``first`` is set for the first slot after START, ``start_idx = next_idx`` and ``max_groups``
-   comes from S2. The lane takes a grant when no other slot is waiting (:doc:`lane`), so the
-   register is the "grant queued ahead": while the lane runs slot n and holds slot n+1, the
-   register already holds slot n+2.
-
-The lane never starves
-   Let the lane start slot n at cycle s; slots have at least ``SlotGroupsMin`` = 16 groups, one
-   group per cycle, so slot n ends at s + 16 at the earliest. At s the lane's waiting place
-   frees and the lane takes the grant register's content (slot n+1) in that cycle. If some
-   channel other than those in flight has been eligible for the decision latency, the register
-   holds its grant again by s + 8 at the latest (the grant taken at s, with a mixed decision
-   dropped, can hide it for that long), and the lane takes it when slot n+1 starts. So whenever
-   slot n+1 starts, the grant for slot n+2 is already waiting, with at least 8 cycles of slot n
-   left to read its context and
-   send its sample read request (:doc:`lane`). A channel that becomes eligible only later (its slot
-   end, which the lane reports after its write-back, or the writer reaching 16 groups) is
-   offered 9 cycles after that event. The lane therefore idles only when no channel apart from
-   those in flight (the one in the grant register, the lane's waiting slot and the up to two
-   slots in its pipeline) has 16 groups written, or after slots cut short by an epoch boundary
-   or an overrun, which the lane states for slots shorter than its pipeline.
-
-Grant rate and load
-   At the handset's target (64 channels at 20.46 Msps and 64 at 4.092 Msps, 1 ms epochs) a lane
-   serves 32 channels of each rate. A channel is granted as soon as 16 groups (128 samples) are
-   written, so slots are short, about 16 to 20 groups: some 6.1 million slots per second per
-   lane, one every 67 core cycles, far below the one every 6 cycles the grant path sustains in
-   the worst case.
-
-Loop gate
----------
-
-START accepts ``loop_closed`` (the loop engine is part of the block); a channel without it never
-waits. ``loop_upd_t.target_epoch`` is the index of the epoch whose opening boundary the
-update is for (the update computed from epoch e has ``target_epoch = e + 2``), as the channel
-RAM and the lane use it.
-
-* At START: ``epoch = 0``, ``at_bnd = 1`` and ``have_cur = have_next = 1`` (epochs 0 and 1 need
-  no update).
-* At a slot end: ``at_bnd = epoch_closed``; when an epoch closed, ``epoch`` increments,
-  ``have_cur = have_next``, ``have_next = 0``.
-* At an accepted loop update (after the slot end of the same cycle): if the low three bits of
-  ``target_epoch`` equal ``epoch``, ``have_cur = 1``; if they equal ``epoch + 1``,
-  ``have_next = 1``; otherwise the update is stale and ignored here (the lane never applies it
-  either).
-* The gate is closed when ``loop_closed and at_bnd and !have_cur``: the next slot would open an
-  epoch whose update is missing. A channel behind a closed gate takes part in the selection
-  only when its slack is below one slot (``avail > R - 256 L``, the unweighted form of "weighted
-  slack below one slot of its band"); such a grant counts one late update (saturating 32-bit
-  count, read as ``READBACK[9]``, cleared by START).
-
-The count is taken at the grant; the lane decides the record's ``late_update`` flag when it
-reads the shadows for that slot. An update that arrives between the two is applied and the
-record is not flagged, while the count has moved: the count can exceed the number of flagged
-records by such races.
-
-Ordering the gate relies on
-   The update computed from epoch e reaches the scheduler after the slot end that closed epoch e
-   (the loop engine starts from the lane's epoch output, and its pipeline is far longer than the
-   lane's path from the epoch output to ``slot_done``), and before epoch e + 2 would open
-   without it; three epoch bits therefore tell the two awaited boundaries from each other. An
-   update of a run before the channel's latest START that is still in the loop engine carries
-   that run's generation: the channel state RAM drops it and does not report it as stored
-   (:doc:`chanram`, "Run generation"), so it never reaches the gate either, whatever its epoch
-   index. (A run generation repeats after 16 STARTs of the channel; an update would have to
-   stay in the loop engine across 16 STARTs of its channel to be taken for a current one.)
+``LANE_LOAD[l]`` (``0x06030 + 4 l``, read-only, :doc:`../registers`) holds the number of cycles
+lane ``l`` was busy (``lane_busy_i`` of the register file, the lane's ``busy_o``) in the last
+completed window of 65,536 core cycles: 0 .. 65,536, so the load in percent is the value /
+655.36. It is measured continuously from reset, independently of ``PERF_CTRL``, and read
+through ``acg_regs_perf``.
 
 Events and status
 -----------------
 
-``evt_overrun_o`` pulses one cycle after a ``slot_done`` with ``overrun``; ``evt_cfg_error_o``
-after a ``slot_done`` with ``cfg_error`` (a configuration the lane refuses beyond this unit's
-checks) or a START refused for its configuration. ``chan_state_o[k]`` is the state register.
+``evt_overrun_o`` pulses one cycle after a ``slot_done`` with ``overrun`` or a stop by a band
+edge; ``evt_cfg_error_o`` after a ``slot_done`` with ``cfg_error`` or a START refused for its
+configuration. ``chan_state_o[k]`` is the state register.
 
 Choices where the specification is silent
 -----------------------------------------
 
-* The configuration fields a channel does not use are not checked (LFSR lengths of a
-  memory-code channel, ``mcode_slot`` of an LFSR channel), as the lane does.
-* The start-value ranges of :doc:`../formats` and the memory-code length limit are checked at
-  START, so that the channel is in ``ChanCfgError`` when START answers, as the lane would refuse
-  it at its first slot anyway.
-* "A commit on a channel that is stopped applies at its start" is read as: a SHADOW on a
-  ``ChanStarting`` channel (enabled, not yet run) applies at its first boundary; SHADOW on an
-  idle channel is refused, as :doc:`../registers` says.
-* A SHADOW with ``code_rate > CodeRateMax`` or a profile beyond ``num_profiles`` is refused
-  (the rule of START applied to the values SHADOW brings).
-* A start index not yet written waits; "overrun at once" applies to a start index older than
-  the buffer holds.
-* STOP wins over an overrun reported by the same slot: the channel becomes idle, the event is
-  still raised.
+* The epoch length is measured from the slot ends, not derived from the configuration, so it
+  follows the code rate as the loop moves it; the first two epochs after a START run in short
+  slots.
+* The key is the time of the channel's epoch end (the time its work is complete in the
+  buffer), not a later deadline; for channels of equal epoch time the orders are the same.
+* ``UrgentSamples`` is a quarter of the buffer; the late-update rule of the timing contract
+  ("slack below one slot of its band") is read with that threshold.
+* A START refused after a band edge leaves the channel RAM written with the START's values
+  (the channel is not running, so they are never used) and the channel in its stopped state.
+* ``ChanQuiesced`` is a new stopped state, so that software can tell a quiesce stop from a host
+  STOP after the quiesce.
+* The configuration fields a channel does not use are not checked, as the lane does; a start
+  index not yet written waits; a start index older than the buffer holds is granted at once and
+  the lane's first read reports the overrun.
 
 Assertions
 ----------
 
 Handshake stability of ``slot_grant`` and ``ram_cmd``; no grant to a channel in flight and no
 slot end from a channel without one (assumed of the lane); slot ends and loop updates from this
-lane's channels only; a slot end never moves ``next_idx`` backwards (assumed); one-hot decoding
-of grants and slot ends; STOP never meets a grant or a slot end of the same channel; legal run
-and command states; exactly one answer per command. In ``acg_sched_min_tree``: the decision is
-valid exactly when an entry was valid, and no valid entry had a smaller key (or an equal key
-and a lower index) than the winner. In ``acg_sched_edf``: decided lengths within
-``SlotGroupsMin`` .. ``SlotGroupsMax``.
-
-Size
-----
-
-A generic Yosys synthesis (``synth -flatten``, not mapped to ASAP7) of the two handset
-schedulers gives about 136,000 generic cells, 18,000 of them flops. Per channel, the largest
-parts are the 48-bit subtract of S1, the 48-bit ``next_idx`` and the S1 and S2 registers. An
-incremental "samples available" counter per channel, recomputed by one shared subtract at each
-slot end, would remove the per-channel subtract at the cost of handling band restarts and far
-start indices; it is not built.
+lane's channels only; a slot end never moves ``next_idx`` backwards (assumed); one-hot winner;
+the winner takes part in the selection when loaded; the grant covers at least ``need`` groups and
+at most ``SlotGroupsMax``; STOP never meets a grant or a slot end of the same channel; legal run
+and command states; exactly one answer per command; ``parked_o`` only with nothing in flight;
+``park_stop_i`` only while parked (cover, not assumed). In ``acg_sched_min_tree``
+(``winner_is_minimum``): no entry that took part in the decision's cycle was before the winner
+in modular order, or equal with a lower index.
 
 Checks run
 ----------
 
-Run: ``make lint-handset lint-wearable`` (Verilator ``-Wall`` and slang ``-Wextra`` on
-``acg_top``), Verible format and lint on the unit's files, ``make elab`` (Yosys: no latch, loop
-or multiple driver) in both configurations, and the unit tests ``make test TESTS='sched_*'``
-(written separately from the specification, ``dv/tests/sched``) in both configurations. The
-decision-consistency rule (mixed decisions) was added after ``sched_edf_order`` found grants
-that matched no single cycle's earliest deadline; both configurations of that test pass with
-it. The band stop and restart rule ("Band stop and restart") passes the same lint, elaboration
-and the 13 ``sched_*`` tests, none of which covers it yet (a test is owed by the test writer).
-
-Cost of the mixed-decision drop, measured in ``sched_full_rate`` (handset, 64 channels at the
-tracking-capacity load, three epochs): of 18,167 slot ends, 7,381 had the next grant taken at the
-lane model's own three-cycle turnaround (no wait), 10,708 after 20 cycles or more (no channel had
-samples ready: the lane is 26.5 % busy) and 78 after 5 to 18 cycles, the only gaps the drop could
-have caused (at most about 1,200 of 1,227,600 cycles); no overrun, worst lag 0.3 % of an epoch.
-Every grant there allowed at least 16 groups; a load made of many slots cut short at epoch
-boundaries was not measured, and narrowing the drop to the channels added since the snapshot is not
-built. Not run: formal proofs, coverage, synthesis timing.
-
-After ``ChanCmdHandover``, ``ho_pool_i``, the command arbiter and the loop gate's input from the
-lane's stored pulse were added: ``make lint-handset lint-wearable``, ``make elab``, Verible
-format and lint on the changed files, the 13 ``sched_*`` tests (the harness ties ``ho_pool_i``
-to 0 and sends no handover), and the top-level tests of both configurations listed in
-:doc:`regs`, which send every host command through the arbiter. No test yet sends a handover
-command, races one against a host command or a pool clear, or checks the first-grant tap; those
-tests come with the acquisition's top-level tests, written separately. Not run: a formal proof
-of the arbiter.
+See :doc:`../known_issues` for what the current build does not yet do and which tests follow
+the previous version of this page.
