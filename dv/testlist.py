@@ -463,7 +463,8 @@ TESTS += [
 # dv/tb/lane/acg_tb_lane_pkg.sv expands ACG_TYPEDEF_CORE for the configuration of the file list.
 CORR_TB_COMMON = [CLK_GEN, "dv/tb/lane/acg_tb_lane_pkg.sv", "dv/tb/lane/acg_tb_band_writer.sv"]
 SCHED_RTL = [f"rtl/sched/{name}.sv" for name in (
-    "acg_sched_min_tree", "acg_sched_edf", "acg_sched_cmd", "acg_sched")]
+    "acg_sched_min_tree", "acg_sched_chan", "acg_sched_key", "acg_sched_pick", "acg_sched_grant",
+    "acg_sched_cmd", "acg_sched")]
 SCHED_TB = SCHED_RTL + CORR_TB_COMMON + [
     "dv/tb/sched/acg_tb_lane_stub.sv", "dv/tb/sched/acg_tb_chanram_stub.sv",
     "dv/tb/sched/acg_tb_sched.sv"]

@@ -68,7 +68,10 @@ rtl/lane/acg_lane.sv
 
 // Channel scheduler
 rtl/sched/acg_sched_min_tree.sv
-rtl/sched/acg_sched_edf.sv
+rtl/sched/acg_sched_chan.sv
+rtl/sched/acg_sched_key.sv
+rtl/sched/acg_sched_pick.sv
+rtl/sched/acg_sched_grant.sv
 rtl/sched/acg_sched_cmd.sv
 rtl/sched/acg_sched.sv
 rtl/sched/acg_sched_cmd_arb.sv

@@ -113,7 +113,7 @@ Constants of the unit (``L = lane_samples``, ``R = 8*sbuf_words - SbufGuardSampl
      - oldest a waiting key is kept (ageing sweep, below)
    * - ``PeriodFracBits``
      - 10
-     - band sample period in core cycles with 10 fractional bits (18 bits)
+     - band sample period in core cycles with 10 fractional bits (19 bits)
    * - ``EpochLenWidth``
      - 20
      - epoch length and epoch progress in samples, saturating
@@ -321,7 +321,7 @@ Time base
 Band sample period
    ``acg_sched_key`` measures each running band's sample period ``P[b]`` as the core cycles
    between two crossings of a multiple of 1,024 samples by ``wr_idx`` (so ``P`` is in cycles
-   per sample with ``PeriodFracBits`` = 10, 18 bits, saturating for bands below about 1.6
+   per sample with ``PeriodFracBits`` = 10, 19 bits, saturating for bands below about 0.8
    Msps). Until the first measurement of a run, ``P[b] = 5 * D[b] * 1024`` (five core cycles
    per port sample: the specification's 81.84 MHz sample clock and 409.2 MHz core clock) from
    ``band_decim_i``.
@@ -374,8 +374,8 @@ arithmetic: the flops above and the key are all a channel contributes.
      - winner: valid, index, key
    * - W
      - load the winner register when the winner is due (``(now - key) mod 2^16`` top bit
-       clear), still takes part in the selection in this cycle, no other winner is being
-       checked and the grant register is empty or being taken
+       clear), still takes part in the selection in this cycle and no other winner is being
+       checked
      - winner one-hot and index; the channel is masked from the selection
    * - R
      - pointer and late RAM read of the winner (waits while a slot end or READ has the port)
@@ -385,10 +385,11 @@ arithmetic: the flops above and the key are all a channel contributes.
      - ``avail`` groups (saturated to 2^13), negative flag, ``need`` or ``NeedLate``
    * - G
      - grant when not negative and ``avail >= need`` and the channel still takes part
-       (ignoring the mask of its own check); otherwise request a re-key. A late grant (gate
-       closed) writes ``late_count + 1`` (or 1 when ``late_valid`` is clear). The winner's
-       flops are updated the cycle after (``in_flight``), the mask is released in the same
-       cycle
+       (ignoring the mask of its own check), once the grant register is empty or being taken
+       and no command is in its check cycle; request a re-key when not ready; release the
+       channel as it stands when it no longer takes part. A late grant (gate closed) writes
+       ``late_count + 1`` (or 1 when ``late_valid`` is clear). The winner's flops are updated
+       the cycle after (``in_flight``), and the mask is released then
      - grant register: ``slot_grant_t``
 
 The decision a tree delivers was taken on the selection inputs of its latency before (3 cycles
@@ -407,10 +408,12 @@ Grant register and lane prefetch
 
 Slot-end path
    ``slot_done`` (a pulse, at most one per cycle) reads the channel's pointer RAM word in its
-   arrival cycle, the run state and loop gate change in that cycle, and in the next cycle the
-   new ``next_idx``, ``ep_acc``, ``ep_len``, ``bnd_seen``, ``len_known`` and ``need`` are written,
-   ``in_flight`` is cleared and a re-key is requested (if the channel still runs). A START or
-   READ of that channel waits in its check while a slot end of the lane is in this path.
+   arrival cycle (S0), and the run state and loop gate change in that cycle. S1 takes the slot's
+   length from the low 20 bits of the two read indices, S2 adds it to ``ep_acc`` (or closes the
+   epoch), and S3 computes ``need`` and writes the new word, three cycles after the arrival; in
+   that cycle ``in_flight`` is cleared and a re-key is requested (if the channel still runs).
+   The path takes one slot end per cycle. Every command waits in its check while a slot end of
+   the lane is in this path or a START's word is not yet written (at most a few cycles).
 
 Load and grant rate
    At the handset's target (64 channels at 20.46 Msps and 64 at 4.092 Msps, 1 ms epochs, 32 of
@@ -460,8 +463,9 @@ through the arbiter below.
      - ``CmdCheck``
    * - ``CmdCheck``
      - check it against the channel's state and act (below); no grant is loaded in this cycle.
-       A START, HANDOVER or READ waits here while a slot end of the lane is in the slot-end
-       path; a READ also reads the pointer and late RAMs here (it waits while the port is
+       Every command waits here while a slot end of the lane is in the slot-end path, a
+       START's word is not yet written, or the channel is in the key pipeline or the grant
+       check; a READ also reads the pointer and late RAMs here (it waits while the port is
        taken by a slot end)
      - ``CmdIdle``, ``CmdRam`` or ``CmdStopWait``
    * - ``CmdRam``

@@ -172,10 +172,11 @@ package acg_pkg;
 
   localparam int unsigned SbufGuardSamples = 256;  // newest-to-oldest margin for a read
 
-  // Scheduler slots: a lane runs one channel for up to SlotGroupsMax consecutive lane groups.
-  localparam int unsigned SlotGroupsMax = 256;
-  localparam int unsigned SlotGroupsWidth = 9;      // 1..256
-  localparam int unsigned SlotGroupsMin = 16;       // fewer available groups: not yet eligible
+  // Scheduler slots: a lane runs one channel for up to SlotGroupsMax consecutive lane groups,
+  // normally one whole epoch (a 1 ms epoch at 20.46 Msps is 2,558 groups of eight samples).
+  localparam int unsigned SlotGroupsMax = 4096;
+  localparam int unsigned SlotGroupsWidth = 13;     // 1..4096
+  localparam int unsigned SlotGroupsMin = 16;       // shortest slot the scheduler grants
   localparam int unsigned SbufTagWidth = 2;         // burst tag echoed by a read port
 
   localparam int unsigned HistWindowWidth = 5;  // histogram window 2^(8+n) samples, n=0..12
@@ -359,7 +360,8 @@ package acg_pkg;
     ChanStarting = 3'd1,  // enabled, waiting for its first slot
     ChanRunning  = 3'd2,
     ChanOverrun  = 3'd3,  // stopped: the writer lapped the channel's read pointer
-    ChanCfgError = 3'd4   // refused at start: illegal configuration
+    ChanCfgError = 3'd4,  // refused at start: illegal configuration
+    ChanQuiesced = 3'd5   // stopped by a quiesce (power control park stop)
   } chan_state_e;
 
   // Epoch-record status flags (doc/formats.rst, "Epoch record").

@@ -4,7 +4,9 @@
 // counter (the clear wins over a count in the same cycle; bit 1 reads 0). PERF_CYCLES counts
 // core cycles, LANE_BUSY[l] the cycles lane l had a channel in its arithmetic stages, and
 // LANE_SLOTS[l] the slots granted on lane l, all while enabled. The counters are 32 bits and
-// saturate at 2^32 - 1, so an overflowed measurement is seen as such.
+// saturate at 2^32 - 1, so an overflowed measurement is seen as such. LANE_LOAD[l] holds the
+// busy cycles of lane l in the last completed window of 2^16 core cycles, measured from reset
+// whatever PERF_CTRL says.
 // Latency: an event is counted one cycle after it. Access: executes when exec_i is high; lanes
 // beyond num_lanes, unmapped offsets and writes to counters are refused. Handshakes: none.
 // The block port list and decode shape (offset case, refusal, access strobes) are common to
@@ -37,6 +39,7 @@ module acg_regs_perf #(
   localparam logic [11:0] OffCycles = 12'h004;
   localparam logic [11:0] OffLaneBusy = 12'h010;  // + 4 l
   localparam logic [11:0] OffLaneSlots = 12'h020;  // + 4 l
+  localparam logic [11:0] OffLaneLoad = 12'h030;  // + 4 l
 
   // PERF_CTRL bits.
   localparam int unsigned CtrlEnable = 0;
@@ -44,21 +47,28 @@ module acg_regs_perf #(
 
   localparam int unsigned LaneIdxWidth = (NumLanes > 1) ? $clog2(NumLanes) : 1;
   localparam int unsigned NumCounters = 1 + 2 * NumLanes;
+  localparam int unsigned LoadWindowLog2 = 16;  // core cycles per load window, log2
+  localparam int unsigned LoadWidth = LoadWindowLog2 + 1;  // 0 .. 2^16 busy cycles
 
   typedef logic [LaneIdxWidth-1:0] lane_idx_t;
 
-  logic                              enable_q;
-  logic                              ctrl_write;
-  logic                              clear;
-  logic                              busy_hit;
-  logic                              slots_hit;
-  lane_idx_t                         lane_idx;
-  logic      [NumCounters-1:0]       count_evt;
-  logic      [NumCounters-1:0][31:0] count_q;
+  logic                                          enable_q;
+  logic                                          ctrl_write;
+  logic                                          clear;
+  logic                                          busy_hit;
+  logic                                          slots_hit;
+  logic                                          load_hit;
+  logic      [LoadWindowLog2-1:0]                window_q;
+  logic                                          window_end;
+  logic      [      NumLanes-1:0][LoadWidth-1:0] load_q;
+  lane_idx_t                                     lane_idx;
+  logic      [   NumCounters-1:0]                count_evt;
+  logic      [   NumCounters-1:0][         31:0] count_q;
 
   assign stall_o   = 1'b0;
   assign busy_hit  = (addr_i >= OffLaneBusy) && (addr_i < OffLaneBusy + 12'(4 * NumLanes));
   assign slots_hit = (addr_i >= OffLaneSlots) && (addr_i < OffLaneSlots + 12'(4 * NumLanes));
+  assign load_hit  = (addr_i >= OffLaneLoad) && (addr_i < OffLaneLoad + 12'(4 * NumLanes));
   assign lane_idx  = lane_idx_t'(addr_i[3:2]);
 
   // ---------------------------------------------------------------------------------------------
@@ -76,6 +86,8 @@ module acg_regs_perf #(
       rdata_o = count_q[1+lane_idx];
     end else if (slots_hit) begin
       rdata_o = count_q[1+NumLanes+lane_idx];
+    end else if (load_hit) begin
+      rdata_o = 32'(load_q[lane_idx]);
     end else begin
       error_o = 1'b1;
     end
@@ -112,6 +124,33 @@ module acg_regs_perf #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Lane load: busy cycles per window of 2^16 core cycles
+  // ---------------------------------------------------------------------------------------------
+  `ACG_FF(window_q, window_q + 1'b1, '0, clk_i, rst_ni)
+
+  assign window_end = &window_q;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_load
+    logic                 busy_q;
+    logic [LoadWidth-1:0] busy_count_d;
+    logic [LoadWidth-1:0] busy_count_q;
+
+    // The busy level is registered first, as for the counters; the window closes with its
+    // last cycle counted.
+    `ACG_FF(busy_q, lane_busy_i[lane], 1'b0, clk_i, rst_ni)
+
+    always_comb begin : busy_window
+      busy_count_d = busy_count_q + LoadWidth'(busy_q);
+      if (window_end) begin
+        busy_count_d = '0;
+      end
+    end
+
+    `ACG_FF(busy_count_q, busy_count_d, '0, clk_i, rst_ni)
+    `ACG_FFL(load_q[lane], busy_count_q + LoadWidth'(busy_q), window_end, '0, clk_i, rst_ni)
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
@@ -123,6 +162,9 @@ module acg_regs_perf #(
 `ifdef ACG_ASSERTIONS_ENABLED
   `ACG_ASSERT(exec_selected, exec_i |-> sel_i, clk_i, rst_ni)
   `ACG_ASSERT(events_known, !$isunknown({lane_busy_i, lane_slot_i}), clk_i, rst_ni)
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_check_load
+    `ACG_ASSERT(load_bound, load_q[lane] <= LoadWidth'(1 << LoadWindowLog2), clk_i, rst_ni)
+  end
   // A counter never wraps: it only grows, except on a clear.
   for (genvar cnt = 0; cnt < NumCounters; cnt++) begin : gen_check_counter
     `ACG_ASSERT(counter_monotonic, !$past(clear) |-> count_q[cnt] >= $past(count_q[cnt]), clk_i,

@@ -57,7 +57,8 @@ module acg_sbuf_rd #(
   localparam int unsigned RowSamples = RowWords * acg_pkg::SbufWordSamples;  // 32
   localparam int unsigned OffWidth = $clog2(RowSamples);
   localparam int unsigned RowIdxWidth = acg_pkg::SampleIdxWidth - OffWidth;
-  localparam int unsigned RowCntWidth = 8;  // rows of one burst: at most 256 L / 32 + 1
+  // Rows of one burst: at most SlotGroupsMax L / 32 + 1.
+  localparam int unsigned RowCntWidth = $clog2(acg_pkg::SlotGroupsMax * L / RowSamples + 2);
   localparam int unsigned PtrWidth = $clog2(RowEntries);
   localparam int unsigned OccWidth = $clog2(RowEntries + 1);
   localparam int unsigned BidWidth = 2;  // burst sequence number, modulo 4

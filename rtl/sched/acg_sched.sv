@@ -1,22 +1,19 @@
 // Channel scheduler of one correlator lane: run state, read pointers and EDF slot grants.
 //
-// Function: keeps in flops, for each local channel k (global channel k*num_lanes + LaneIdx),
-// its run state, next read index, band and whether a slot is in flight; executes channel
-// commands (acg_sched_cmd; host or acquisition handover, through acg_sched_cmd_arb at the top,
-// a handover refused for a channel out of ho_pool_i); grants lane slots by weighted slack
-// (acg_sched_edf, earliest deadline first), one slot in flight per channel, one grant queued.
-// A slot end updates the read index and turns an overrun or a lane-detected configuration
-// error into the channel state and an event; a stop or restart of a channel's band stops it in
-// ChanOverrun with the event (at once, or at the end of its slot in flight). A loop_closed
-// channel does not start epoch e+2 before the update from epoch e is stored, unless its slack
-// is below a slot.
-// Latency: a channel made eligible by an input event is offered on slot_grant_valid_o at the
-// earliest EDF latency + 2 cycles after it (9 cycles for 64 local channels on two bands, 6 for
-// 8 on one); a decision mixing a recent grant with a recent slot end is dropped, so the next
-// grant may come up to EDF latency + 1 cycles later (8; 5); doc/units/sched.rst shows that
-// slots of at least SlotGroupsMin groups always find the next grant ready.
-// Handshakes: host_cmd, ram_cmd and slot_grant are valid/ready; slot_done, ram_rdback and
-// loop_upd (an update the lane stored) are one-cycle pulses with no back-pressure.
+// Function: local channel k (global k*num_lanes + LaneIdx) keeps its control state in flops
+// (acg_sched_chan) and its read index, epoch length and late count in two RAMs per lane. A
+// slot normally runs one whole epoch: a channel is granted once the samples of its epoch are
+// written, by the length of its last whole epoch, or once its slack falls below the urgency
+// threshold. The selection (acg_sched_pick) takes the earliest EDF key, the channel's epoch
+// end in core-clock time (acg_sched_key); the grant check (acg_sched_grant) confirms the winner
+// against its RAM word. Commands run in acg_sched_cmd. A slot end reads the channel's word on
+// arrival and writes it back three cycles later. Power control: drain_i holds channels at epoch
+// boundaries and refuses START, parked_o reports the lane parked, park_stop_i stops every
+// running channel in ChanQuiesced (doc/units/sched.rst).
+// Latency: a slot end to the channel's new key: 3 + 5 cycles plus read-port waits; a due key
+// to slot_grant_valid_o: tree stages + 4 cycles; a grant every 4 cycles at most.
+// Handshakes: host_cmd, ram_cmd and slot_grant are valid/ready; slot_done, ram_rdback,
+// loop_upd and park_stop_i are one-cycle pulses with no back-pressure; drain_i is a level.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -68,6 +65,10 @@ module acg_sched #(
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // slot written since reset
   // Handover pool (acquisition)
   input logic [NumLocal-1:0] ho_pool_i,  // local channel may be handed over
+  // Power control
+  input logic drain_i = 1'b0,  // level: no slot opens an epoch
+  output logic parked_o,  // level: lane parked
+  input logic park_stop_i = 1'b0,  // pulse: running channels to ChanQuiesced
   // Status and events (register file)
   output acg_pkg::chan_state_e [NumLocal-1:0] chan_state_o,  // per local channel
   output logic evt_overrun_o,  // pulse: overrun
@@ -77,340 +78,485 @@ module acg_sched #(
   import acg_pkg::*;
 
   localparam int unsigned LocalIdxWidth = $clog2(NumLocal);
-  localparam int unsigned ChanIdxWidth = $clog2(Cfg.num_channels);
   localparam int unsigned LaneBits = $clog2(Cfg.num_lanes);
-  localparam int unsigned GenWidth = 2;
+  localparam int unsigned L = Cfg.lane_samples;
+  localparam int unsigned LogL = $clog2(L);
+  localparam int unsigned EpochLsbWidth = 3;  // loop gate: epochs a channel can wait for
+  localparam int unsigned KeyWidth = 16;
+  localparam int unsigned KeyUnitLog2 = 8;  // 256 core cycles per key unit
+  localparam int unsigned EpochLenWidth = 20;  // epoch length and progress, samples
   localparam int unsigned LateWidth = 32;
-
-  // Loop gate: the low bits of an epoch index tell the epochs a channel can be waiting for.
-  localparam int unsigned EpochLsbWidth = 3;
-
-  // Cycles from the per-channel state registers to the EDF decision (acg_sched_edf checks it).
-  localparam int unsigned EdfLatency = 2 + ($clog2(
-    NumLocal
-  ) + TreeLevelsPerStage - 1) / TreeLevelsPerStage + ((NumBands > 1) ? 2 : 0);
-  localparam int unsigned AgeWidth = $clog2(EdfLatency + 1);
+  // Samples a channel may lag the writer, and the urgency threshold (a quarter buffer).
+  localparam int unsigned BufWindow = 8 * Cfg.sbuf_words - SbufGuardSamples;
+  localparam int unsigned UrgentSamples = 8 * Cfg.sbuf_words / 4;
+  localparam int unsigned NeedLate = (BufWindow - UrgentSamples) / L;
+  localparam int unsigned NeedMax = (NeedLate < SlotGroupsMax) ? NeedLate : SlotGroupsMax;
 
   typedef logic [LocalIdxWidth-1:0] local_idx_t;
-  typedef logic [GenWidth-1:0] gen_t;
-  typedef logic [EpochLsbWidth-1:0] epoch_lsb_t;
+  typedef logic [EpochLenWidth-1:0] ep_len_t;
+  typedef logic [SlotGroupsWidth-1:0] groups_t;
 
-  // ---- Band inputs, registered once for all channels ----------------------------------------
-  logic        [       NumBands-1:0]                band_run_q;
-  sample_idx_t [       NumBands-1:0]                band_wr_idx_q;
-  logic        [       NumBands-1:0][          5:0] band_decim_q;
-  logic        [       NumBands-1:0]                band_prev_q;  // band_run_q one cycle later
-  logic        [       NumBands-1:0]                band_stop;  // band_run_q has fallen
-  logic        [       NumBands-1:0]                band_start;  // band_run_q has risen
+  // Pointer RAM word of a channel (doc/units/sched.rst, "Per-channel state").
+  typedef struct packed {
+    sample_idx_t next_idx;   // first sample of the next slot
+    groups_t     need;       // groups to wait for before the next slot
+    ep_len_t     ep_acc;     // samples read in the current epoch
+    ep_len_t     ep_len;     // length of the last whole epoch
+    logic        bnd_seen;   // the current epoch began at a boundary
+    logic        len_known;  // ep_len holds a whole epoch
+  } ptr_word_t;
 
-  // ---- Per-channel state (flops in gen_chan) -------------------------------------------------
-  chan_state_e [       NumLocal-1:0]                chan_state;
-  logic        [       NumLocal-1:0]                chan_in_flight;
-  logic        [       NumLocal-1:0]                chan_elig;
-  logic        [       NumLocal-1:0]                chan_gate;
-  logic        [       NumLocal-1:0]                chan_band;
-  sample_idx_t [       NumLocal-1:0]                chan_next_idx;
-  gen_t        [       NumLocal-1:0]                chan_gen;
-  logic        [       NumLocal-1:0][LateWidth-1:0] chan_late_count;
-  logic        [       NumLocal-1:0]                chan_lost_evt;  // stopped by its band
+  // ---- Bands ---------------------------------------------------------------------------------
+  logic        [ NumBands-1:0]               band_run_q;
+  sample_idx_t [ NumBands-1:0]               band_wr_idx_q;
+  logic        [ NumBands-1:0][         5:0] band_decim_q;
+  logic        [ NumBands-1:0]               band_prev_q;
+  logic        [ NumBands-1:0]               band_stop;
+  logic        [ NumBands-1:0]               band_start;
+  logic        [ NumBands-1:0][         1:0] band_runs_q;  // stops and starts, modulo 4
 
-  // ---- Events decoded per channel ------------------------------------------------------------
-  local_idx_t                                       done_idx;
-  logic        [       NumLocal-1:0]                done_hit;
-  logic        [       NumLocal-1:0]                grant_hit;
-  logic        [       NumLocal-1:0]                eff_hit;
+  // ---- Channels ------------------------------------------------------------------------------
+  chan_state_e [ NumLocal-1:0]               chan_state;
+  logic        [ NumLocal-1:0]               chan_in_flight;
+  logic        [ NumLocal-1:0]               chan_band;
+  logic        [ NumLocal-1:0]               chan_gate_closed;
+  logic        [ NumLocal-1:0]               chan_parked;
+  logic        [ NumLocal-1:0]               chan_late_valid;
+  logic        [ NumLocal-1:0][KeyWidth-1:0] chan_key;
+  logic        [ NumLocal-1:0]               chan_key_valid;
+  logic        [ NumLocal-1:0]               chan_rekey;
+  logic        [ NumLocal-1:0]               chan_keying;
+  logic        [ NumLocal-1:0]               chan_elig;
+  logic        [ NumLocal-1:0]               chan_pick;
+  logic        [ NumLocal-1:0]               chan_lost_evt;
+  logic        [ NumLocal-1:0]               ptr_init_d;
+  logic        [ NumLocal-1:0]               ptr_init_q;  // the pointer word was written
 
-  // ---- Loop gate -----------------------------------------------------------------------------
-  local_idx_t                                       upd_idx;
-  logic        [       NumLocal-1:0]                upd_hit;
-  logic        [       NumLocal-1:0]                chan_late;  // update for this epoch missing
-  logic                                             unused_upd;
+  // ---- Event vectors -------------------------------------------------------------------------
+  local_idx_t                                done_idx;
+  logic        [ NumLocal-1:0]               done_hit;
+  logic        [ NumLocal-1:0]               wb_hit;
+  logic        [ NumLocal-1:0]               eff_hit;
+  logic        [ NumLocal-1:0]               upd_hit;
+  logic        [ NumLocal-1:0]               start_wb_hit;
+  logic        [ NumLocal-1:0]               check_hit;
+  logic        [ NumLocal-1:0]               grant_hit;
+  logic        [ NumLocal-1:0]               late_hit;
+  logic        [ NumLocal-1:0]               recheck_hit;
+  logic        [ NumLocal-1:0]               pick_hit;
+  logic        [ NumLocal-1:0]               key_wr_hit;
+  logic        [ NumLocal-1:0]               sweep_hit;
+  logic        [ KeyWidth-1:0]               key_wr;
+  logic        [ KeyWidth-1:0]               sweep_key;
+  logic        [ KeyWidth-1:0]               now_key;
 
   // ---- Command engine ------------------------------------------------------------------------
-  logic                                             eff_start;
-  logic                                             eff_stop;
-  logic                                             eff_stop_pend;
-  logic                                             eff_cfg_error;
-  local_idx_t                                       eff_idx;
-  sample_idx_t                                      eff_start_idx;
-  logic                                             eff_band;
-  logic                                             eff_loop_closed;
-  logic                                             block_grant;
+  logic                                      eff_start;
+  logic                                      eff_stop;
+  logic                                      eff_stop_pend;
+  logic                                      eff_cfg_error;
+  local_idx_t                                eff_idx;
+  sample_idx_t                               eff_start_idx;
+  logic                                      eff_band;
+  logic                                      eff_loop_closed;
+  logic                                      block_grant;
 
-  // ---- EDF decision and grant ----------------------------------------------------------------
-  logic                                             cand_valid;
-  local_idx_t                                       cand_idx;
-  logic        [SlotGroupsWidth-1:0]                cand_groups;
-  gen_t                                             cand_gen;
-  logic                                             cand_ok;
-  logic                                             cand_mixed;  // decision may be inconsistent
-  logic                                             add_evt;  // a channel may become eligible
-  logic        [       NumBands-1:0]                band_rise;
-  logic        [       AgeWidth-1:0]                add_age_d;  // cycles since add_evt took effect
-  logic        [       AgeWidth-1:0]                add_age_q;
-  logic        [       AgeWidth-1:0]                grant_age_d;  // cycles since a grant load
-  logic        [       AgeWidth-1:0]                grant_age_q;
-  logic                                             grant_load;
-  logic                                             grant_valid_d;
-  logic                                             grant_valid_q;
-  slot_grant_t                                      grant_d;
-  slot_grant_t                                      grant_q;
-  logic                                             granted_q;
-  logic                                             evt_overrun_d;
-  logic                                             evt_overrun_q;
-  logic                                             evt_cfg_error_d;
-  logic                                             evt_cfg_error_q;
+  // ---- RAM ports -----------------------------------------------------------------------------
+  logic                                      rd_req;
+  local_idx_t                                rd_addr;
+  ptr_word_t                                 ptr_rd_data;
+  logic        [LateWidth-1:0]               late_rd_data;
+  logic                                      ptr_wr;
+  local_idx_t                                ptr_wr_addr;
+  ptr_word_t                                 ptr_wr_data;
+  logic                                      late_wr;
+  local_idx_t                                late_wr_idx;
+  logic        [LateWidth-1:0]               late_wr_data;
+  logic                                      cmd_rd_req;
+  logic                                      cmd_rd_gnt;
+  logic                                      chk_rd_req;
+  local_idx_t                                chk_rd_idx;
+  logic                                      chk_rd_gnt;
+  logic                                      key_rd_req;
+  local_idx_t                                key_rd_idx;
+  logic                                      key_rd_gnt;
+  logic                                      cmd_rd_ptr_ok_q;
+  logic                                      cmd_rd_late_ok_q;
 
+  // ---- Selection and grant -------------------------------------------------------------------
+  logic                                      win_valid;
+  local_idx_t                                win_idx;
+  logic        [ KeyWidth-1:0]               win_key;
+  logic                                      chk_busy;
+
+  // ---- Slot-end path -------------------------------------------------------------------------
+  logic                                      s1_valid_q;
+  local_idx_t                                s1_idx_q;
+  sample_idx_t                               s1_next_q;
+  logic                                      s1_closed_q;
+  logic                                      s2_valid_q;
+  local_idx_t                                s2_idx_q;
+  sample_idx_t                               s2_next_q;
+  logic                                      s2_closed_q;
+  ep_len_t                                   s2_slot_len_q;
+  ptr_word_t                                 s2_old_q;
+  logic                                      s3_valid_q;
+  local_idx_t                                s3_idx_q;
+  ptr_word_t                                 s3_word_q;
+  ptr_word_t                                 s3_word_d;
+  ep_len_t                                   s1_slot_len;
+  groups_t                                   s3_need;
+  logic                                      slot_path_busy;
+
+  // ---- START write ---------------------------------------------------------------------------
+  logic                                      start_pend_q;
+  logic                                      start_pend_d;
+  local_idx_t                                start_idx_q;
+  sample_idx_t                               start_next_q;
+  logic                                      start_write;
+
+  // ---- Events and power ----------------------------------------------------------------------
+  logic                                      evt_overrun_d;
+  logic                                      evt_overrun_q;
+  logic                                      evt_cfg_error_d;
+  logic                                      evt_cfg_error_q;
+  logic                                      parked_d;
+  logic                                      parked_q;
+  logic                                      unused_upd;
+
+  // ---------------------------------------------------------------------------------------------
+  // Band inputs, registered once for all channels; stops, starts and the run count
+  // ---------------------------------------------------------------------------------------------
   for (genvar band = 0; band < NumBands; band++) begin : gen_band
     `ACG_FF(band_run_q[band], band_status_i[band].running, 1'b0, clk_i, rst_ni)
     `ACG_FF(band_wr_idx_q[band], band_status_i[band].wr_idx, '0, clk_i, rst_ni)
     `ACG_FF(band_decim_q[band], band_decim_i[band], '0, clk_i, rst_ni)
     `ACG_FF(band_prev_q[band], band_run_q[band], 1'b0, clk_i, rst_ni)
+    `ACG_FFL(band_runs_q[band], band_runs_q[band] + 1'b1, band_stop[band] || band_start[band], '0,
+             clk_i, rst_ni)
   end
 
-  // Band stops and starts, one cycle after band_run_q moves (no grant can follow a stop: the
-  // eligibility already reads the stopped band_run_q).
+  // Seen one cycle after band_run_q moves: no grant follows a stop (the selection already reads
+  // the stopped band_run_q).
   always_comb begin : band_edges
     band_stop  = band_prev_q & ~band_run_q;
     band_start = ~band_prev_q & band_run_q;
   end
 
-  // Channel c runs on lane c mod num_lanes at local index c / num_lanes.
+  // ---------------------------------------------------------------------------------------------
+  // Event decode: channel c runs on lane c mod num_lanes at local index c / num_lanes
+  // ---------------------------------------------------------------------------------------------
   assign done_idx = local_idx_t'(slot_done_i.chan >> LaneBits);
-
-  always_comb begin : event_decode
-    done_hit  = '0;
-    grant_hit = '0;
-    eff_hit   = '0;
-    done_hit[done_idx]  = slot_done_valid_i;
-    grant_hit[cand_idx] = grant_load;
-    eff_hit[eff_idx]    = 1'b1;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Per-channel run state, read pointer and generation
-  // ---------------------------------------------------------------------------------------------
-  for (genvar chan = 0; chan < NumLocal; chan++) begin : gen_chan
-    chan_state_e state_d;
-    chan_state_e state_q;
-    logic        in_flight_d;
-    logic        in_flight_q;
-    logic        stop_pend_d;  // STOP received while a slot was in flight
-    logic        stop_pend_q;
-    sample_idx_t next_idx_d;
-    sample_idx_t next_idx_q;
-    logic        band_d;
-    logic        band_q;
-    gen_t        gen_d;
-    gen_t        gen_q;
-    logic        band_running;
-    logic        band_stopped;  // this channel's band stops in this cycle
-    logic        band_started;  // this channel's band starts in this cycle
-    logic        stream_lost;  // the channel's sample stream ends or is replaced
-    logic        lost_busy;  // ... while a slot is in flight or being granted
-    logic        lost_pend_d;  // the slot in flight ends the channel with an overrun
-    logic        lost_pend_q;
-    logic        lost_stop;  // the channel stops on its lost stream in this cycle
-
-    // Band stop or restart: a channel that has read the band's stream (Running), or was
-    // started on it (Starting when the band stops), must never continue on another stream
-    // (wr_idx restarts at 0 at a band start). It stops in ChanOverrun with the overrun event:
-    // at once without a slot in flight, else at that slot's end (lost_pend). A channel started
-    // while its band is stopped stays Starting and begins on the next run.
-    always_comb begin : stream_check
-      stream_lost = (band_stopped && (state_q inside {ChanStarting, ChanRunning}))
-                 || (band_started && (state_q == ChanRunning));
-      lost_busy = in_flight_q || grant_hit[chan];
-      lost_pend_d = lost_pend_q;
-      if (stream_lost && lost_busy) begin
-        lost_pend_d = 1'b1;
-      end
-      if (done_hit[chan] || (eff_hit[chan] && eff_start)) begin
-        lost_pend_d = 1'b0;
-      end
-    end
-
-    // Order: a grant needs no slot in flight and a slot end needs one, so the two never meet;
-    // the command engine acts on a channel only in cycles without its slot end (STOP) or on a
-    // channel with no slot in flight (START, configuration error), after the stream check.
-    always_comb begin : run_state
-      state_d     = state_q;
-      in_flight_d = in_flight_q;
-      stop_pend_d = stop_pend_q;
-      lost_stop   = 1'b0;
-      if (grant_hit[chan]) begin
-        in_flight_d = 1'b1;
-        if (state_q == ChanStarting) begin
-          state_d = ChanRunning;
-        end
-      end
-      if (stream_lost && !lost_busy) begin
-        state_d   = ChanOverrun;
-        lost_stop = 1'b1;
-      end
-      if (done_hit[chan]) begin
-        in_flight_d = 1'b0;
-        if (stop_pend_q) begin
-          state_d     = ChanIdle;
-          stop_pend_d = 1'b0;
-        end else if (slot_done_i.cfg_error) begin
-          state_d = ChanCfgError;
-        end else if (slot_done_i.overrun || lost_pend_q || stream_lost) begin
-          state_d   = ChanOverrun;
-          lost_stop = lost_pend_q || stream_lost;
-        end
-      end
-      if (eff_hit[chan]) begin
-        if (eff_stop || eff_stop_pend) begin
-          state_d     = eff_stop ? ChanIdle : state_q;
-          stop_pend_d = eff_stop_pend;
-        end else if (eff_cfg_error) begin
-          state_d = ChanCfgError;
-        end else if (eff_start) begin
-          state_d = ChanStarting;
-        end
-      end
-    end
-
-    always_comb begin : read_pointer
-      next_idx_d = next_idx_q;
-      band_d     = band_q;
-      if (done_hit[chan]) begin
-        next_idx_d = slot_done_i.next_idx;
-      end
-      if (eff_hit[chan] && eff_start) begin
-        next_idx_d = eff_start_idx;
-        band_d     = eff_band;
-      end
-    end
-
-    // Every event that makes an EDF decision in the pipeline stale for this channel (a grant,
-    // a START) changes the generation; the grant stage drops decisions of an older generation.
-    always_comb begin : generation
-      gen_d = gen_q;
-      if (grant_hit[chan] || (eff_hit[chan] && eff_start)) begin
-        gen_d = gen_q + 1'b1;
-      end
-    end
-
-    `ACG_FF(state_q, state_d, ChanIdle, clk_i, rst_ni)
-    `ACG_FF(in_flight_q, in_flight_d, 1'b0, clk_i, rst_ni)
-    `ACG_FF(stop_pend_q, stop_pend_d, 1'b0, clk_i, rst_ni)
-    `ACG_FF(next_idx_q, next_idx_d, '0, clk_i, rst_ni)
-    `ACG_FF(band_q, band_d, 1'b0, clk_i, rst_ni)
-    `ACG_FF(gen_q, gen_d, '0, clk_i, rst_ni)
-    `ACG_FF(lost_pend_q, lost_pend_d, 1'b0, clk_i, rst_ni)
-
-    if (NumBands > 1) begin : gen_band_run
-      assign band_running = band_run_q[band_q];
-      assign band_stopped = band_stop[band_q];
-      assign band_started = band_start[band_q];
-    end else begin : gen_band_run_fixed
-      assign band_running = band_run_q[0];
-      assign band_stopped = band_stop[0];
-      assign band_started = band_start[0];
-    end
-
-    // The event is raised only if the channel does end in ChanOverrun (a STOP in the same
-    // cycle wins).
-    assign chan_lost_evt[chan] = lost_stop && (state_d == ChanOverrun);
-
-    assign chan_state[chan] = state_q;
-    assign chan_in_flight[chan] = in_flight_q;
-    assign chan_band[chan] = band_q;
-    assign chan_next_idx[chan] = next_idx_q;
-    assign chan_gen[chan] = gen_q;
-    assign chan_elig[chan]      = ((state_q == ChanStarting) || (state_q == ChanRunning))
-                               && !in_flight_q && !stop_pend_q && band_running;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Loop gate of the timing contract
-  // ---------------------------------------------------------------------------------------------
-  // Only the channel and the low bits of the target epoch matter to the gate (the lane reports
-  // only updates of the channel's current run as stored).
   assign unused_upd = (^loop_upd_i.target_epoch[EpochIdxWidth-1:EpochLsbWidth])
                     ^ (^loop_upd_i.code_rate) ^ (^loop_upd_i.carr_rate) ^ (^loop_upd_i.gen);
-  assign upd_idx = local_idx_t'(loop_upd_i.chan >> LaneBits);
 
-  always_comb begin : update_decode
-    upd_hit          = '0;
-    upd_hit[upd_idx] = loop_upd_valid_i;
+  always_comb begin : event_decode
+    done_hit                                         = '0;
+    wb_hit                                           = '0;
+    eff_hit                                          = '0;
+    upd_hit                                          = '0;
+    start_wb_hit                                     = '0;
+    done_hit[done_idx]                               = slot_done_valid_i;
+    wb_hit[s3_idx_q]                                 = s3_valid_q;
+    eff_hit[eff_idx]                                 = 1'b1;
+    upd_hit[local_idx_t'(loop_upd_i.chan>>LaneBits)] = loop_upd_valid_i;
+    start_wb_hit[start_idx_q]                        = start_write;
   end
 
-  for (genvar chan = 0; chan < NumLocal; chan++) begin : gen_chan_gate
-    // epoch_q: low bits of the index of the epoch the next slot works in; at_bnd_q: the next
-    // slot opens that epoch; have_cur_q / have_next_q: the update for boundary epoch_q /
-    // epoch_q + 1 has been stored (or none is needed: epochs 0 and 1).
-    logic                       loop_closed_d;
-    logic                       loop_closed_q;
-    logic                       at_bnd_d;
-    logic                       at_bnd_q;
-    logic                       have_cur_d;
-    logic                       have_cur_q;
-    logic                       have_next_d;
-    logic                       have_next_q;
-    epoch_lsb_t                 epoch_d;
-    epoch_lsb_t                 epoch_q;
-    epoch_lsb_t                 target;
-    logic       [LateWidth-1:0] late_count_d;
-    logic       [LateWidth-1:0] late_count_q;
+  // ---------------------------------------------------------------------------------------------
+  // Per-channel control state
+  // ---------------------------------------------------------------------------------------------
+  acg_sched_chan #(
+    .Cfg          (Cfg),
+    .KeyWidth     (KeyWidth),
+    .EpochLsbWidth(EpochLsbWidth)
+  ) u_chan (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .band_run_i       (band_run_q),
+    .band_stop_i      (band_stop),
+    .band_start_i     (band_start),
+    .drain_i          (drain_i),
+    .park_stop_i      (park_stop_i),
+    .done_hit_i       (done_hit),
+    .done_closed_i    (slot_done_i.epoch_closed),
+    .done_overrun_i   (slot_done_i.overrun),
+    .done_cfg_error_i (slot_done_i.cfg_error),
+    .wb_hit_i         (wb_hit),
+    .check_hit_i      (check_hit),
+    .grant_hit_i      (grant_hit),
+    .late_hit_i       (late_hit),
+    .recheck_hit_i    (recheck_hit),
+    .pick_hit_i       (pick_hit),
+    .key_wr_hit_i     (key_wr_hit),
+    .key_wr_i         (key_wr),
+    .sweep_hit_i      (sweep_hit),
+    .sweep_key_i      (sweep_key),
+    .start_wb_hit_i   (start_wb_hit),
+    .eff_hit_i        (eff_hit),
+    .eff_start_i      (eff_start),
+    .eff_stop_i       (eff_stop),
+    .eff_stop_pend_i  (eff_stop_pend),
+    .eff_cfg_error_i  (eff_cfg_error),
+    .eff_band_i       (eff_band),
+    .eff_loop_closed_i(eff_loop_closed),
+    .upd_hit_i        (upd_hit),
+    .upd_target_i     (loop_upd_i.target_epoch[EpochLsbWidth-1:0]),
+    .state_o          (chan_state),
+    .in_flight_o      (chan_in_flight),
+    .band_o           (chan_band),
+    .gate_closed_o    (chan_gate_closed),
+    .parked_o         (chan_parked),
+    .late_valid_o     (chan_late_valid),
+    .key_o            (chan_key),
+    .key_valid_o      (chan_key_valid),
+    .rekey_o          (chan_rekey),
+    .keying_o         (chan_keying),
+    .elig_o           (chan_elig),
+    .pick_o           (chan_pick),
+    .lost_evt_o       (chan_lost_evt)
+  );
 
-    assign target = loop_upd_i.target_epoch[EpochLsbWidth-1:0];
-
-    // Order within a cycle: START, then the slot end, then the update against the new epoch,
-    // so an update that lands with the boundary of the epoch before it is not lost.
-    always_comb begin : gate_state
-      loop_closed_d = loop_closed_q;
-      at_bnd_d      = at_bnd_q;
-      have_cur_d    = have_cur_q;
-      have_next_d   = have_next_q;
-      epoch_d       = epoch_q;
-      if (eff_hit[chan] && eff_start) begin
-        loop_closed_d = eff_loop_closed;
-        at_bnd_d      = 1'b1;
-        have_cur_d    = 1'b1;
-        have_next_d   = 1'b1;
-        epoch_d       = '0;
-      end
-      if (done_hit[chan]) begin
-        at_bnd_d = slot_done_i.epoch_closed;
-        if (slot_done_i.epoch_closed) begin
-          epoch_d     = epoch_q + 1'b1;
-          have_cur_d  = have_next_q;
-          have_next_d = 1'b0;
-        end
-      end
-      if (upd_hit[chan]) begin
-        if (target == epoch_d) begin
-          have_cur_d = 1'b1;
-        end else if (target == epoch_d + 1'b1) begin
-          have_next_d = 1'b1;
-        end
-      end
+  // ---------------------------------------------------------------------------------------------
+  // RAMs: read port priority slot end > READ > grant check > key pipeline
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : read_arbiter
+    cmd_rd_gnt = cmd_rd_req && !slot_done_valid_i;
+    chk_rd_gnt = chk_rd_req && !slot_done_valid_i && !cmd_rd_req;
+    key_rd_gnt = key_rd_req && !slot_done_valid_i && !cmd_rd_req && !chk_rd_req;
+    rd_req     = slot_done_valid_i || cmd_rd_req || chk_rd_req || key_rd_req;
+    if (slot_done_valid_i) begin
+      rd_addr = done_idx;
+    end else if (cmd_rd_req) begin
+      rd_addr = eff_idx;
+    end else if (chk_rd_req) begin
+      rd_addr = chk_rd_idx;
+    end else begin
+      rd_addr = key_rd_idx;
     end
-
-    // A grant that opens an epoch whose update is missing is a late update.
-    always_comb begin : late_counter
-      late_count_d = late_count_q;
-      if (eff_hit[chan] && eff_start) begin
-        late_count_d = '0;
-      end else if (grant_hit[chan] && chan_late[chan] && !(&late_count_q)) begin
-        late_count_d = late_count_q + 1'b1;
-      end
-    end
-
-    `ACG_FF(loop_closed_q, loop_closed_d, 1'b0, clk_i, rst_ni)
-    `ACG_FF(at_bnd_q, at_bnd_d, 1'b0, clk_i, rst_ni)
-    `ACG_FF(have_cur_q, have_cur_d, 1'b0, clk_i, rst_ni)
-    `ACG_FF(have_next_q, have_next_d, 1'b0, clk_i, rst_ni)
-    `ACG_FF(epoch_q, epoch_d, '0, clk_i, rst_ni)
-    `ACG_FF(late_count_q, late_count_d, '0, clk_i, rst_ni)
-
-    assign chan_late[chan]       = loop_closed_q && at_bnd_q && !have_cur_q;
-    assign chan_gate[chan]       = !chan_late[chan];
-    assign chan_late_count[chan] = late_count_q;
   end
+
+  // A READ of a channel whose words were never written reads zeros.
+  `ACG_FFL(cmd_rd_ptr_ok_q, ptr_init_q[eff_idx], cmd_rd_gnt, 1'b0, clk_i, rst_ni)
+  `ACG_FFL(cmd_rd_late_ok_q, chan_late_valid[eff_idx], cmd_rd_gnt, 1'b0, clk_i, rst_ni)
+
+  // Pointer RAM writes: the slot end first, a START's initial word when the port is free.
+  always_comb begin : ptr_write
+    start_write = start_pend_q && !s3_valid_q;
+    ptr_wr      = s3_valid_q || start_pend_q;
+    ptr_wr_addr = s3_valid_q ? s3_idx_q : start_idx_q;
+    if (s3_valid_q) begin
+      ptr_wr_data      = s3_word_q;
+      ptr_wr_data.need = s3_need;
+    end else begin
+      ptr_wr_data          = '0;
+      ptr_wr_data.next_idx = start_next_q;
+      ptr_wr_data.need     = groups_t'(SlotGroupsMin);
+    end
+  end
+
+  acg_ram_2p #(
+    .Words    (NumLocal),
+    .DataWidth($bits(ptr_word_t))
+  ) u_ptr_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_req_i (rd_req),
+    .rd_addr_i(rd_addr),
+    .rd_data_o(ptr_rd_data),
+    .wr_req_i (ptr_wr),
+    .wr_addr_i(ptr_wr_addr),
+    .wr_data_i(ptr_wr_data),
+    .wr_mask_i(1'b1)
+  );
+
+  acg_ram_2p #(
+    .Words    (NumLocal),
+    .DataWidth(LateWidth)
+  ) u_late_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_req_i (rd_req),
+    .rd_addr_i(rd_addr),
+    .rd_data_o(late_rd_data),
+    .wr_req_i (late_wr),
+    .wr_addr_i(late_wr_idx),
+    .wr_data_i(late_wr_data),
+    .wr_mask_i(1'b1)
+  );
+
+  always_comb begin : ptr_init
+    ptr_init_d = ptr_init_q;
+    if (start_write) begin
+      ptr_init_d[start_idx_q] = 1'b1;
+    end
+  end
+
+  `ACG_FF(ptr_init_q, ptr_init_d, '0, clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot-end path: S0 read on arrival, S1 slot length, S2 epoch progress, S3 need and write
+  // ---------------------------------------------------------------------------------------------
+  `ACG_FF(s1_valid_q, slot_done_valid_i, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(s1_idx_q, done_idx, slot_done_valid_i, clk_i)
+  `ACG_FFLNR(s1_next_q, slot_done_i.next_idx, slot_done_valid_i, clk_i)
+  `ACG_FFLNR(s1_closed_q, slot_done_i.epoch_closed, slot_done_valid_i, clk_i)
+
+  // A slot is shorter than 2^EpochLenWidth samples, so the low bits give its length.
+  assign s1_slot_len = s1_next_q[EpochLenWidth-1:0] - ptr_rd_data.next_idx[EpochLenWidth-1:0];
+
+  `ACG_FF(s2_valid_q, s1_valid_q, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(s2_idx_q, s1_idx_q, s1_valid_q, clk_i)
+  `ACG_FFLNR(s2_next_q, s1_next_q, s1_valid_q, clk_i)
+  `ACG_FFLNR(s2_closed_q, s1_closed_q, s1_valid_q, clk_i)
+  `ACG_FFLNR(s2_slot_len_q, s1_slot_len, s1_valid_q, clk_i)
+  `ACG_FFLNR(s2_old_q, ptr_rd_data, s1_valid_q, clk_i)
+
+  // The epoch's length is the sum of its slots; it is kept only for an epoch that began at a
+  // boundary (the first epoch after START is partial).
+  always_comb begin : epoch_progress
+    logic    [EpochLenWidth:0] acc_sum;
+    ep_len_t                   acc_sat;
+    acc_sum = (EpochLenWidth + 1)'(s2_old_q.ep_acc) + (EpochLenWidth + 1)'(s2_slot_len_q);
+    acc_sat = acc_sum[EpochLenWidth] ? '1 : acc_sum[EpochLenWidth-1:0];
+    s3_word_d = s2_old_q;
+    s3_word_d.next_idx = s2_next_q;
+    if (s2_closed_q) begin
+      if (s2_old_q.bnd_seen) begin
+        s3_word_d.ep_len    = acc_sat;
+        s3_word_d.len_known = 1'b1;
+      end
+      s3_word_d.bnd_seen = 1'b1;
+      s3_word_d.ep_acc   = '0;
+    end else begin
+      s3_word_d.ep_acc = acc_sat;
+    end
+  end
+
+  `ACG_FF(s3_valid_q, s2_valid_q, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(s3_idx_q, s2_idx_q, s2_valid_q, clk_i)
+  `ACG_FFLNR(s3_word_q, s3_word_d, s2_valid_q, clk_i)
+
+  // need = clamp(ceil((rem + L + ep_len / 256) / L), SlotGroupsMin, NeedMax).
+  always_comb begin : need_groups
+    ep_len_t                     rem;
+    logic    [EpochLenWidth+1:0] wait_samples;
+    logic    [EpochLenWidth+1:0] wait_groups;
+    rem = '0;
+    if (s3_word_q.len_known && (s3_word_q.ep_len > s3_word_q.ep_acc)) begin
+      rem = s3_word_q.ep_len - s3_word_q.ep_acc;
+    end
+    wait_samples = (EpochLenWidth + 2)'(rem) + (EpochLenWidth + 2)'(2 * L - 1)
+                 + (EpochLenWidth + 2)'(s3_word_q.ep_len >> 8);
+    wait_groups = wait_samples >> LogL;
+    if (wait_groups < (EpochLenWidth + 2)'(SlotGroupsMin)) begin
+      s3_need = groups_t'(SlotGroupsMin);
+    end else if (wait_groups > (EpochLenWidth + 2)'(NeedMax)) begin
+      s3_need = groups_t'(NeedMax);
+    end else begin
+      s3_need = groups_t'(wait_groups);
+    end
+  end
+
+  assign slot_path_busy = slot_done_valid_i || s1_valid_q || s2_valid_q || s3_valid_q
+                       || start_pend_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // START: the channel's initial pointer word, written when the port is free
+  // ---------------------------------------------------------------------------------------------
+  assign start_pend_d = eff_start || (start_pend_q && !start_write);
+
+  `ACG_FF(start_pend_q, start_pend_d, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(start_idx_q, eff_idx, eff_start, clk_i)
+  `ACG_FFLNR(start_next_q, eff_start_idx, eff_start, clk_i)
+
+  // ---------------------------------------------------------------------------------------------
+  // Keys, selection and grant check
+  // ---------------------------------------------------------------------------------------------
+  acg_sched_key #(
+    .Cfg        (Cfg),
+    .ptr_word_t (ptr_word_t),
+    .KeyWidth   (KeyWidth),
+    .KeyUnitLog2(KeyUnitLog2),
+    .NeedLate   (NeedLate)
+  ) u_key (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .band_wr_idx_i(band_wr_idx_q),
+    .band_start_i (band_start),
+    .band_decim_i (band_decim_q),
+    .rekey_i      (chan_rekey),
+    .keying_i     (chan_keying),
+    .gate_closed_i(chan_gate_closed),
+    .band_i       (chan_band),
+    .key_valid_i  (chan_key_valid),
+    .key_i        (chan_key),
+    .rd_req_o     (key_rd_req),
+    .rd_idx_o     (key_rd_idx),
+    .rd_gnt_i     (key_rd_gnt),
+    .rd_data_i    (ptr_rd_data),
+    .now_key_o    (now_key),
+    .pick_hit_o   (pick_hit),
+    .key_wr_hit_o (key_wr_hit),
+    .key_wr_o     (key_wr),
+    .sweep_hit_o  (sweep_hit),
+    .sweep_key_o  (sweep_key)
+  );
+
+  acg_sched_pick #(
+    .Cfg               (Cfg),
+    .KeyWidth          (KeyWidth),
+    .TreeLevelsPerStage(TreeLevelsPerStage)
+  ) u_pick (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .pick_i     (chan_pick),
+    .band_i     (chan_band),
+    .key_i      (chan_key),
+    .win_valid_o(win_valid),
+    .win_idx_o  (win_idx),
+    .win_key_o  (win_key)
+  );
+
+  acg_sched_grant #(
+    .Cfg         (Cfg),
+    .ptr_word_t  (ptr_word_t),
+    .slot_grant_t(slot_grant_t),
+    .LaneIdx     (LaneIdx),
+    .KeyWidth    (KeyWidth),
+    .NeedLate    (NeedLate)
+  ) u_grant (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .win_valid_i       (win_valid),
+    .win_idx_i         (win_idx),
+    .win_key_i         (win_key),
+    .now_key_i         (now_key),
+    .elig_i            (chan_elig),
+    .state_i           (chan_state),
+    .gate_closed_i     (chan_gate_closed),
+    .late_valid_i      (chan_late_valid),
+    .band_i            (chan_band),
+    .band_wr_idx_i     (band_wr_idx_q),
+    .block_grant_i     (block_grant),
+    .check_hit_o       (check_hit),
+    .grant_hit_o       (grant_hit),
+    .late_hit_o        (late_hit),
+    .recheck_hit_o     (recheck_hit),
+    .busy_o            (chk_busy),
+    .rd_req_o          (chk_rd_req),
+    .rd_idx_o          (chk_rd_idx),
+    .rd_gnt_i          (chk_rd_gnt),
+    .ptr_data_i        (ptr_rd_data),
+    .late_data_i       (late_rd_data),
+    .late_wr_o         (late_wr),
+    .late_wr_idx_o     (late_wr_idx),
+    .late_wr_data_o    (late_wr_data),
+    .slot_grant_valid_o(slot_grant_valid_o),
+    .slot_grant_ready_i(slot_grant_ready_i),
+    .slot_grant_o      (slot_grant_o),
+    .slot_granted_o    (slot_granted_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Host command engine
@@ -439,12 +585,17 @@ module acg_sched #(
     .ram_rdback_i      (ram_rdback_i),
     .chan_state_i      (chan_state),
     .chan_in_flight_i  (chan_in_flight),
-    .chan_next_idx_i   (chan_next_idx),
-    .chan_late_count_i (chan_late_count),
+    .chan_busy_i       (chan_keying | check_hit),
+    .slot_path_busy_i  (slot_path_busy),
     .mcode_loaded_i    (mcode_loaded_i),
     .ho_pool_i         (ho_pool_i),
-    .slot_done_valid_i (slot_done_valid_i),
-    .slot_done_idx_i   (done_idx),
+    .drain_i           (drain_i),
+    .band_runs_i       (band_runs_q),
+    .band_edge_i       (band_stop | band_start),
+    .rd_req_o          (cmd_rd_req),
+    .rd_gnt_i          (cmd_rd_gnt),
+    .rd_next_idx_i     (cmd_rd_ptr_ok_q ? ptr_rd_data.next_idx : '0),
+    .rd_late_i         (cmd_rd_late_ok_q ? late_rd_data : '0),
     .eff_start_o       (eff_start),
     .eff_stop_o        (eff_stop),
     .eff_stop_pend_o   (eff_stop_pend),
@@ -457,87 +608,22 @@ module acg_sched #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Earliest-deadline-first decision
-  // ---------------------------------------------------------------------------------------------
-  acg_sched_edf #(
-    .Cfg               (Cfg),
-    .GenWidth          (GenWidth),
-    .TreeLevelsPerStage(TreeLevelsPerStage),
-    .Latency           (EdfLatency)
-  ) u_edf (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .chan_elig_i    (chan_elig),
-    .chan_gate_i    (chan_gate),
-    .chan_band_i    (chan_band),
-    .chan_next_idx_i(chan_next_idx),
-    .chan_gen_i     (chan_gen),
-    .band_wr_idx_i  (band_wr_idx_q),
-    .band_decim_i   (band_decim_q),
-    .cand_valid_o   (cand_valid),
-    .cand_idx_o     (cand_idx),
-    .cand_groups_o  (cand_groups),
-    .cand_gen_o     (cand_gen)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Grant register: the queued grant, offered until the lane takes it
-  // ---------------------------------------------------------------------------------------------
-  // The decision is several cycles old: grant it only if the channel is still eligible and no
-  // grant or START has touched it since (same generation). Its read index is then unchanged
-  // and the band's write index has only grown, so max_groups is still fully written.
-  //
-  // The tree inputs drop a channel granted since the decision's snapshot at once, while a
-  // channel made eligible since then (slot end, START, loop update, band start) joins only
-  // after the whole latency. A decision taken while both have happened since its snapshot may
-  // name a channel that was the earliest deadline in no single cycle; it is dropped, and the
-  // next grant waits at most EdfLatency cycles for a consistent decision.
-  always_comb begin : decision_age
-    band_rise = '0;
-    for (int unsigned b = 0; b < NumBands; b++) begin
-      band_rise[b] = band_status_i[b].running && !band_run_q[b];
-    end
-    add_evt     = slot_done_valid_i || eff_start || loop_upd_valid_i || (|band_rise);
-    add_age_d   = add_evt ? '0 : add_age_q + AgeWidth'(add_age_q < AgeWidth'(EdfLatency));
-    grant_age_d = grant_load ? '0 : grant_age_q + AgeWidth'(grant_age_q < AgeWidth'(EdfLatency));
-    cand_mixed  = (add_age_q < AgeWidth'(EdfLatency)) && (grant_age_q < AgeWidth'(EdfLatency));
-  end
-
-  `ACG_FF(add_age_q, add_age_d, AgeWidth'(EdfLatency), clk_i, rst_ni)
-  `ACG_FF(grant_age_q, grant_age_d, AgeWidth'(EdfLatency), clk_i, rst_ni)
-
-  always_comb begin : grant_stage
-    cand_ok = cand_valid && chan_elig[cand_idx] && (chan_gen[cand_idx] == cand_gen) && !cand_mixed;
-    grant_load = cand_ok && (!grant_valid_q || slot_grant_ready_i) && !block_grant;
-    grant_valid_d = grant_load || (grant_valid_q && !slot_grant_ready_i);
-    grant_d.chan = (ChanIdxWidth'(cand_idx) << LaneBits) | ChanIdxWidth'(LaneIdx);
-    grant_d.first = (chan_state[cand_idx] == ChanStarting);
-    grant_d.start_idx = chan_next_idx[cand_idx];
-    grant_d.max_groups = cand_groups;
-  end
-
-  `ACG_FF(grant_valid_q, grant_valid_d, 1'b0, clk_i, rst_ni)
-  `ACG_FFLNR(grant_q, grant_d, grant_load, clk_i)
-  `ACG_FF(granted_q, grant_valid_q && slot_grant_ready_i, 1'b0, clk_i, rst_ni)
-
-  assign slot_grant_valid_o = grant_valid_q;
-  assign slot_grant_o       = grant_q;
-  assign slot_granted_o     = granted_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Events and status
+  // Events, status and power
   // ---------------------------------------------------------------------------------------------
   always_comb begin : events
     evt_overrun_d   = (slot_done_valid_i && slot_done_i.overrun) || (|chan_lost_evt);
     evt_cfg_error_d = (slot_done_valid_i && slot_done_i.cfg_error) || eff_cfg_error;
+    parked_d        = (&chan_parked) && !chk_busy && !slot_grant_valid_o && !slot_path_busy;
   end
 
   `ACG_FF(evt_overrun_q, evt_overrun_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(evt_cfg_error_q, evt_cfg_error_d, 1'b0, clk_i, rst_ni)
+  `ACG_FF(parked_q, parked_d, 1'b0, clk_i, rst_ni)
 
   assign evt_overrun_o   = evt_overrun_q;
   assign evt_cfg_error_o = evt_cfg_error_q;
   assign chan_state_o    = chan_state;
+  assign parked_o        = parked_q;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
@@ -546,31 +632,16 @@ module acg_sched #(
   `ACG_ASSERT_INIT(check_lane, LaneIdx < Cfg.num_lanes)
   `ACG_ASSERT_INIT(check_local_channels, (NumLocal >= 2) && ((NumLocal & (NumLocal - 1)) == 0))
   `ACG_ASSERT_INIT(check_lanes_pow2, (Cfg.num_lanes & (Cfg.num_lanes - 1)) == 0)
-  `ACG_ASSERT_INIT(check_grant_width, $bits(slot_grant_t)
-                   == ChanIdxWidth + 1 + SampleIdxWidth + SlotGroupsWidth)
+  `ACG_ASSERT_INIT(check_need, (NeedMax >= SlotGroupsMin) && (NeedLate >= NeedMax))
+  `ACG_ASSERT_INIT(check_slot_len, SlotGroupsMax * L < (1 << EpochLenWidth))
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
   `ACG_ASSERT(slot_done_valid_known, !$isunknown(slot_done_valid_i), clk_i, rst_ni)
-  `ACG_ASSERT(grant_ready_known, !$isunknown(slot_grant_ready_i), clk_i, rst_ni)
   `ACG_ASSERT(loop_upd_valid_known, !$isunknown(loop_upd_valid_i), clk_i, rst_ni)
-  // Grant handshake: valid and payload hold until the lane takes the grant.
-  `ACG_ASSERT(grant_valid_held, slot_grant_valid_o && !slot_grant_ready_i |=> slot_grant_valid_o,
-              clk_i, rst_ni)
-  `ACG_ASSERT(grant_data_stable,
-              slot_grant_valid_o && !slot_grant_ready_i |=> $stable(slot_grant_o), clk_i, rst_ni)
-  logic grant_groups_ok;
-
-  assign grant_groups_ok = (slot_grant_o.max_groups >= SlotGroupsWidth'(SlotGroupsMin))
-                        && (slot_grant_o.max_groups <= SlotGroupsWidth'(SlotGroupsMax));
-
-  `ACG_ASSERT(grant_groups_range, slot_grant_valid_o |-> grant_groups_ok, clk_i, rst_ni)
-  // One slot in flight per channel: a grant goes to a channel with none, a slot end comes
-  // from a channel with one, on this lane.
-  `ACG_ASSERT(grant_not_in_flight, grant_load |-> !chan_in_flight[cand_idx], clk_i, rst_ni)
-  `ACG_ASSUME(done_in_flight, slot_done_valid_i |-> chan_in_flight[done_idx], clk_i, rst_ni)
+  `ACG_ASSERT(power_known, !$isunknown({drain_i, park_stop_i}), clk_i, rst_ni)
   if (Cfg.num_lanes > 1) begin : gen_check_lane
     `ACG_ASSUME(done_lane,
                 slot_done_valid_i |-> (32'(slot_done_i.chan) & (Cfg.num_lanes - 1)) == LaneIdx,
@@ -580,38 +651,20 @@ module acg_sched #(
                 rst_ni)
   end
   // Time tags are monotonic: a slot never moves the read index backwards.
-  `ACG_ASSUME(done_index_forward,
-              slot_done_valid_i |-> slot_done_i.next_idx >= chan_next_idx[done_idx], clk_i, rst_ni)
-  // The per-channel event vectors select at most one channel.
-  `ACG_ASSERT(grant_hit_onehot, $onehot0(grant_hit), clk_i, rst_ni)
-  `ACG_ASSERT(done_hit_onehot, $onehot0(done_hit), clk_i, rst_ni)
+  `ACG_ASSUME(done_index_forward, s1_valid_q |-> s1_next_q >= ptr_rd_data.next_idx, clk_i, rst_ni)
+  // One slot in flight per channel: a grant goes to a channel with none.
+  `ACG_ASSERT(grant_not_in_flight, (grant_hit & chan_in_flight) == '0, clk_i, rst_ni)
   // The command engine acts on a channel only where no grant or slot end can meet it.
-  `ACG_ASSERT(effect_no_grant, (eff_stop || eff_stop_pend) |-> !grant_load, clk_i, rst_ni)
+  `ACG_ASSERT(effect_no_grant, (eff_stop || eff_stop_pend) |-> (grant_hit == '0), clk_i, rst_ni)
   `ACG_ASSERT(effect_no_done, (eff_stop || eff_stop_pend) |-> !done_hit[eff_idx], clk_i, rst_ni)
   `ACG_ASSERT(start_not_in_flight, (eff_start || eff_cfg_error) |-> !chan_in_flight[eff_idx],
               clk_i, rst_ni)
-  for (genvar chan = 0; chan < NumLocal; chan++) begin : gen_check_chan
-    `ACG_ASSERT(
-      state_legal,
-      chan_state[chan] inside {ChanIdle, ChanStarting, ChanRunning, ChanOverrun, ChanCfgError},
-      clk_i, rst_ni)
-    // A slot is in flight only for a channel that runs (or is stopping at its slot end).
-    `ACG_ASSERT(in_flight_running,
-                chan_in_flight[chan] |-> chan_state[chan] inside {ChanRunning, ChanStarting}, clk_i,
-                rst_ni)
-    // A channel whose band stopped or restarted never takes another grant on that stream: it
-    // is in ChanOverrun at once, or its slot in flight is marked to end it.
-    `ACG_ASSERT(lost_pend_in_flight, gen_chan[chan].lost_pend_q |-> chan_in_flight[chan], clk_i,
-                rst_ni)
-    `ACG_ASSERT(lost_no_grant, gen_chan[chan].lost_pend_q |-> !grant_hit[chan], clk_i, rst_ni)
-    `ACG_ASSERT(lost_stops,
-                gen_chan[chan].stream_lost && !gen_chan[chan].lost_busy
-                && !(eff_hit[chan] && (eff_start || eff_stop || eff_stop_pend || eff_cfg_error))
-                |=> chan_state[chan] == ChanOverrun,
-                clk_i, rst_ni)
-  end
-  `ACG_COVER(cover_grant_queued, slot_grant_valid_o && !slot_grant_ready_i, clk_i, rst_ni)
-  `ACG_COVER(cover_back_to_back, granted_q && grant_load, clk_i, rst_ni)
+  // A START's word is written before the next START (the check waits for it).
+  `ACG_ASSERT(start_write_once, eff_start |-> !start_pend_q, clk_i, rst_ni)
+  // Parked: nothing granted or in flight.
+  `ACG_ASSERT(parked_idle, parked_o |-> $past((chan_in_flight == '0) && !chk_busy), clk_i, rst_ni)
+  `ACG_COVER(cover_park_stop_parked, park_stop_i && parked_o, clk_i, rst_ni)
+  `ACG_COVER(cover_back_to_back_done, s1_valid_q && slot_done_valid_i, clk_i, rst_ni)
 `endif
 
 endmodule

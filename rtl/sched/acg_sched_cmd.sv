@@ -8,8 +8,12 @@
 // loaded since reset is illegal, like one beyond mcode_slots). HANDOVER (acquisition) is a
 // START also refused when the channel's handover pool bit is clear at the check. STOP: no slot
 // in flight: idle at once, otherwise at the end of its slot. SHADOW -> ChanRamShadow.
-// READ -> ChanRamRead, then the readback. A command that breaks a run-state rule, an unknown
-// operation or a SHADOW with illegal NCO or profile values is refused.
+// READ -> ChanRamRead, then the readback (the read index and late count from the scheduler's
+// RAMs, read in the check). A command that breaks a run-state rule, an unknown operation, a
+// SHADOW with illegal NCO or profile values, a START or HANDOVER while drain_i is high, and a
+// START whose band stopped or started between its check and its RAM handshake are refused.
+// A command waits in its check while a slot end of the lane is being written back or the
+// channel's key or grant is being computed.
 // Latency: the command is checked the cycle after its transfer; done or refused is a one-cycle
 // pulse one cycle after the command took effect (RAM handshake, readback, or slot end for a
 // STOP of a running slot), so the new run state is visible together with the pulse.
@@ -46,13 +50,19 @@ module acg_sched_cmd #(
   input chan_rdback_t ram_rdback_i,  // context summary
   // Per-channel state (flops of acg_sched)
   input acg_pkg::chan_state_e [NumLocal-1:0] chan_state_i,  // run state
-  input logic [NumLocal-1:0] chan_in_flight_i,  // slot granted, not done
-  input acg_pkg::sample_idx_t [NumLocal-1:0] chan_next_idx_i,  // next read index
-  input logic [NumLocal-1:0][31:0] chan_late_count_i,  // late loop updates
+  input logic [NumLocal-1:0] chan_in_flight_i,  // slot granted, not written back
+  input logic [NumLocal-1:0] chan_busy_i,  // key or grant being computed
+  input logic slot_path_busy_i,  // a slot end is being written back
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // memory-code slot written since reset
   input logic [NumLocal-1:0] ho_pool_i,  // channel may be taken by a handover
-  input logic slot_done_valid_i,  // a slot ends this cycle
-  input logic [LocalIdxWidth-1:0] slot_done_idx_i,  // of this local channel
+  input logic drain_i,  // power control: refuse START and HANDOVER
+  input logic [Cfg.num_bands-1:0][1:0] band_runs_i,  // band stop and start count
+  input logic [Cfg.num_bands-1:0] band_edge_i,  // band stop or start seen now
+  // Scheduler RAMs (read index and late count of a READ)
+  output logic rd_req_o,  // read wanted
+  input logic rd_gnt_i,  // read this cycle
+  input acg_pkg::sample_idx_t rd_next_idx_i,  // next cycle
+  input logic [31:0] rd_late_i,  // next cycle
   // Per-channel changes, one-cycle strobes for channel eff_idx_o
   output logic eff_start_o,  // -> ChanStarting
   output logic eff_stop_o,  // -> ChanIdle now
@@ -87,7 +97,13 @@ module acg_sched_cmd #(
   logic         [LocalIdxWidth-1:0] cmd_idx;
   chan_state_e                      cur_state;
   logic                             cur_in_flight;
-  logic                             collide;
+  logic                             hold;
+  logic                             band_sel;
+  logic         [              1:0] runs_q;
+  logic                             runs_moved;
+  logic                             rd_latch_q;
+  sample_idx_t                      rb_next_idx_q;
+  logic         [             31:0] rb_late_q;
   logic                             startable;
   logic                             is_start;  // START or HANDOVER
   logic                             pool_refused;  // HANDOVER of a channel out of the pool
@@ -120,14 +136,19 @@ module acg_sched_cmd #(
   assign cur_in_flight = chan_in_flight_i[cmd_idx];
   // Slots beyond mcode_slots read as not loaded (and are refused by their index anyway).
   assign slot_loaded   = McodeSlotsMax'(mcode_loaded_i);
-  assign collide       = slot_done_valid_i && (slot_done_idx_i == cmd_idx);
+  // A slot end in the write-back path, or a key or grant computed for the channel, changes
+  // what the command reads: the check waits for them (a few cycles).
+  assign hold          = slot_path_busy_i || chan_busy_i[cmd_idx];
+  assign band_sel      = (Cfg.num_bands > 1) ? cmd_q.cfg.band : 1'b0;
+  // The band's run count moved since the check, or moves now: the START's time base is gone.
+  assign runs_moved    = (band_runs_i[band_sel] != runs_q) || band_edge_i[band_sel];
 
   // ---------------------------------------------------------------------------------------------
   // Rules: run state, START configuration, SHADOW values
   // ---------------------------------------------------------------------------------------------
   always_comb begin : rules
     startable  = (cur_state == ChanIdle) || (cur_state == ChanOverrun)
-              || (cur_state == ChanCfgError);
+              || (cur_state == ChanCfgError) || (cur_state == ChanQuiesced);
     is_start = (cmd_q.op == ChanCmdStart) || (cmd_q.op == ChanCmdHandover);
     // The pool bit is sampled in the check cycle: a host clear before it refuses the handover,
     // a clear after it applies to the channel's new run.
@@ -170,6 +191,7 @@ module acg_sched_cmd #(
     eff_stop_o      = 1'b0;
     eff_stop_pend_o = 1'b0;
     eff_cfg_error_o = 1'b0;
+    rd_req_o        = 1'b0;
     case (state_q)
       CmdIdle: begin
         if (cmd_load) begin
@@ -179,7 +201,9 @@ module acg_sched_cmd #(
       CmdCheck: begin
         case (cmd_q.op)
           ChanCmdStart, ChanCmdHandover: begin
-            if (!startable || pool_refused) begin
+            if (hold) begin
+              state_d = CmdCheck;
+            end else if (!startable || pool_refused || drain_i) begin
               refused_d = 1'b1;
               state_d   = CmdIdle;
             end else if (!cfg_legal) begin
@@ -191,8 +215,8 @@ module acg_sched_cmd #(
             end
           end
           ChanCmdStop: begin
-            // A slot end of the same channel in this cycle changes its state: decide next cycle.
-            if (!collide) begin
+            // A slot end being written back changes the channel's state: decide after it.
+            if (!hold) begin
               if (cur_in_flight) begin
                 eff_stop_pend_o = 1'b1;
                 state_d         = CmdStopWait;
@@ -212,7 +236,10 @@ module acg_sched_cmd #(
             end
           end
           ChanCmdRead: begin
-            state_d = CmdRam;
+            rd_req_o = !hold;
+            if (!hold && rd_gnt_i) begin
+              state_d = CmdRam;
+            end
           end
           default: begin
             refused_d = 1'b1;
@@ -224,6 +251,9 @@ module acg_sched_cmd #(
         if (ram_cmd_ready_i) begin
           if (cmd_q.op == ChanCmdRead) begin
             state_d = CmdReadback;
+          end else if (is_start && runs_moved) begin
+            refused_d = 1'b1;
+            state_d   = CmdIdle;
           end else begin
             eff_start_o = is_start;
             done_d      = 1'b1;
@@ -255,6 +285,12 @@ module acg_sched_cmd #(
   `ACG_FF(done_q, done_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(refused_q, refused_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(rdback_valid_q, rdback_load, 1'b0, clk_i, rst_ni)
+  // The band's run count at the check of a START (any command: only a START reads it).
+  `ACG_FFL(runs_q, band_runs_i[band_sel], state_q == CmdCheck, '0, clk_i, rst_ni)
+  // The scheduler RAM words of a READ arrive the cycle after the read in the check.
+  `ACG_FF(rd_latch_q, rd_req_o && rd_gnt_i, 1'b0, clk_i, rst_ni)
+  `ACG_FFLNR(rb_next_idx_q, rd_next_idx_i, rd_latch_q, clk_i)
+  `ACG_FFLNR(rb_late_q, rd_late_i, rd_latch_q, clk_i)
 
   // A STOP or START decision must not race a grant of the same channel: grants wait one cycle.
   assign block_grant_o     = (state_q == CmdCheck);
@@ -283,8 +319,8 @@ module acg_sched_cmd #(
 
   always_comb begin : readback
     rdback_d.state      = cur_state;
-    rdback_d.next_idx   = chan_next_idx_i[cmd_idx];
-    rdback_d.late_count = chan_late_count_i[cmd_idx];
+    rdback_d.next_idx   = rb_next_idx_q;
+    rdback_d.late_count = rb_late_q;
     rdback_d.ctx        = ram_rdback_i;
   end
 

@@ -282,6 +282,7 @@ module acg_top #(
   logic                  [Cfg.mcode_slots-1:0]                 mcode_loaded;
   logic                  [       NumLanes-1:0]                 lane_busy;
   logic                  [       NumLanes-1:0]                 lane_slot;
+  logic                  [       NumLanes-1:0]                 sched_parked;
   logic                                                        dma_reg_req_valid;
   acg_pkg::reg_req_t                                           dma_reg_req;
   logic                                                        dma_reg_rsp_valid;
@@ -590,6 +591,10 @@ module acg_top #(
       .band_decim_i      (band_decim),
       .mcode_loaded_i    (mcode_loaded),
       .ho_pool_i         (ho_pool[l]),
+      // Power control: the drain, park and park-stop hooks of the quiesce sequence.
+      .drain_i           (1'b0),
+      .parked_o          (sched_parked[l]),
+      .park_stop_i       (1'b0),
       .chan_state_o      (chan_state[l]),
       .evt_overrun_o     (evt_overrun[l]),
       .evt_cfg_error_o   (evt_cfg_error[l])
@@ -860,7 +865,7 @@ module acg_top #(
 
   // ---- Outputs with no consumer in this release (doc/known_issues.rst) ----------------------
   logic unused_outputs;
-  assign unused_outputs = ^{snap_ready};
+  assign unused_outputs = ^{snap_ready, sched_parked};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
