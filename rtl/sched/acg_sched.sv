@@ -30,7 +30,8 @@ module acg_sched #(
   parameter int unsigned LaneIdx = 0,  // lane served
   parameter int unsigned TreeLevelsPerStage = 2,  // EDF comparator levels per cycle
   localparam int unsigned NumLocal = Cfg.num_channels / Cfg.num_lanes,
-  localparam int unsigned NumBands = Cfg.num_bands
+  localparam int unsigned NumBands = Cfg.num_bands,
+  localparam int unsigned DecimWidth = 6  // decimation factor D of a band
 ) (
   input logic clk_i,  // core clock
   input logic rst_ni,  // core reset
@@ -60,7 +61,7 @@ module acg_sched #(
   input loop_upd_t loop_upd_i,  // channel, target epoch
   // Bands (sample buffers and front end)
   input band_status_t [NumBands-1:0] band_status_i,  // running, write index
-  input logic [NumBands-1:0][5:0] band_decim_i,  // decimation factor D
+  input logic [NumBands-1:0][DecimWidth-1:0] band_decim_i,  // decimation factor D
   // Memory codes (register file)
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // slot written since reset
   // Handover pool (acquisition)
@@ -86,6 +87,7 @@ module acg_sched #(
   localparam int unsigned KeyUnitLog2 = 8;  // 256 core cycles per key unit
   localparam int unsigned EpochLenWidth = 20;  // epoch length and progress, samples
   localparam int unsigned LateWidth = 32;
+  localparam int unsigned RunCountWidth = 2;  // band stops and starts between check and effect
   // Samples a channel may lag the writer, and the urgency threshold (a quarter buffer).
   localparam int unsigned BufWindow = 8 * Cfg.sbuf_words - SbufGuardSamples;
   localparam int unsigned UrgentSamples = 8 * Cfg.sbuf_words / 4;
@@ -107,122 +109,122 @@ module acg_sched #(
   } ptr_word_t;
 
   // ---- Bands ---------------------------------------------------------------------------------
-  logic        [ NumBands-1:0]               band_run_q;
-  sample_idx_t [ NumBands-1:0]               band_wr_idx_q;
-  logic        [ NumBands-1:0][         5:0] band_decim_q;
-  logic        [ NumBands-1:0]               band_prev_q;
-  logic        [ NumBands-1:0]               band_stop;
-  logic        [ NumBands-1:0]               band_start;
-  logic        [ NumBands-1:0][         1:0] band_runs_q;  // stops and starts, modulo 4
+  logic        [ NumBands-1:0]                    band_run_q;
+  sample_idx_t [ NumBands-1:0]                    band_wr_idx_q;
+  logic        [ NumBands-1:0][   DecimWidth-1:0] band_decim_q;
+  logic        [ NumBands-1:0]                    band_prev_q;
+  logic        [ NumBands-1:0]                    band_stop;
+  logic        [ NumBands-1:0]                    band_start;
+  logic        [ NumBands-1:0][RunCountWidth-1:0] band_runs_q;  // stops and starts, modulo 4
 
   // ---- Channels ------------------------------------------------------------------------------
-  chan_state_e [ NumLocal-1:0]               chan_state;
-  logic        [ NumLocal-1:0]               chan_in_flight;
-  logic        [ NumLocal-1:0]               chan_band;
-  logic        [ NumLocal-1:0]               chan_gate_closed;
-  logic        [ NumLocal-1:0]               chan_parked;
-  logic        [ NumLocal-1:0]               chan_late_valid;
-  logic        [ NumLocal-1:0][KeyWidth-1:0] chan_key;
-  logic        [ NumLocal-1:0]               chan_key_valid;
-  logic        [ NumLocal-1:0]               chan_rekey;
-  logic        [ NumLocal-1:0]               chan_keying;
-  logic        [ NumLocal-1:0]               chan_elig;
-  logic        [ NumLocal-1:0]               chan_pick;
-  logic        [ NumLocal-1:0]               chan_lost_evt;
-  logic        [ NumLocal-1:0]               ptr_init_d;
-  logic        [ NumLocal-1:0]               ptr_init_q;  // the pointer word was written
+  chan_state_e [ NumLocal-1:0]                    chan_state;
+  logic        [ NumLocal-1:0]                    chan_in_flight;
+  logic        [ NumLocal-1:0]                    chan_band;
+  logic        [ NumLocal-1:0]                    chan_gate_closed;
+  logic        [ NumLocal-1:0]                    chan_parked;
+  logic        [ NumLocal-1:0]                    chan_late_valid;
+  logic        [ NumLocal-1:0][     KeyWidth-1:0] chan_key;
+  logic        [ NumLocal-1:0]                    chan_key_valid;
+  logic        [ NumLocal-1:0]                    chan_rekey;
+  logic        [ NumLocal-1:0]                    chan_keying;
+  logic        [ NumLocal-1:0]                    chan_elig;
+  logic        [ NumLocal-1:0]                    chan_pick;
+  logic        [ NumLocal-1:0]                    chan_lost_evt;
+  logic        [ NumLocal-1:0]                    ptr_init_d;
+  logic        [ NumLocal-1:0]                    ptr_init_q;  // the pointer word was written
 
   // ---- Event vectors -------------------------------------------------------------------------
-  local_idx_t                                done_idx;
-  logic        [ NumLocal-1:0]               done_hit;
-  logic        [ NumLocal-1:0]               wb_hit;
-  logic        [ NumLocal-1:0]               eff_hit;
-  logic        [ NumLocal-1:0]               upd_hit;
-  logic        [ NumLocal-1:0]               start_wb_hit;
-  logic        [ NumLocal-1:0]               check_hit;
-  logic        [ NumLocal-1:0]               grant_hit;
-  logic        [ NumLocal-1:0]               late_hit;
-  logic        [ NumLocal-1:0]               recheck_hit;
-  logic        [ NumLocal-1:0]               pick_hit;
-  logic        [ NumLocal-1:0]               key_wr_hit;
-  logic        [ NumLocal-1:0]               sweep_hit;
-  logic        [ KeyWidth-1:0]               key_wr;
-  logic        [ KeyWidth-1:0]               sweep_key;
-  logic        [ KeyWidth-1:0]               now_key;
+  local_idx_t                                     done_idx;
+  logic        [ NumLocal-1:0]                    done_hit;
+  logic        [ NumLocal-1:0]                    wb_hit;
+  logic        [ NumLocal-1:0]                    eff_hit;
+  logic        [ NumLocal-1:0]                    upd_hit;
+  logic        [ NumLocal-1:0]                    start_wb_hit;
+  logic        [ NumLocal-1:0]                    check_hit;
+  logic        [ NumLocal-1:0]                    grant_hit;
+  logic        [ NumLocal-1:0]                    late_hit;
+  logic        [ NumLocal-1:0]                    recheck_hit;
+  logic        [ NumLocal-1:0]                    pick_hit;
+  logic        [ NumLocal-1:0]                    key_wr_hit;
+  logic        [ NumLocal-1:0]                    sweep_hit;
+  logic        [ KeyWidth-1:0]                    key_wr;
+  logic        [ KeyWidth-1:0]                    sweep_key;
+  logic        [ KeyWidth-1:0]                    now_key;
 
   // ---- Command engine ------------------------------------------------------------------------
-  logic                                      eff_start;
-  logic                                      eff_stop;
-  logic                                      eff_stop_pend;
-  logic                                      eff_cfg_error;
-  local_idx_t                                eff_idx;
-  sample_idx_t                               eff_start_idx;
-  logic                                      eff_band;
-  logic                                      eff_loop_closed;
-  logic                                      block_grant;
+  logic                                           eff_start;
+  logic                                           eff_stop;
+  logic                                           eff_stop_pend;
+  logic                                           eff_cfg_error;
+  local_idx_t                                     eff_idx;
+  sample_idx_t                                    eff_start_idx;
+  logic                                           eff_band;
+  logic                                           eff_loop_closed;
+  logic                                           block_grant;
 
   // ---- RAM ports -----------------------------------------------------------------------------
-  logic                                      rd_req;
-  local_idx_t                                rd_addr;
-  ptr_word_t                                 ptr_rd_data;
-  logic        [LateWidth-1:0]               late_rd_data;
-  logic                                      ptr_wr;
-  local_idx_t                                ptr_wr_addr;
-  ptr_word_t                                 ptr_wr_data;
-  logic                                      late_wr;
-  local_idx_t                                late_wr_idx;
-  logic        [LateWidth-1:0]               late_wr_data;
-  logic                                      cmd_rd_req;
-  logic                                      cmd_rd_gnt;
-  logic                                      chk_rd_req;
-  local_idx_t                                chk_rd_idx;
-  logic                                      chk_rd_gnt;
-  logic                                      key_rd_req;
-  local_idx_t                                key_rd_idx;
-  logic                                      key_rd_gnt;
-  logic                                      cmd_rd_ptr_ok_q;
-  logic                                      cmd_rd_late_ok_q;
+  logic                                           rd_req;
+  local_idx_t                                     rd_addr;
+  ptr_word_t                                      ptr_rd_data;
+  logic        [LateWidth-1:0]                    late_rd_data;
+  logic                                           ptr_wr;
+  local_idx_t                                     ptr_wr_addr;
+  ptr_word_t                                      ptr_wr_data;
+  logic                                           late_wr;
+  local_idx_t                                     late_wr_idx;
+  logic        [LateWidth-1:0]                    late_wr_data;
+  logic                                           cmd_rd_req;
+  logic                                           cmd_rd_gnt;
+  logic                                           chk_rd_req;
+  local_idx_t                                     chk_rd_idx;
+  logic                                           chk_rd_gnt;
+  logic                                           key_rd_req;
+  local_idx_t                                     key_rd_idx;
+  logic                                           key_rd_gnt;
+  logic                                           cmd_rd_ptr_ok_q;
+  logic                                           cmd_rd_late_ok_q;
 
   // ---- Selection and grant -------------------------------------------------------------------
-  logic                                      win_valid;
-  local_idx_t                                win_idx;
-  logic        [ KeyWidth-1:0]               win_key;
-  logic                                      chk_busy;
+  logic                                           win_valid;
+  local_idx_t                                     win_idx;
+  logic        [ KeyWidth-1:0]                    win_key;
+  logic                                           chk_busy;
 
   // ---- Slot-end path -------------------------------------------------------------------------
-  logic                                      s1_valid_q;
-  local_idx_t                                s1_idx_q;
-  sample_idx_t                               s1_next_q;
-  logic                                      s1_closed_q;
-  logic                                      s2_valid_q;
-  local_idx_t                                s2_idx_q;
-  sample_idx_t                               s2_next_q;
-  logic                                      s2_closed_q;
-  ep_len_t                                   s2_slot_len_q;
-  ptr_word_t                                 s2_old_q;
-  logic                                      s3_valid_q;
-  local_idx_t                                s3_idx_q;
-  ptr_word_t                                 s3_word_q;
-  ptr_word_t                                 s3_word_d;
-  ep_len_t                                   s1_slot_len;
-  groups_t                                   s3_need;
-  logic                                      slot_path_busy;
+  logic                                           s1_valid_q;
+  local_idx_t                                     s1_idx_q;
+  sample_idx_t                                    s1_next_q;
+  logic                                           s1_closed_q;
+  logic                                           s2_valid_q;
+  local_idx_t                                     s2_idx_q;
+  sample_idx_t                                    s2_next_q;
+  logic                                           s2_closed_q;
+  ep_len_t                                        s2_slot_len_q;
+  ptr_word_t                                      s2_old_q;
+  logic                                           s3_valid_q;
+  local_idx_t                                     s3_idx_q;
+  ptr_word_t                                      s3_word_q;
+  ptr_word_t                                      s3_word_d;
+  ep_len_t                                        s1_slot_len;
+  groups_t                                        s3_need;
+  logic                                           slot_path_busy;
 
   // ---- START write ---------------------------------------------------------------------------
-  logic                                      start_pend_q;
-  logic                                      start_pend_d;
-  local_idx_t                                start_idx_q;
-  sample_idx_t                               start_next_q;
-  logic                                      start_write;
+  logic                                           start_pend_q;
+  logic                                           start_pend_d;
+  local_idx_t                                     start_idx_q;
+  sample_idx_t                                    start_next_q;
+  logic                                           start_write;
 
   // ---- Events and power ----------------------------------------------------------------------
-  logic                                      evt_overrun_d;
-  logic                                      evt_overrun_q;
-  logic                                      evt_cfg_error_d;
-  logic                                      evt_cfg_error_q;
-  logic                                      parked_d;
-  logic                                      parked_q;
-  logic                                      unused_upd;
+  logic                                           evt_overrun_d;
+  logic                                           evt_overrun_q;
+  logic                                           evt_cfg_error_d;
+  logic                                           evt_cfg_error_q;
+  logic                                           parked_d;
+  logic                                           parked_q;
+  logic                                           unused_upd;
 
   // ---------------------------------------------------------------------------------------------
   // Band inputs, registered once for all channels; stops, starts and the run count
@@ -478,7 +480,8 @@ module acg_sched #(
     .ptr_word_t (ptr_word_t),
     .KeyWidth   (KeyWidth),
     .KeyUnitLog2(KeyUnitLog2),
-    .NeedLate   (NeedLate)
+    .NeedLate   (NeedLate),
+    .DecimWidth (DecimWidth)
   ) u_key (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -524,7 +527,8 @@ module acg_sched #(
     .slot_grant_t(slot_grant_t),
     .LaneIdx     (LaneIdx),
     .KeyWidth    (KeyWidth),
-    .NeedLate    (NeedLate)
+    .NeedLate    (NeedLate),
+    .LateWidth   (LateWidth)
   ) u_grant (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -567,7 +571,9 @@ module acg_sched #(
     .readback_t    (readback_t),
     .chan_ram_cmd_t(chan_ram_cmd_t),
     .chan_rdback_t (chan_rdback_t),
-    .LaneIdx       (LaneIdx)
+    .LaneIdx       (LaneIdx),
+    .RunCountWidth (RunCountWidth),
+    .LateWidth     (LateWidth)
   ) u_cmd (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -650,8 +656,12 @@ module acg_sched #(
                 loop_upd_valid_i |-> (32'(loop_upd_i.chan) & (Cfg.num_lanes - 1)) == LaneIdx, clk_i,
                 rst_ni)
   end
-  // Time tags are monotonic: a slot never moves the read index backwards.
-  `ACG_ASSUME(done_index_forward, s1_valid_q |-> s1_next_q >= ptr_rd_data.next_idx, clk_i, rst_ni)
+  // Time tags are monotonic: a slot never moves the read index backwards (modulo 2^48).
+  sample_idx_t done_advance;
+
+  assign done_advance = s1_next_q - ptr_rd_data.next_idx;
+
+  `ACG_ASSUME(done_index_forward, s1_valid_q |-> !done_advance[SampleIdxWidth-1], clk_i, rst_ni)
   // One slot in flight per channel: a grant goes to a channel with none.
   `ACG_ASSERT(grant_not_in_flight, (grant_hit & chan_in_flight) == '0, clk_i, rst_ni)
   // The command engine acts on a channel only where no grant or slot end can meet it.

@@ -29,6 +29,8 @@ module acg_sched_cmd #(
   parameter type chan_ram_cmd_t = logic,  // scheduler -> channel RAM
   parameter type chan_rdback_t = logic,  // channel RAM -> scheduler
   parameter int unsigned LaneIdx = 0,  // lane served
+  parameter int unsigned RunCountWidth = 2,  // band stop and start count bits
+  parameter int unsigned LateWidth = 32,  // late-update count bits
   localparam int unsigned NumLocal = Cfg.num_channels / Cfg.num_lanes,
   localparam int unsigned LocalIdxWidth = $clog2(NumLocal)
 ) (
@@ -56,13 +58,13 @@ module acg_sched_cmd #(
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // memory-code slot written since reset
   input logic [NumLocal-1:0] ho_pool_i,  // channel may be taken by a handover
   input logic drain_i,  // power control: refuse START and HANDOVER
-  input logic [Cfg.num_bands-1:0][1:0] band_runs_i,  // band stop and start count
+  input logic [Cfg.num_bands-1:0][RunCountWidth-1:0] band_runs_i,  // band stop and start count
   input logic [Cfg.num_bands-1:0] band_edge_i,  // band stop or start seen now
   // Scheduler RAMs (read index and late count of a READ)
   output logic rd_req_o,  // read wanted
   input logic rd_gnt_i,  // read this cycle
   input acg_pkg::sample_idx_t rd_next_idx_i,  // next cycle
-  input logic [31:0] rd_late_i,  // next cycle
+  input logic [LateWidth-1:0] rd_late_i,  // next cycle
   // Per-channel changes, one-cycle strobes for channel eff_idx_o
   output logic eff_start_o,  // -> ChanStarting
   output logic eff_stop_o,  // -> ChanIdle now
@@ -99,11 +101,11 @@ module acg_sched_cmd #(
   logic                             cur_in_flight;
   logic                             hold;
   logic                             band_sel;
-  logic         [              1:0] runs_q;
+  logic         [RunCountWidth-1:0] runs_q;
   logic                             runs_moved;
   logic                             rd_latch_q;
   sample_idx_t                      rb_next_idx_q;
-  logic         [             31:0] rb_late_q;
+  logic         [    LateWidth-1:0] rb_late_q;
   logic                             startable;
   logic                             is_start;  // START or HANDOVER
   logic                             pool_refused;  // HANDOVER of a channel out of the pool

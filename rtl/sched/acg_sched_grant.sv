@@ -20,6 +20,7 @@ module acg_sched_grant #(
   parameter int unsigned LaneIdx = 0,  // lane served
   parameter int unsigned KeyWidth = 16,  // EDF key bits
   parameter int unsigned NeedLate = 3008,  // groups a closed gate waits for
+  parameter int unsigned LateWidth = 32,  // late-update count bits
   localparam int unsigned NumLocal = Cfg.num_channels / Cfg.num_lanes,
   localparam int unsigned NumBands = Cfg.num_bands,
   localparam int unsigned LocalIdxWidth = $clog2(NumLocal)
@@ -49,10 +50,10 @@ module acg_sched_grant #(
   output logic                 [LocalIdxWidth-1:0] rd_idx_o,            // its channel
   input  logic                                     rd_gnt_i,            // read now
   input  ptr_word_t                                ptr_data_i,          // next cycle
-  input  logic                 [             31:0] late_data_i,         // next cycle
+  input  logic                 [    LateWidth-1:0] late_data_i,         // next cycle
   output logic                                     late_wr_o,           // late count
   output logic                 [LocalIdxWidth-1:0] late_wr_idx_o,       // its channel
-  output logic                 [             31:0] late_wr_data_o,      // new count
+  output logic                 [    LateWidth-1:0] late_wr_data_o,      // new count
   // Lane
   output logic                                     slot_grant_valid_o,  // grant offered
   input  logic                                     slot_grant_ready_i,  // lane takes it
@@ -80,27 +81,28 @@ module acg_sched_grant #(
     ChkDecide = 2'd3   // grant, re-key or release
   } chk_phase_e;
 
-  chk_phase_e         phase_d;
-  chk_phase_e         phase_q;
-  local_idx_t         win_idx_q;
-  key_t               due_diff;
-  logic               win_load;
-  logic               avail_load;
-  sample_idx_t        avail_diff;
-  groups_t            avail_groups;
-  groups_t            avail_q;
-  logic               behind_q;  // the read index lies beyond the write index
-  groups_t            need_q;
-  sample_idx_t        start_q;
-  logic        [31:0] late_q;
-  logic               ready;
-  logic               grant_free;
-  logic               grant_load;
-  logic               recheck;
-  logic               grant_valid_q;
-  slot_grant_t        grant_d;
-  slot_grant_t        grant_q;
-  logic               granted_q;
+  chk_phase_e                  phase_d;
+  chk_phase_e                  phase_q;
+  local_idx_t                  win_idx_q;
+  key_t                        due_diff;
+  logic                        win_load;
+  logic                        avail_load;
+  sample_idx_t                 avail_from;
+  sample_idx_t                 avail_diff;
+  groups_t                     avail_groups;
+  groups_t                     avail_q;
+  logic                        behind_q;  // the read index lies beyond the write index
+  groups_t                     need_q;
+  sample_idx_t                 start_q;
+  logic        [LateWidth-1:0] late_q;
+  logic                        ready;
+  logic                        grant_free;
+  logic                        grant_load;
+  logic                        recheck;
+  logic                        grant_valid_q;
+  slot_grant_t                 grant_d;
+  slot_grant_t                 grant_q;
+  logic                        granted_q;
 
   // ---------------------------------------------------------------------------------------------
   // W: the winner is due (its key not after now) and still takes part
@@ -120,10 +122,13 @@ module acg_sched_grant #(
   // Of the RAM word only the read index and the need matter here.
   assign unused_ptr_data = ^{ptr_data_i.ep_acc, ptr_data_i.ep_len, ptr_data_i.bnd_seen,
                              ptr_data_i.len_known};
-  assign avail_load = (phase_q == ChkAvail);
+  // The count is taken from the RAM word, then again every cycle the decision waits (for the
+  // grant register or a command check), so that a grant covers what is written when it loads.
+  assign avail_load = (phase_q == ChkAvail) || (phase_q == ChkDecide);
 
   always_comb begin : avail
-    avail_diff = band_wr_idx_i[(NumBands>1)?band_i[win_idx_q] : 1'b0] - ptr_data_i.next_idx;
+    avail_from = (phase_q == ChkAvail) ? ptr_data_i.next_idx : start_q;
+    avail_diff = band_wr_idx_i[(NumBands>1)?band_i[win_idx_q] : 1'b0] - avail_from;
     if (|avail_diff[SampleIdxWidth-1:LogL+GroupsWidth]) begin
       avail_groups = GroupsSat;
     end else begin
@@ -133,10 +138,10 @@ module acg_sched_grant #(
 
   `ACG_FFLNR(avail_q, avail_groups, avail_load, clk_i)
   `ACG_FFLNR(behind_q, avail_diff[SampleIdxWidth-1], avail_load, clk_i)
-  `ACG_FFLNR(need_q, gate_closed_i[win_idx_q] ? groups_t'(NeedLate) : ptr_data_i.need, avail_load,
-             clk_i)
-  `ACG_FFLNR(start_q, ptr_data_i.next_idx, avail_load, clk_i)
-  `ACG_FFLNR(late_q, late_data_i, avail_load, clk_i)
+  `ACG_FFLNR(need_q, gate_closed_i[win_idx_q] ? groups_t'(NeedLate) : ptr_data_i.need,
+             phase_q == ChkAvail, clk_i)
+  `ACG_FFLNR(start_q, ptr_data_i.next_idx, phase_q == ChkAvail, clk_i)
+  `ACG_FFLNR(late_q, late_data_i, phase_q == ChkAvail, clk_i)
 
   // ---------------------------------------------------------------------------------------------
   // G: grant, re-key or release
@@ -200,7 +205,7 @@ module acg_sched_grant #(
   always_comb begin : late_count
     late_wr_o      = grant_load && gate_closed_i[win_idx_q];
     late_wr_idx_o  = win_idx_q;
-    late_wr_data_o = 32'd1;
+    late_wr_data_o = 1;
     if (late_valid_i[win_idx_q]) begin
       late_wr_data_o = (&late_q) ? late_q : late_q + 1'b1;
     end

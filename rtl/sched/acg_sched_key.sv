@@ -21,6 +21,7 @@ module acg_sched_key #(
   parameter int unsigned KeyWidth = 16,  // EDF key bits
   parameter int unsigned KeyUnitLog2 = 8,  // core cycles per key unit, log2
   parameter int unsigned NeedLate = 3008,  // groups a closed gate waits for
+  parameter int unsigned DecimWidth = 6,  // decimation factor bits
   localparam int unsigned NumLocal = Cfg.num_channels / Cfg.num_lanes,
   localparam int unsigned NumBands = Cfg.num_bands,
   localparam int unsigned LocalIdxWidth = $clog2(NumLocal)
@@ -30,7 +31,7 @@ module acg_sched_key #(
   // Bands (registered in acg_sched)
   input acg_pkg::sample_idx_t [NumBands-1:0] band_wr_idx_i,  // write index
   input logic [NumBands-1:0] band_start_i,  // start seen
-  input logic [NumBands-1:0][5:0] band_decim_i,  // decimation D
+  input logic [NumBands-1:0][DecimWidth-1:0] band_decim_i,  // decimation D
   // Channels
   input logic [NumLocal-1:0] rekey_i,  // key requested
   input logic [NumLocal-1:0] keying_i,  // in the pipeline
