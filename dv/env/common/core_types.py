@@ -21,7 +21,7 @@ class CoreTypes:
         nf = cfg["num_fingers"]
         self.chan_width = chan_w
         self.slot_grant = PackedStruct("slot_grant_t", [
-            ("chan", chan_w), ("first", 1), ("start_idx", 48), ("max_groups", 9),
+            ("chan", chan_w), ("first", 1), ("start_idx", 48), ("max_groups", 13),
         ])
         self.slot_done = PackedStruct("slot_done_t", [
             ("chan", chan_w), ("next_idx", 48), ("epoch_closed", 1), ("overrun", 1),

@@ -8,14 +8,14 @@ from __future__ import annotations
 import dataclasses
 
 IDX_BITS = 48
-GROUPS_BITS = 9
+GROUPS_BITS = 13   # SlotGroupsWidth
 TAG_BITS = 2
 REQ_BITS = IDX_BITS + GROUPS_BITS + TAG_BITS
 
 
 def pack_req(start_idx: int, num_groups: int, tag: int) -> int:
-    if not 1 <= num_groups <= 256:
-        raise ValueError("a burst has 1 .. 256 groups")
+    if not 1 <= num_groups <= 4096:
+        raise ValueError("a burst has 1 .. 4096 groups (SlotGroupsMax)")
     return (start_idx << (GROUPS_BITS + TAG_BITS)) | (num_groups << TAG_BITS) | tag
 
 

@@ -7,12 +7,14 @@ from pyuvm import ConfigDB, uvm_driver
 class SchedHostDriver(uvm_driver):
     """Offers each command on host_cmd_valid_i/host_cmd_i until it is taken, then waits for the
     one answer (done or refused pulse) the interface promises and fills in the item.
+    ANSWER_CYCLES covers a STOP answered at the end of the slot in flight: two slots of
+    SlotGroupsMax groups (the running one and the one the lane holds) and the path.
 
     Inputs change after a falling edge; a transfer is taken at the rising edge that follows a
     falling edge where ready was high. ANSWER_CYCLES bounds the wait for the answer.
     """
 
-    ANSWER_CYCLES = 200
+    ANSWER_CYCLES = 2 * 4096 + 400
     TAKE_CYCLES = 2000
 
     def build_phase(self):

@@ -16,6 +16,7 @@ class SchedMonitor(uvm_component):
     states:  (cycle, [chan_state_e per local channel]) at every change
     wr:      per band, (cycle, write index) at every change
     overruns, cfg_errors: cycles of the events
+    parked:  (cycle, parked_o) at every change
     Grants and slot ends are also written to the analysis ports grant_ap and done_ap.
     """
 
@@ -35,6 +36,7 @@ class SchedMonitor(uvm_component):
         self.wr = [[] for _ in range(self.cfg["num_bands"])]
         self.overruns = []
         self.cfg_errors = []
+        self.parked = []
 
     def num_local(self):
         return self.cfg["num_channels"] // self.cfg["num_lanes"]
@@ -45,7 +47,7 @@ class SchedMonitor(uvm_component):
 
     async def run_phase(self):
         for coro in (self.watch_grants(), self.watch_dones(), self.watch_ram(),
-                     self.watch_states(), self.watch_events()):
+                     self.watch_states(), self.watch_events(), self.watch_parked()):
             cocotb.start_soon(coro)
         for band in range(self.cfg["num_bands"]):
             cocotb.start_soon(self.watch_wr(band))
@@ -109,6 +111,12 @@ class SchedMonitor(uvm_component):
                                              lambda: self.overruns.append(self.cycle())))
         cocotb.start_soon(self.watch_counter(dut.cfg_error_events_o,
                                              lambda: self.cfg_errors.append(self.cycle())))
+
+    async def watch_parked(self):
+        while True:
+            await self.dut.parked_o.value_change
+            if self.in_run() and self.dut.parked_o.value.is_resolvable:
+                self.parked.append((self.cycle(), int(self.dut.parked_o.value)))
 
     async def watch_wr(self, band):
         dut = self.dut

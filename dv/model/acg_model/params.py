@@ -65,7 +65,7 @@ SBUF_NOT_WRITTEN = 1
 SBUF_OVERRUN = 2
 SBUF_DISABLED = 3
 
-SLOT_GROUPS_MAX = 256
+SLOT_GROUPS_MAX = 4096
 SLOT_GROUPS_MIN = 16
 
 # ---- Code generator and NCOs -------------------------------------------------------------------

@@ -8,7 +8,7 @@
 // boundary, epoch_closed), at a group the writer has lapped (SbufOverrun rule of the
 // specification: next_idx = that group, overrun), or after max_groups groups. A group at or
 // beyond the write index is an error of the scheduler ($error). gap_cycles_i idle cycles
-// separate two slots.
+// separate two slots. Index arithmetic is modulo 2^48, as the sample index wraps.
 // Handshakes: the grant is valid/ready; ready while no slot waits behind the running one (the
 // lane's prefetch of one slot); slot_done is a one-cycle pulse the cycle after the last group.
 module acg_tb_lane_stub #(
@@ -67,13 +67,19 @@ module acg_tb_lane_stub #(
     return local_t'(chan >> LaneBits);
   endfunction
 
-  // First boundary after the slot start.
+  // a - b modulo 2^48 as a signed distance.
+  function automatic longint dist48(longint unsigned a, longint unsigned b);
+    acg_pkg::sample_idx_t d = acg_pkg::sample_idx_t'(a - b);
+    return longint'(signed'(d));
+  endfunction
+
+  // First boundary after the slot start, modulo 2^48.
   function automatic longint unsigned boundary_after(logic [$clog2(Cfg.num_channels)-1:0] chan,
                                                      acg_pkg::sample_idx_t start_idx);
     local_t k = local_of(chan);
     longint unsigned len = longint'(chan_cfg[k][23:0]);
-    longint unsigned since = longint'(start_idx) - epoch_base[k];
-    return epoch_base[k] + (since / len + 1) * len;
+    longint unsigned since = longint'(acg_pkg::sample_idx_t'(longint'(start_idx) - epoch_base[k]));
+    return longint'(acg_pkg::sample_idx_t'(epoch_base[k] + (since / len + 1) * len));
   endfunction
 
   task automatic reset_state();
@@ -115,22 +121,24 @@ module acg_tb_lane_stub #(
 
   task automatic process_group();
     local_t k = local_of(run.chan);
-    longint unsigned first = longint'(run.start_idx) + longint'(run_done_groups) * longint'(L);
+    longint unsigned first = longint'(acg_pkg::sample_idx_t'(longint'(run.start_idx)
+                                                             + longint'(run_done_groups) * L));
     longint unsigned wr = longint'(wr_idx_i[chan_band_i[k]]);
+    longint lag = dist48(wr, first);  // samples written past the group's first sample
     busy_cycles_o <= busy_cycles_o + 1;
     if (chan_cfg[k][24] && !cfg_error_sent[k]) begin
       cfg_error_sent[k] = 1'b1;
       finish(run.start_idx, 1'b0, 1'b0, 1'b1);
-    end else if (wr >= Window && first < wr - Window) begin
+    end else if (lag > longint'(Window)) begin
       finish(acg_pkg::sample_idx_t'(first), 1'b0, 1'b1, 1'b0);
     end else begin
-      if (first + longint'(L) > wr) begin
+      if (lag < longint'(L)) begin
         $error("%m: channel %0d reads group %0d at or beyond the write index %0d", run.chan, first,
                wr);
         errors_o <= errors_o + 1;
       end
       run_done_groups++;
-      if (first + longint'(L) >= run_boundary) begin
+      if (dist48(run_boundary, first) <= longint'(L)) begin
         finish(acg_pkg::sample_idx_t'(run_boundary), 1'b1, 1'b0, 1'b0);
       end else if (run_done_groups == int'(run.max_groups)) begin
         finish(acg_pkg::sample_idx_t'(first + longint'(L)), 1'b0, 1'b0, 1'b0);

@@ -3,10 +3,11 @@
 //
 // Function: generates the core clock; a write-index generator per band feeding band_status_i;
 // the lane model acg_tb_lane_stub and the channel state RAM model acg_tb_chanram_stub around
-// the scheduler; host commands and loop updates come from the test. Every transfer the test checks (grant, slot
-// done, RAM command, command answer, event) increments a counter next to a copy of its payload
-// and its cycle number, so that a monitor wakes once per transfer. A grant also reports the
-// cycle its payload was first offered (the scheduler's decision) and the write indices then.
+// the scheduler; host commands, loop updates and the power hooks (drain_i, park_stop_i) come
+// from the test. Every transfer the test checks (grant, slot done, RAM command, command answer,
+// event) increments a counter next to a copy of its payload and its cycle number, so that a
+// monitor wakes once per transfer. A grant also reports the cycle its payload was first offered
+// (the scheduler's decision) and the write indices then; parked_o is passed through.
 // Checks: grant valid/payload held until taken, one answer per accepted command, a cycle
 // watchdog.
 `include "acg/assertions.svh"
@@ -34,6 +35,10 @@ module acg_tb_sched
   // Loop updates stored in the lane's loop shadow (the loop gate's input), from the test
   input logic loop_upd_valid_i,  // pulse: update stored
   input loop_upd_t loop_upd_i,  // channel, target epoch, NCO words
+  // Power hooks
+  input logic drain_i,  // level: no slot that opens an epoch
+  input logic park_stop_i,  // pulse: starting and running channels to ChanQuiesced
+  output logic parked_o,  // the scheduler's parked_o
   // Bands
   input logic [Cfg.num_bands-1:0] band_running_i,
   input logic [Cfg.num_bands-1:0] wr_load_i,
@@ -147,7 +152,10 @@ module acg_tb_sched
     .ho_pool_i         ('0),
     .chan_state_o      (chan_state_o),
     .evt_overrun_o     (evt_overrun),
-    .evt_cfg_error_o   (evt_cfg_error)
+    .evt_cfg_error_o   (evt_cfg_error),
+    .drain_i           (drain_i),
+    .parked_o          (parked_o),
+    .park_stop_i       (park_stop_i)
   );
 
   // ---- Lane and channel RAM models ---------------------------------------------------------
