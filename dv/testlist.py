@@ -481,14 +481,19 @@ def corr_test(name, toplevel, sources, test, cfg, **extra):
                 test=test, **extra)
 
 
+# Every scheduler test checks its grants, states and events against the reference model
+# (dv/env/sched/sched_ref_model.py); the long ones replay a million cycles or more in it.
+SCHED_LONG = ("full_rate", "unbalanced", "edf_order", "drain_park", "stop_slot_end")
 TESTS += [
-    *[corr_test(f"sched_{t}", "acg_tb_sched", SCHED_TB, SCH + f"test_sched_{t}.py", cfg)
+    *[corr_test(f"sched_{t}", "acg_tb_sched", SCHED_TB, SCH + f"test_sched_{t}.py", cfg,
+                timeout=1800 if t in SCHED_LONG else 600)
       for cfg in CONFIG_FILES
       for t in ("edf_order", "cfg_refused", "cmd_rules", "overrun_wrap", "full_rate",
-                "loop_gate")],
-    # The EDF checker fires on a planted grant to a channel that never ran.
+                "loop_gate", "band_restart", "stop_slot_end", "index_wrap", "reset_traffic",
+                "start_race", "drain_park", "unbalanced")],
+    # The model checker fires on a planted grant to a channel that never ran.
     dict(corr_test("sched_edf_fires", "acg_tb_sched", SCHED_TB, SCH + "test_sched_edf_fires.py",
-                   "handset"), expect_log=r"grants break EDF"),
+                   "handset"), expect_log=r"problems against the reference model"),
 ]
 
 CODEGEN_RTL = [f"rtl/codegen/{name}.sv" for name in (

@@ -139,5 +139,5 @@ class SchedCmdRulesTest(SchedTestBase):
         await self.cycles(200)
         assert self.state(3) == CHAN_OVERRUN, f"a start behind the buffer: state {self.state(3)}"
         await self.expect(CMD_SHADOW, 3, "refused", shadow=new_shadow)
-        self.check_common(check_edf=False)
+        self.check_common()
         self.drop_objection()

@@ -2,10 +2,13 @@
 
 Channels start at different distances behind their band's writer, on bands of different
 decimation factors, with different epoch lengths; the lane model takes one group per cycle with
-random idle cycles between slots. Every grant must be the EDF choice (smallest weighted slack,
-ties to the lower channel) of the scheduler's state within its decision latency, cover
-min(256, groups written) groups from the channel's read index, and no channel may have two
-slots in flight. The channels keep up (no overrun) since the load stays near half the lane.
+random idle cycles between slots. Every grant is checked against the reference model (the
+unit page's eligibility, need and EDF key on the epoch deadline in core-clock time, each band
+converted with its own sample period): the winner takes part and is ready, has the earliest
+deadline among the channels taking part within the key's resolution, its slot covers exactly
+min(groups written, SlotGroupsMax) groups from the channel's read index, no channel ready and
+taking part waits longer than one slot of every other channel, and no channel has two slots in
+flight. The channels keep up (no overrun) since the load stays near half the lane.
 """
 
 import pyuvm

@@ -8,8 +8,10 @@ lanes, so one lane serves 32 channels on a band decimated by 4 and 32 on a band 
 model takes one group per cycle with two idle cycles between slots, and the channels start at
 random epoch phases up to half an epoch behind the writer. Over three epochs: no overrun,
 every channel running and, after the first epoch, within one epoch of its writer at every slot
-end, every grant an EDF choice, and the lane model busy at most half of the cycles (the
-target's lane budget), measured and logged.
+end, every grant checked against the reference model, every epoch from each channel's third on run
+as one slot (the page's epoch slots: the length is known from the second boundary on and the
+lane model's epochs are of constant length), and the lane model busy at most half of the
+cycles (the target's lane budget), measured and logged.
 """
 
 import pyuvm
@@ -76,6 +78,18 @@ class SchedFullRateTest(SchedTestBase):
         for k in range(nch):
             closed = per_chan.get(self.chan(k), 0)
             assert closed >= self.EPOCHS - 1, f"local channel {k} closed {closed} epochs"
+        # One slot per epoch once the epoch length is known (from the second boundary on).
+        split = []
+        for k in range(nch):
+            dones = [d for d in mon.dones if d["chan"] == self.chan(k)]
+            boundaries = 0
+            for prev, d in zip(dones, dones[1:]):
+                boundaries += int(prev["epoch_closed"])
+                if boundaries >= 2 and not prev["epoch_closed"] and d["epoch_closed"]:
+                    split.append((k, d["cycle"]))
+                    break
+        assert not split, f"{len(split)} channels ran a whole epoch in more than one slot " \
+            f"after their second boundary, first {split[:3]}"
         self.check_common()
         self.drop_objection()
 

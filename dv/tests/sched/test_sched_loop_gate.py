@@ -1,32 +1,33 @@
 """acg_sched loop gate: a loop_closed channel does not start epoch e+2 before the update computed
-from epoch e is stored, and proceeds late only when its slack falls below one slot (architecture,
-"Timing contract", loop updates; doc/units/sched.rst, "Loop gate").
+from epoch e is stored, and proceeds late only when its slack before overwrite falls below the
+urgency threshold, that is once NeedLate = (R - UrgentSamples) / L groups are written past its
+read index (architecture, "Timing contract", loop updates; doc/units/sched.rst, "Loop gate" and
+"Urgency").
 
-Four channels of one lane, all started a little behind the writer, epochs of 256 lane groups:
+Four channels of one lane, all started a little behind the writer, epochs of EPOCH_GROUPS lane groups:
   prompt  loop_closed, each update (target e + 2) stored a short time after epoch e closes;
   slow    loop_closed, each update stored long after epoch e closes, when the writer is already
           past boundary B_{e+2}, so the grant at B_{e+2} must wait for it;
   none    loop_closed, only stale updates (target e + 5, which the gate ignores): every boundary
-          from B_2 on is granted late, once fewer than one slot of samples remain before the
-          writer laps the channel (more than R - 256 L samples written past its read index);
+          from B_2 on is granted late, once NeedLate groups are written past its read index;
   open    open loop, never gated.
 Checks: a boundary grant of a gated channel at B_j (j >= 2) is offered only after the update
 for target j was stored (prompt, slow); the slow channel really waited at least once; every
-boundary grant of none from B_2 on was offered with more than R - 256 L samples available and
+boundary grant of none from B_2 on was offered with at least NeedLate groups available and
 within LATE_GRANT_CYCLES of that point; after STOP, READBACK's late-update count is 0 for
 prompt, slow and open and equals none's boundary grants from B_2 on; no overrun, no lane-model
-error, one slot in flight per channel.
+error, one slot in flight per channel, and every grant against the reference model.
 """
 
 import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge
 
-from env.lane.lane_cfg import CHAN_IDLE, CMD_READ, CMD_STOP, SLOT_GROUPS_MAX
+from env.lane.lane_cfg import CHAN_IDLE, CMD_READ, CMD_STOP
 from sched_test_base import SchedTestBase, legal_cfg
 
 PROMPT, SLOW, NONE, OPEN = range(4)
 LATE_GRANT_CYCLES = 1200  # a slot of the other channels plus the decision latency, with margin
+EPOCH_GROUPS = 256
 
 
 @pyuvm.test()
@@ -39,11 +40,11 @@ class SchedLoopGateTest(SchedTestBase):
         await self.reset()
         handset = self.cfg["num_bands"] == 2
         lane = self.cfg["lane_samples"]
-        self.late_limit = self.window - SLOT_GROUPS_MAX * lane
+        self.late_limit = self.unit["need_late"] * lane
         # Writer: 2 samples per cycle (handset) or 1 (wearable), a quarter of the lane's rate.
         period = 4 if handset else 8
         samples_per_cycle = 8 / period
-        self.epoch = SLOT_GROUPS_MAX * lane
+        self.epoch = EPOCH_GROUPS * lane
         epoch_cycles = int(self.epoch / samples_per_cycle)
         await self.setup_bands([3 * self.window] * self.nb, [period] * self.nb, [4] * self.nb)
         for k in range(4):
@@ -88,7 +89,7 @@ class SchedLoopGateTest(SchedTestBase):
         opened = [g for g in mon.grants if g["chan"] == self.chan(OPEN)]
         assert len(opened) > 20, f"the open-loop channel had only {len(opened)} grants"
         self.logger.info(f"{len(mon.grants)} grants; late-update counts {counts}")
-        self.check_common(check_edf=False)
+        self.check_common()
         self.drop_objection()
 
     # ---- Loop updates ------------------------------------------------------------------------
@@ -114,7 +115,6 @@ class SchedLoopGateTest(SchedTestBase):
 
     async def drive_updates(self):
         """One update per cycle at most, each a one-cycle pulse of loop_upd_valid_i."""
-        dut = self.dut
         while True:
             due = [u for u in self.queue if u[0] <= self.now()]
             if not due:
@@ -123,14 +123,8 @@ class SchedLoopGateTest(SchedTestBase):
             u = min(due)
             self.queue.remove(u)
             _, k, target = u
-            await FallingEdge(dut.clk)
-            dut.loop_upd_i.value = self.types.loop_upd.pack({
-                "chan": self.chan(k), "target_epoch": target, "code_rate": 0x4000_0000 + target,
-                "carr_rate": 1000 * target})
-            dut.loop_upd_valid_i.value = 1
-            self.stored[(k, target)] = self.now()
-            await FallingEdge(dut.clk)
-            dut.loop_upd_valid_i.value = 0
+            await self.loop_update(k, target)
+            self.stored[(k, target)] = self.updates[-1][0]
 
     # ---- Checks ------------------------------------------------------------------------------
     def boundary_grants(self, k):
@@ -146,7 +140,7 @@ class SchedLoopGateTest(SchedTestBase):
 
     def check_gated(self, k) -> bool:
         """Every boundary grant at B_j waited for the update of target j; returns whether the
-        gate held a grant back at least once (samples for 16 groups past B_j written before
+        gate held a grant back at least once (the epoch after B_j and two groups written before
         the update was stored)."""
         grants = self.boundary_grants(k)
         assert len(grants) >= 3, f"local channel {k}: only {len(grants)} boundary grants"
@@ -157,7 +151,8 @@ class SchedLoopGateTest(SchedTestBase):
             assert stored is not None and g["offer"] > stored, \
                 f"local channel {k}: boundary B_{j} granted at cycle {g['offer']}, update for " \
                 f"target {j} stored at {stored}"
-            if self.wr_at(self.chan_band[k], stored) - g["start_idx"] >= 16 * lane:
+            # Held back: the epoch and its margin were written before the update came.
+            if self.wr_at(self.chan_band[k], stored) - g["start_idx"] >= self.epoch + 2 * lane:
                 waited = True
         return waited
 
@@ -167,10 +162,11 @@ class SchedLoopGateTest(SchedTestBase):
         grants = self.boundary_grants(k)
         for j, g in grants:
             avail = g["wr"][self.chan_band[k]] - g["start_idx"]
-            assert avail > self.late_limit, \
+            assert avail >= self.late_limit, \
                 f"local channel {k}: B_{j} granted with {avail} samples available, a late grant " \
-                f"needs more than {self.late_limit}"
-            crossed = self.first_cycle_beyond(self.chan_band[k], g["start_idx"] + self.late_limit)
+                f"needs at least {self.late_limit}"
+            crossed = self.first_cycle_beyond(self.chan_band[k],
+                                              g["start_idx"] + self.late_limit - 1)
             assert g["offer"] - crossed <= LATE_GRANT_CYCLES, \
                 f"local channel {k}: B_{j} granted {g['offer'] - crossed} cycles after its slack " \
                 f"fell below one slot"

@@ -73,7 +73,7 @@ class SchedOverrunWrapTest(SchedTestBase):
             f"first grant after the restart: {again[:1]}"
         assert len(mon.overruns) == 1, "overrun after the restart at a rate the lane follows"
         self.logger.info(f"overrun at cycle {overrun_cycle}, write index {wr_at}")
-        self.check_common(check_edf=False)
+        self.check_common()
         self.drop_objection()
 
     def wr_at(self, band, cycle):
