@@ -182,6 +182,14 @@ def lane_slots(lane: int) -> int:
     return 0x06020 + 4 * lane
 
 
+def lane_load(lane: int) -> int:
+    """LANE_LOAD[l]: busy cycles of lane l in the last completed window of LANE_LOAD_WINDOW."""
+    return 0x06030 + 4 * lane
+
+
+LANE_LOAD_WINDOW = 65536
+
+
 # ---- Configuration registers -------------------------------------------------------------------
 def decode_cfg(cfg0: int, cfg1: int, cfg2: int) -> dict:
     """The configuration fields that CFG0..CFG2 report."""

@@ -150,6 +150,8 @@ def perf_regs(cfg: dict) -> list[Reg]:
     for lane in range(cfg["num_lanes"]):
         regs.append(Reg(f"LANE_BUSY[{lane}]", rm.lane_busy(lane), RO))
         regs.append(Reg(f"LANE_SLOTS[{lane}]", rm.lane_slots(lane), RO))
+    for lane in range(cfg["num_lanes"]):
+        regs.append(Reg(f"LANE_LOAD[{lane}]", rm.lane_load(lane), RO))
     return regs
 
 
@@ -243,7 +245,8 @@ def unmapped(cfg: dict) -> dict[str, list[int]]:
     out["fe"] += [rm.fe_reg(4, rm.FE_CFG)]
     out["band"] += [rm.band_reg(bands, off) for off in (rm.BAND_CTRL, rm.BAND_STATUS,
                                                         rm.WR_IDX_LO)]
-    out["perf"] += [rm.lane_busy(lanes), rm.lane_slots(lanes), rm.lane_busy(3), rm.lane_slots(3)]
+    out["perf"] += [rm.lane_busy(lanes), rm.lane_slots(lanes), rm.lane_busy(3), rm.lane_slots(3),
+                    rm.lane_load(lanes), rm.lane_load(3)]
     if fingers < 8:
         out["profile"] += [rm.profile_lo(0, fingers), rm.profile_hi(profiles - 1, 7)]
     return out
