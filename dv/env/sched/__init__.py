@@ -1,1 +1,2 @@
-"""Environment of the scheduler harness: command items and sequences, host driver, monitor, the scheduler's reference model and the grant checker against it. One class per module."""
+"""Environment of the scheduler harness: command items and sequences, host driver, monitor,
+the scheduler's reference model and the grant checker against it. One class per module."""

@@ -346,26 +346,31 @@ class SchedRefModel:
         return self.periods[band].at(cycle)
 
     def build_periods(self) -> None:
+        """The period of each band over time: nominal from each run start (the cycle the run is
+        seen), measured between two crossings of a multiple of PERIOD_SPAN within the run."""
         self.periods = []
         for band, log in enumerate(self.wr_log):
             default = 5.0 * self.decim[band]
             h = History(default)
             run = self.band_run[band]
+            events = [(c, 0, bool(v)) for c, v in zip(run.cycles[1:], run.values[1:])]
+            events += [(c, 1, v) for c, v in log]
+            running = False
             last_cross = None
             prev = None
-            prev_running = False
-            for c, v in log:
-                running = run.at(c)
-                if running and not prev_running:
-                    h.set(c, default)
-                    last_cross = None
-                    prev = None
-                prev_running = running
-                if prev is not None and v // PERIOD_SPAN != prev // PERIOD_SPAN:
+            for c, kind, v in sorted(events, key=lambda e: (e[0], e[1])):
+                if kind == 0:
+                    if v and not running:
+                        h.set(c + 1, default)
+                        last_cross = None
+                        prev = None
+                    running = v
+                    continue
+                if running and prev is not None and v // PERIOD_SPAN != prev // PERIOD_SPAN:
                     if last_cross is not None:
                         h.set(c, (c - last_cross) / PERIOD_SPAN)
                     last_cross = c
-                prev = v
+                prev = v if running else None
             self.periods.append(h)
 
     def deadline(self, k: int, cycle: int) -> float:

@@ -157,7 +157,10 @@ class SchedTestBase(uvm_test):
         self.set_vector(dut.wr_load_idx_i, wr_idx, 48)
         self.set_vector(dut.wr_period_i, period, 16)
         self.set_vector(dut.band_decim_i, self.decim, 6)
+        # Held over two falling edges: a wait that ends on a falling edge's time step may see
+        # that edge at once, and the load must span a rising edge.
         dut.wr_load_i.value = (1 << self.nb) - 1
+        await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.wr_load_i.value = 0
         # The band runs from after the load: the jump of the index is no sample-period
@@ -225,6 +228,7 @@ class SchedTestBase(uvm_test):
         dut.gap_cycles_i.value = gap_cycles
         self.gap_cycles = max(self.gap_cycles, gap_cycles)
         dut.stub_load_i.value = 1
+        await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.stub_load_i.value = 0
         await FallingEdge(dut.clk)

@@ -13,6 +13,7 @@ state and event is checked against the reference model.
 """
 
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from env.lane.lane_cfg import CHAN_OVERRUN, CHAN_RUNNING, CHAN_STARTING
 from sched_test_base import SchedTestBase, legal_cfg
@@ -104,7 +105,8 @@ class SchedBandRestartTest(SchedTestBase):
         idx = [0] + [self.wr_idx(b) for b in range(1, self.nb)]
         self.set_vector(dut.wr_load_idx_i, idx, 48)
         dut.wr_load_i.value = 1
-        await self.cycles(1)
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         dut.wr_load_i.value = 0
         await self.cycles(2)
         self.set_running(self.running | 1)

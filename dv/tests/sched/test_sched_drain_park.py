@@ -1,15 +1,16 @@
 """acg_sched power hooks: drain_i, parked_o, park_stop_i (doc/units/sched.rst, "Power hooks",
 "Drain", "Run state of a channel").
 
-Channels of every band run epoch slots, some of them loop_closed with their updates given on
-time. Round 1, drain and resume: drain_i rises at a random time; checked: no grant offered
-after DRAIN_SEEN cycles opens an epoch (the model's at_bnd), every epoch open at the rise is run
-to its boundary, parked_o rises once that is done (no slot granted or in flight, every running
-channel at a boundary) within PARKED_SLACK cycles of the model's parked condition and is never
-high while the model has a slot in flight; START is refused while draining and leaves the
-channel idle, STOP executes (the stopped channel leaves the running set and parked_o stays
-high), SHADOW and READ execute; then drain_i falls and the channels resume at their boundaries
-(the first grant of each is at the model's next_idx, which is a boundary). Round 2, park stop:
+Channels of every band run epoch slots. Round 1, drain and resume: drain_i rises at a random
+time and stays high for one and a half epochs (every channel's next epoch is written
+meanwhile); checked: no grant offered after DRAIN_SEEN cycles opens an epoch (the model's
+at_bnd), every epoch open at the rise is run to its boundary, parked_o rises once that is done
+(no slot granted or in flight, every running channel at a boundary) within PARKED_SLACK cycles
+of the model's parked condition and is never high while the model has a slot in flight; START
+is refused while draining and leaves the channel idle, STOP executes (the stopped channel
+leaves the running set and parked_o stays high), SHADOW and READ execute; then drain_i falls
+and the channels resume at their boundaries (the first grant of each is at the model's
+next_idx, which is a boundary). Round 2, park stop:
 drain_i rises, parked_o rises, park_stop_i pulses: every starting or running channel becomes
 ChanQuiesced, no overrun event, nothing is granted; drain_i falls and the quiesced channels stay
 stopped until START, which is done and runs them. Round 3, park_stop_i with a slot in flight
@@ -96,8 +97,14 @@ class SchedDrainParkTest(SchedTestBase):
         await self.cycles(20)
         assert self.state(2) == CHAN_IDLE and int(self.dut.parked_o.value), \
             f"after STOP: state {self.state(2)}, parked_o {int(self.dut.parked_o.value)}"
-        await self.cycles(2000)
+        # Held for one and a half epochs: every channel's next epoch is written meanwhile, and
+        # none of them may begin.
+        await self.cycles(3 * EPOCH_CYCLES // 2)
         assert int(self.dut.parked_o.value), "parked_o fell while draining"
+        model = self.reference()
+        opened = [g for g in mon.grants if g["offer"] > rise + DRAIN_SEEN
+                  and model.chans[g["chan"] // self.cfg["num_lanes"]].at_bnd.at(g["offer"] - 1)]
+        assert not opened, f"{len(opened)} grants opened an epoch while draining: {opened[:2]}"
         # Resume.
         low = self.now()
         self.set_drain(0)

@@ -16,42 +16,42 @@ from env.lane.lane_cfg import CHAN_RUNNING
 from sched_test_base import SchedTestBase, legal_cfg
 
 TOP = 1 << 48
-EPOCH = 4096
+EPOCH = {0: 4096, 1: 818}      # samples per epoch of each band: about 81,900 core cycles each
+EPOCH_CYCLES = 81_920
 
 
 @pyuvm.test()
 class SchedIndexWrapTest(SchedTestBase):
-    MAX_CYCLES = 800_000
+    MAX_CYCLES = 1_500_000
     SEED = 13
 
     async def run_phase(self):
         self.raise_objection()
         await self.reset()
-        period = await self.setup_nominal_bands([TOP - 3 * EPOCH, TOP - EPOCH])
+        await self.setup_nominal_bands([TOP - 3 * EPOCH[0], TOP - 2 * EPOCH[1]])
         nch = 6
         bands = {k: self.band_of(k) for k in range(nch)}
         for k in range(nch):
-            self.epoch_len[k] = EPOCH
+            self.epoch_len[k] = EPOCH[bands[k]]
         await self.load_lane_model(gap_cycles=1)
         for k in range(nch - 1):
             b = bands[k]
             if k == 0:
-                start = TOP - 2 * EPOCH       # boundaries on 2^48 itself
+                start = TOP - 2 * EPOCH[0]    # boundaries on 2^48 itself
             else:
                 start = (self.wr_idx(b) - 512 - 320 * k) % TOP
             item = await self.start_channel(k, start, cfg=legal_cfg(band=b))
             assert item.answer == "done", f"START of local {k}: {item.answer}"
         # Run until every writer has wrapped and gone a few epochs further.
         for _ in range(1000):
-            if all(self.wr_idx(b) < TOP // 2 and self.wr_idx(b) > 2 * EPOCH
-                   for b in range(self.nb)):
+            if all(2 * EPOCH[b] < self.wr_idx(b) < TOP // 2 for b in range(self.nb)):
                 break
             await self.cycles(2000)
         last = nch - 1
         item = await self.start_channel(last, self.wr_idx(bands[last]) - 1024,
                                         cfg=legal_cfg(band=bands[last]))
         assert item.answer == "done"
-        await self.cycles(4 * EPOCH * max(period) // 8)
+        await self.cycles(4 * EPOCH_CYCLES)
         mon = self.env.monitor
         assert not mon.overruns, f"{len(mon.overruns)} overrun events across the wrap"
         crossing = {}

@@ -4,7 +4,8 @@ urgency threshold, that is once NeedLate = (R - UrgentSamples) / L groups are wr
 read index (architecture, "Timing contract", loop updates; doc/units/sched.rst, "Loop gate" and
 "Urgency").
 
-Four channels of one lane, all started a little behind the writer, epochs of EPOCH_GROUPS lane groups:
+Four channels of one lane, all started a little behind the writer, epochs of EPOCH_GROUPS lane
+groups:
   prompt  loop_closed, each update (target e + 2) stored a short time after epoch e closes;
   slow    loop_closed, each update stored long after epoch e closes, when the writer is already
           past boundary B_{e+2}, so the grant at B_{e+2} must wait for it;

@@ -46,8 +46,8 @@ class SchedStartRaceTest(SchedTestBase):
             assert item.answer == "refused", f"START with {edges} band edges before its RAM " \
                 f"handshake answered {item.answer}"
             await self.cycles(200)
-            assert self.state(k) == CHAN_IDLE, f"refused START ({edges} edges): local {k} in state " \
-                f"{self.state(k)}"
+            assert self.state(k) == CHAN_IDLE, \
+                f"refused START ({edges} edges): local {k} in state {self.state(k)}"
             mon = self.env.monitor
             assert not [g for g in mon.grants if g["chan"] == self.chan(k)], \
                 f"a refused START was granted ({edges} edges)"
