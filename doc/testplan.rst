@@ -210,19 +210,35 @@ Channel scheduler (``acg_sched``)
 ``sched_*`` (handset, lane 0 of two) and ``sched_*_w`` (wearable) in ``acg_tb_sched``
 (``dv/tb/sched/``): the scheduler between a lane model (``acg_tb_lane_stub``: one group per cycle,
 one slot waiting, epoch boundaries every programmed number of samples, ``SbufOverrun`` by the
-specification's rule, an error on any group read at or beyond the write index) and a channel
-state RAM model with random back-pressure; band writers of programmable rate. Every grant is
-checked against an earliest-deadline-first choice rebuilt from the recorded history
-(``SchedEdfChecker``: smallest weighted slack, ties to the lower channel, within the decision
-latency, ``max_groups = min(256, groups written)``, start at the read index), and no channel ever
-has two slots in flight.
+specification's rule, an error on any group read at or beyond the write index, index arithmetic
+modulo 2^48) and a channel state RAM model with random back-pressure; band writers of
+programmable rate; the power hooks ``drain_i``, ``park_stop_i`` and ``parked_o`` driven and read
+by the test.
+
+Every test replays its run in the scheduler's reference model (``SchedRefModel``,
+``dv/env/sched/sched_ref_model.py``), written from the unit page and independent of the design's
+state: the run state of each channel from the commands (START at its channel RAM handshake, a
+START answered done without one refused for its configuration, STOP at its check), slot ends,
+band runs (seen one cycle later), drain and park stops; the read index, the epoch-length
+measurement (``ep_acc``, ``ep_len``, ``bnd_seen``, ``len_known``) and ``need``; the loop gate and the
+late-update count; the band sample period measured as the page measures it; the epoch deadline
+of each channel (the time its ``need`` or ``NeedLate`` groups are written, predicted when its key
+was requested). ``SchedGrantChecker`` then checks every grant: the channel takes part in the
+selection; ``first`` and ``start_idx``; readiness and the exact slot length (``max_groups =
+min(avail, SlotGroupsMax)`` for the ``avail`` of the page's A stage, at least ``need``); the
+winner's deadline is the earliest among the channels that took part throughout the decision
+window, within the key's resolution (three key units plus one word of the band) and due; no
+channel ready and taking part waits longer than one slot of every other channel of the lane
+(no starvation); the design's ``chan_state_o`` follows the model's state within six cycles; the
+overrun pulses are the model's. No test switches the check off.
 
 * ``sched_edf_order``: channels at random distances behind writers of two rates (D = 4 and 20),
-  random idle cycles between slots; every grant an EDF choice, no overrun.
+  random idle cycles between slots; no overrun.
 * ``sched_full_rate``: the tracking-capacity load of one lane (handset: 32 channels at
   20.46 Msps and 32 at 4.092 Msps, 1 ms epochs; wearable: 8 at 4.092 Msps) for three epochs: no
-  overrun, every channel within one epoch of its writer after the first, EDF order; the lane's
-  busy cycles are measured and printed and must stay at most half the cycles.
+  overrun, every channel within one epoch of its writer after the first, every epoch from the
+  second boundary on run in one slot; the lane's busy cycles are measured and printed and must
+  stay at most half the cycles.
 * ``sched_overrun_wrap``: a channel the lane cannot follow is lapped after the buffer has wrapped:
   ``ChanOverrun``, exactly one overrun event, its last slot end flagged at a group behind the
   window, never granted again while a second channel runs; START brings it back.
@@ -237,10 +253,35 @@ has two slots in flight.
   readback, under RAM back-pressure.
 * ``sched_loop_gate``: loop-closed channels with prompt, slow and only stale updates and an
   open-loop one: a boundary grant at ``B_j`` (j >= 2) only after the update for target j; the slow
-  channel really waits; without updates every boundary is granted late, only once less than one
-  slot of slack is left and promptly then; READBACK's late-update count equals the late grants.
-* ``sched_edf_fires``: the last recorded grant handed to the EDF checker as a grant of a channel
-  that never ran; the checker must report it: the EDF check can fail.
+  channel really waits; without updates every boundary is granted late, once ``NeedLate`` groups
+  are written and promptly then; READBACK's late-update count equals the late grants.
+* ``sched_band_restart``: band 0 stops under running channels (one with a slot in flight): each
+  running channel of the band in ``ChanOverrun``, one overrun pulse per cycle of stops, the other
+  band untouched, nothing granted on the stopped band; a START while the band is stopped waits in
+  ``ChanStarting`` and gets its first grant on the next run (write index from 0); the stopped
+  channels run again only after START.
+* ``sched_stop_slot_end``: STOP checked 3 cycles before to 3 cycles after a slot end of its
+  channel (twice each): one answer, done, ``ChanIdle``, no grant after the answer, one slot end
+  per grant, the other channels running.
+* ``sched_index_wrap``: writers and channels across 2^48, one channel with a boundary on 2^48
+  itself, one started after the wrap: no overrun, epochs closed on both sides of the wrap.
+* ``sched_reset_traffic``: three rounds of traffic ended by an asynchronous reset at a random
+  phase (once with a START waiting for its RAM handshake): afterwards every channel idle, no
+  grant, slot end, event or answer, ``parked_o`` high; each round checked on its own.
+* ``sched_start_race``: a START held between its check and its channel RAM handshake while its
+  band makes one, two or three edges is refused and leaves the channel stopped and never
+  granted; with no edge (or on the other band) it is done; the refused channels start later.
+* ``sched_drain_park``: ``drain_i`` rises: no grant opens an epoch, open epochs run to their
+  boundaries, ``parked_o`` follows the model's parked condition, START refused, STOP, SHADOW and
+  READ executed; falling ``drain_i`` resumes the channels at their boundaries; ``park_stop_i``
+  after ``parked_o`` puts every running channel in ``ChanQuiesced`` with no overrun event and no
+  grant until START; ``park_stop_i`` with a slot in flight stops that channel at its slot end.
+* ``sched_unbalanced``: every channel of lane 0 at 20.46 Msps (the page's unbalanced example,
+  40.0 % of the lane) for three epochs: no overrun, one slot per epoch (two where the epoch
+  exceeds ``NeedMax``), the lane's busy share within the page's load plus the slot overhead and
+  at most 50 %. ``LANE_LOAD`` is read at ``acg_top`` (``top_capacity_unbalanced``).
+* ``sched_edf_fires``: the last recorded grant handed to the checker as a grant of a channel
+  that never ran; the checker must report it: the model check can fail.
 
 Results DMA (``acg_dma``)
 -------------------------
