@@ -265,12 +265,32 @@ Limits of the implementation
   macro address fails by 445.6 ps; after the pre-placement buffering that ``syn/timing.tcl``
   applies, the unit meets timing with +975.4 ps. Layout, which buffers these nets with wires,
   not yet run.
-- Scheduler: a grant decision that overlaps a recent grant and a recent eligibility change is
-  dropped and taken again (at most 7 cycles, handset); measured in ``sched_full_rate`` at the
-  load of one handset lane it costs under 0.1 % of the cycles, not measured for a load of
-  mostly short slots cut at epoch boundaries.
-- Scheduler: per-channel state that is datapath (deadlines, indices) sits in reset flops; an
-  area item, not a functional one.
+- Scheduler, first epochs: the epoch length is measured from the slot ends, so after every
+  START the first (partial) epoch and the first whole epoch run in slots of ``SlotGroupsMin``
+  groups or more (as many as are written); epoch slots start at the second boundary. Many
+  channels started together (a handover burst) therefore load the lane with short slots for
+  two epochs.
+- Scheduler, EDF key: the key is the time of the channel's epoch end, not the later deadline
+  of the timing contract; for channels of unequal epoch time the grant order is the order of
+  epoch ends, which is EDF only for equal epoch times (:doc:`units/sched`, "Choices").
+- Scheduler, lane assignment: fixed (channel c on lane ``c mod num_lanes``); the hardware does
+  not balance it. Software has to split each rate class over even and odd channels;
+  ``LANE_LOAD[l]`` shows an unbalanced placement.
+- Scheduler, grant check: one winner is checked at a time, so a lane takes at most one grant
+  every 4 cycles; enough for epoch slots, not measured for the short slots of many channels in
+  their first two epochs at once.
+- Scheduler, wearable area: ``make synth CONFIG=wearable UNIT=acg_sched`` gives 18,470 cells,
+  3,095 flops, setup slack +871.5 ps at commit ``d3f019b`` (before the rebuild: 14,795 cells,
+  2,055 flops, +1,014.6 ps): with eight channels the pointer and late RAMs are under the
+  4,096-bit macro limit and become flops, and the fixed cost of the key pipeline, slot-end path
+  and grant check outweighs the per-channel saving; the handset figures are in
+  :doc:`units/sched`, "Checks run", where they were run.
+- Scheduler, power hooks: ``drain_i``, ``park_stop_i`` and ``parked_o`` are tied off (0,
+  unused) at ``acg_top`` until power control drives them; only the scheduler's unit tests
+  exercise them.
+- Scheduler, ``ChanQuiesced``: the acquisition handover's free-channel test lists
+  ``ChanIdle``, ``ChanOverrun`` and ``ChanCfgError`` only, so a channel stopped by a quiesce is
+  not offered to a handover until the host stops or restarts it.
 - Channel state RAM: a START's LFSR seek holds the lane's command port for up to about 2,000
   core cycles; other channel commands of that lane wait.
 - Sample buffer: the read-slot schedule serves at most two lanes (both shipped configurations
