@@ -24,9 +24,6 @@ Features not yet built
   the per-channel state RAMs are given unused words so that they exceed 4,096 bits and map to
   macros (:doc:`units/lock`, "Microarchitecture"); a mapping of such small arrays to the 32-word
   macros would make that unnecessary (not available in ``rtl/tech/asap7`` yet).
-- Snapshot capture and its ring: not yet built; the snapshot read port of each band buffer and
-  the snapshot ring input of the DMA are tied off at ``acg_top`` (the ring engine itself is
-  built and tested in the DMA's unit harness).
 - Power control (clock-gate enables, duty-cycled tracking idle, the draining Q-Channel
   quiesce): not yet built; the Q-Channel accepts a request only when the block is already idle,
   denies it otherwise, and while accepted refuses the register writes that would start work.
@@ -37,15 +34,6 @@ Features not yet built
 Failing tests
 -------------
 
-- ``pulse_sync_reset_core_to_sample``: the test still voids a pulse sent before a reset at the
-  assertion (the rule before the clear handshake); the design gives ``dst_pulse_o`` at
-  201,614 ps for a pulse sent at 172,302 ps, after the reset at 190,913 ps, which the reset-
-  crossing rule of :doc:`common_cells` allows for ``Stages + 1`` destination edges. Test out of
-  date with the page (its check was not updated). test: pulse_sync_reset_core_to_sample
-- ``pulse_sync_reset_sample_to_core``: the design's assertion ``src_pulse_not_busy``
-  (``acg_pulse_sync``) fails at 2,108,000 ps: a source pulse while ``src_busy_o`` is high.
-  Whether the test's source ignored busy around a reset or busy fell early was not analysed.
-  test: pulse_sync_reset_sample_to_core
 - Sample-path tests that do not show their fault on the design before the fixes (commit
   ``23d75e2``, the tests of the current tree): ``sbuf_boundary_w`` (sample-buffer boundary)
   and ``fe_w_restart_burst`` (run-generation aliasing) pass there, so they do not reproduce the
@@ -64,23 +52,6 @@ Failing tests
   the shortest a confirmation allows (4 and 9 blocks), still waits for the front end's prefill
   (same figures at ``21073de``). test: acq_busy_handover_w, test: acq_busy_handover
 
-- ``dma_random_errors``, ``dma_random_errors_w``: fewer error events than causes. The
-  specification raises ``evt_error_o`` once per ring run stopped by a write error and once per
-  read burst with a beat not OKAY (:doc:`units/dma`, "Error stop" and "Read path"); when a ring
-  stop and a read error reach the core side together, one ``evt_error_o`` cycle comes for the
-  two. Handset: 8,862 events for 2,051 stopped runs and 6,934 failing read bursts (123 short);
-  the first: a read burst at ``0x00000c63a0`` answered SLVERR (RLAST at bus cycle 645) and the
-  snapshot ring stopped by SLVERR on its burst at ``0x010f081000`` (B at bus cycle 646) gave one
-  event where two were expected. Wearable: 8,904 events for 2,000 runs and 7,004 bursts (100
-  short); the first: a read burst at ``0x00000cf540`` (DECERR, RLAST at bus cycle 390) and the
-  snapshot ring's stop (DECERR, B at bus cycle 391). On the wearable run's record of causes and
-  events, an isolated ring stop gives its event 4.0 to 5.0 core cycles after its B handshake and
-  an isolated read error 5.0 to 6.0 after its RLAST; every one of the 99 clusters short of an
-  event holds a read error and a ring stop whose events fall in the same core cycle. IRQ_STATUS
-  bit 3 is sticky, so software loses no interrupt; RD_ERR_COUNT counted every failing burst and
-  every other check of the test passed (records lost 0, no index ahead of its data, no ring
-  stopped by another's error). test: dma_random_errors, test: dma_random_errors_w
-
 - ``lock_cn0`` (handset), on the RTL of commit ``0bcf41d``: ``FIGURE lock_cn0_err_30dbhz 1.07 dB
   target <=1``; every output matches the model, so this is the page's estimator, whose standard
   deviation at 30 dB-Hz is about 0.45 dB: :doc:`units/lock`, "Accuracy", puts a single reading
@@ -88,15 +59,6 @@ Failing tests
   35 dB-Hz on), and this seed's reading is outside it. The bound stays the page's 1 dB; a reading
   that meets it with a higher probability needs a larger A. test: lock_cn0
 
-- ``loop_readback``, ``loop_readback_w``: the loop engine page was changed so that the
-  false-lock correction enters the carrier base only when applied (``enable`` set, no
-  override); the reference model still adds it with ``enable = 0`` (channel 102: RTL
-  ``0xbaf5f42f``, model ``0xbba2502f``, the difference the previous epoch's ``carr_corr``). The
-  model has not yet followed the page. test: loop_readback, test: loop_readback_w
-- ``loop_cmd_traffic``, ``loop_cmd_traffic_w``: the page now counts an epoch claimed before a
-  command write as in flight (it is taken up to 4 cycles after the write); the test still allows
-  2 cycles. The test has not yet followed the page. test: loop_cmd_traffic,
-  test: loop_cmd_traffic_w
 - ``loop_aiding_w``: after the override is released the carrier is 3.4 Hz off against the
   test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
   the handset variant passes). Not analysed further. test: loop_aiding_w
@@ -340,6 +302,13 @@ Limits of the implementation
 Verification gaps
 -----------------
 
+- Snapshot capture: the unit has been run only on the wearable top and outside the suite
+  (:doc:`units/snap`, "What was run"); not yet exercised: the handset configuration, a band stop
+  or an ABORT during a snapshot, the arm refusals for the band and the length, a strobe before
+  the stream's start, and the wearable's end inside a data beat (one group delivered, four
+  marker samples). The strobe start relies on the start tag having reached the core once the
+  band's write index is at 256 samples (the front-end page states no latency for it; see the
+  START_TAG entry below).
 - The bound checkers' known-value rules need a four-state simulator; Verilator is two-state,
   so they are not effective in these runs.
 - The lane harness reads the lane's internal slot-load request (``u_dut.ld_req``,
@@ -416,13 +385,12 @@ Targets not yet measured
   error responses are in flight. Interleaved read data cannot be exercised against the DMA, which
   reads with one ID: the memory agent's interleaving is checked against cocotbext-axi's manager
   only (``axi_adversary_legal``).
-- Testbench, still to do: the ``dv/env`` folder is flat (one module per class) and is to be
-  grouped into folders per unit and agent once the units' environments are stable; at the top
-  level the memory stays ``SysMem`` (AxiRam with error windows) unless ``+axi_mem`` names an
-  adversarial profile, and ``RegAgent`` is a wrapper of cocotbext-axi's AxiLiteMaster without a
-  monitor or sequences (the unit harnesses' register port is an agent); the adversarial memory
-  runs at the top in ``top_open_loop_wearable_adv`` and ``top_regs_irq_dma_wearable_adv`` only
-  (no handset top-level run against it).
+- Testbench, still to do: at the top level ``RegAgent`` is a wrapper of cocotbext-axi's
+  AxiLiteMaster without a monitor or sequences (the unit harnesses' register port is an agent);
+  the adversarial memory runs at the top in ``top_open_loop_wearable_adv``,
+  ``top_open_loop_handset_adv`` and ``top_regs_irq_dma_wearable_adv``, the other top-level
+  tests against the memory agent's cooperative subordinate (AxiRam), whose monitor feeds the
+  ring hosts' written-and-acknowledged check in every tracking test.
 - ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
 
 Fixed in the sample path

@@ -320,6 +320,12 @@ read-error crossing to the core clock. There the DMA:
   (saturating);
 * pulses ``evt_error_o`` (IRQ_STATUS bit 3), once per failing burst.
 
+Ring stops and read errors may reach the core side in the same cycle (a stop on one ring, a
+failing read burst, or stops on several rings). Each is an event of its own: the unit counts the
+events of a cycle and gives them out one per cycle, so ``evt_error_o`` pulses once per ring run
+stopped by a write error and once per failing read burst, in consecutive cycles when they come
+together (a lone event leaves in the cycle it arrives; the count is asserted never to overflow).
+
 The read client is the acquisition unit (descriptor and memory-code reads); it sees the RRESP of
 each beat and stops its queue, logging the request address and raising its own error event
 (:doc:`acq`, job queue). So a read error stops the descriptor reader (in the acquisition unit),
@@ -395,6 +401,25 @@ run kept and did not expose is then counted in RING_DROPPED, as is every record 
 the ring stays stopped. Other rings keep their state, their queue and their bursts: the write
 issue never waits on a stopped ring, and a stopped ring's writes stay inside its own slots. The
 host clears bit 1 and enables the ring again.
+
+Quiesce drain
+-------------
+
+Ports for power control (:doc:`pwr`): ``drain_i`` (level, high from the drain's flush step
+until Q_EXIT), ``drained_o`` and ``drain_blocked_o``.
+
+* With ``drain_i`` the epoch ring's burst plan takes the beats it holds as a shorter burst at
+  once (the plan's pause rule, which otherwise needs a cycle without an input beat, holds
+  whenever ``drain_i`` is high). The correlation-map and snapshot rings already send every
+  record as soon as it is complete. Each ring's coalescing raises its threshold event whenever
+  records are exposed and no event has covered them yet (the timeout rule with a zero wait):
+  one event may follow another as records keep being exposed during the flush.
+* ``drained_o`` is ``idle_o``: nothing held, queued or in flight on either clock, every B and
+  every read beat received.
+* ``drain_blocked_o`` (registered): some ring is stopped on an error (RING_STATUS bit 1 set,
+  the ring in ``Drain`` or ``Idle``: its records can never be written), or a running ring has no
+  free slot (``slot_room`` clear) while a record is offered at its input (the epoch stream or
+  the map input valid). A quiesce request is then denied, with that reason, instead of waiting.
 
 Clocks, resets and crossings
 ----------------------------
@@ -604,5 +629,8 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   above (before the changes: 107,324 cells, 19,380 flops). ``make synth CONFIG=handset
   UNIT=acg_dma``: 64,155 cells, 11,316 flops, the same macros (before: 109,133 cells, 19,675
   flops).
+* After the error events were counted out one per cycle: ``dma_random_errors`` (8,985 error
+  events for 2,051 stopped runs and 6,934 failing read bursts) and ``dma_random_errors_w``
+  (9,004 for 2,000 and 7,004) pass; every other check of the two runs passed as before.
 * Not run: ``make pnr``, formal proofs, coverage and mutation runs; the enable refusal of a
   ring that would pass 2^40 is not yet covered by a unit test.
