@@ -349,6 +349,17 @@ Verification gaps
   any fault's own check: that run shows the new register window, not each fault.
 - The design-review items of the register decode (raw offsets and bit slices in
   ``acg_regs_chan``) are not yet reworked.
+- Scheduler tests, reference model (``dv/env/sched/sched_ref_model.py``): the EDF check
+  compares the model's epoch deadlines with a tolerance of three key units plus one word of the
+  band, looks only at channels that took part throughout a 13-cycle decision window, and does
+  not check the tie rule (lower local index on equal keys); the starvation bound is one longest
+  slot of every other channel of the lane, not the timing contract's deadlines; the run state is
+  compared with ``chan_state_o`` within six cycles, ``parked_o`` within six cycles sampled every 32.
+- Scheduler tests, not exercised: the ageing sweep (a key more than ``KeyAgeMax`` behind), four
+  band edges between a START's check and its handshake (the two-bit run count aliases), the
+  handover command (the harness ties ``ho_pool_i`` to 0), a band sample period other than the
+  writer's constant rate, ``LANE_LOAD`` (a register of ``acg_regs_perf``, outside the unit
+  harness; read at ``acg_top`` by ``top_capacity_*``).
 
 Targets not yet measured
 ------------------------
