@@ -28,7 +28,7 @@ class SchedResetTrafficTest(SchedTestBase):
     async def run_phase(self):
         self.raise_objection()
         await self.reset()
-        nch = 8
+        nch = min(8, self.num_local - 1)   # one channel left for the START the reset cuts
         for rnd in range(3):
             await self.traffic(nch)
             await self.cycles(self.rng.randrange(1000, 9000))
