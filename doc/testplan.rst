@@ -287,6 +287,26 @@ overrun pulses are the model's. No test switches the check off.
 * ``sched_edf_fires``: the last recorded grant handed to the checker as a grant of a channel
   that never ran; the checker must report it: the model check can fail.
 
+Each new scheduler test was run once (wearable, on the rebuilt scheduler of commit ``4a3a003``)
+against a copy of the RTL with one line changed, and failed there while it passed on the
+unchanged RTL:
+
+* ``sched_band_restart_w``: ``acg_sched_chan``, ``stream_lost`` without the band stop term
+  (a running channel survives its band's stop): the channel stays running.
+* ``sched_stop_slot_end_w``: ``acg_sched_cmd``, a STOP meeting a slot in flight no longer sets
+  the stop-pending flag: the channel still runs after the STOP's answer.
+* ``sched_index_wrap_w``: ``acg_sched_grant``, the behind flag from a plain comparison of the
+  write and read indices instead of the 48-bit difference's sign: the channel whose boundary is
+  2^48 closes one epoch only.
+* ``sched_reset_traffic_w``: ``acg_sched_chan``, the run state reset to ``ChanRunning``: states
+  and an overrun pulse against the model.
+* ``sched_start_race_w``: ``acg_sched_cmd``, the refusal after a band edge disabled: the START is
+  answered done.
+* ``sched_drain_park_w``: ``acg_sched_chan``, eligibility without the drain term: grants open
+  epochs while draining.
+* ``sched_unbalanced_w``: ``acg_sched``, the remaining-epoch term of ``need`` forced to 0 (slots of
+  ``SlotGroupsMin``): 1,832 slots for 8 channels in one epoch.
+
 Results DMA (``acg_dma``)
 -------------------------
 
