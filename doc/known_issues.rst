@@ -365,9 +365,17 @@ Targets not yet measured
 ------------------------
 
 - Tracking capacity with 128 channels (64 at 20.46 Msps and 64 at 4.092 Msps, lanes busy at
-  most 50 %): not measured (the scheduler's ``sched_full_rate`` measures the grants of one
-  handset lane's 64 channels against a lane model in the unit harness: busy 26.5 % of the
-  cycles, no overrun).
+  most 50 %): ``top_capacity_balanced`` and ``top_capacity_unbalanced`` measure it at
+  ``acg_top`` (perf counters over 2 ms after 2 ms of running, overruns, records, time tags,
+  epoch close to NCO write-back, ``LANE_LOAD``) but have not been run to completion: the handset
+  top simulates 0.30 to 0.47 us per second at the nominal clocks on the shared machine (0.46 on
+  main's earlier scheduler, commit ``3da0052``; 0.30 with the rebuilt one while two runs
+  shared the load), so one run of about 4.9 ms takes three to five hours. A 0.1 ms probe on the
+  earlier scheduler ran the set-up and the 128 channel starts and measured nothing useful (most
+  channels had not reached their start indices). In the unit harness, on one handset lane and
+  its lane model: ``sched_full_rate`` (32 + 32 channels) busy 24.0 %, ``sched_unbalanced`` (64
+  at 20.46 Msps) 40.01 %, no overrun. test: top_capacity_balanced,
+  test: top_capacity_unbalanced
 - Handover latency at the top level: measured with lightly loaded lanes (``top_acq_handover``:
   four channels started behind the writer, ACQ_HO_LATENCY 21 cycles against one epoch plus
   200) and with both lanes busy (``top_acq_handover_loaded``: 120 more channels running on

@@ -463,6 +463,21 @@ TESTS += [
              timeout=2400),
 ]
 
+# Tracking capacity at the main configuration (dv/tests/top/test_top_capacity.py): ports 0 and 1
+# at 81.84 Msps into the 20.46 and 4.092 Msps bands, 64 channels on each, 1 ms epochs, closed
+# loops and the epoch ring, measured by the perf counters over 2 ms after 2 ms of running (idle
+# ports 2 and 3 on slow clocks); the balanced and the unbalanced channel set. Measured on this
+# machine under load, the handset top simulates 0.30 to 0.47 us per second at the nominal
+# clocks, so one run of about 4.9 ms simulated takes three to five hours: a benchmark, far
+# beyond CI's half hour.
+CAPACITY_CLOCKS = [f"+rf{p}_period_ps=244379" for p in (2, 3)]
+CAPACITY_TIMEOUT_S = 6 * 3600
+TESTS += [
+    top_test(f"top_capacity_{s}", "test_top_capacity.py", "handset",
+             plusargs=[*CAPACITY_CLOCKS, f"+chan_set={s}"], timeout=CAPACITY_TIMEOUT_S)
+    for s in ("balanced", "unbalanced")
+]
+
 # ==== Correlation path: code generator, correlator lane, channel state RAM, scheduler ==========
 # Unit harnesses in dv/tb/codegen/, dv/tb/lane/ and dv/tb/sched/; the harness package
 # dv/tb/lane/acg_tb_lane_pkg.sv expands ACG_TYPEDEF_CORE for the configuration of the file list.
