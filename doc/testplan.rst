@@ -726,6 +726,22 @@ Top level (``acg_top``)
   required gets its update once, at least half of the channels offer each epoch within 1,500
   cycles of the first, every record equals the model's (no update came late). Prints ``FIGURE
   loop_latency_top`` (the worst close-to-write-back time) against 1,500 cycles.
+* ``top_capacity_balanced``, ``top_capacity_unbalanced`` (handset,
+  ``dv/tests/top/test_top_capacity.py``): the tracking-capacity target at the nominal clocks.
+  Noise on ports 0 and 1 (2-bit codes) into band 0 at D = 4 (20.46 Msps) and band 1 at D = 20
+  (4.092 Msps); 64 channels on GPS L5 I5 codes on band 0 and 64 on GPS L1 C/A codes on band 1,
+  1 ms epochs, closed loop with the loop engine's pull-in coefficient design, the epoch ring
+  drained by the host, every channel started just ahead of its writer at a random code phase.
+  Balanced: band 0 on channels 0..63, band 1 on 64..127 (each lane carries 32 of each); unbalanced:
+  band 0 on the even channels, band 1 on the odd (lane 0 all 20.46 Msps channels). After 2 ms
+  of running, the perf counters of region 0x06000 over 2 ms: ``FIGURE capacity_lane_busy_max``
+  (``capacity_unbal_`` for the unbalanced set) against 50 %, overruns (IRQ_STATUS bit 1, every
+  CHAN_STATE running, no record flagged), records missing in the window (consecutive epoch
+  indices, at least the window's length in epochs, the last epoch of the window present), time
+  tags (each epoch starting at the previous end), the worst epoch close to NCO write-back
+  (``TopLoopProbe``) against 1,500 cycles, and ``LANE_LOAD[l]`` read after every 65,536-cycle
+  window, its mean within 3 points of ``LANE_BUSY``. A run simulates about 4.9 ms; not yet run to
+  completion (:doc:`known_issues`).
 
 Run for the lock unit and the rebuilt loop engine at the top level, from a clean checkout of
 commit ``2c43503`` (RTL and models as at ``a1b0f66``) with these tests added, two at a time on
