@@ -224,8 +224,8 @@ Every test replays its run in the scheduler's reference model (``SchedRefModel``
 state: the run state of each channel from the commands (START at its channel RAM handshake, a
 START answered done without one refused for its configuration, STOP at its check), slot ends,
 band runs (seen one cycle later), drain and park stops; the read index, the epoch-length
-measurement (``ep_acc``, ``ep_len``, ``bnd_seen``, ``len_known``) and ``need``; the loop gate and the
-late-update count; the band sample period measured as the page measures it; the epoch deadline
+measurement (``ep_acc``, ``ep_len``, ``bnd_seen``, ``len_known``) and ``need``; the loop gate and
+the late-update count; the band sample period measured as the page measures it; the epoch deadline
 of each channel (the time its ``need`` or ``NeedLate`` groups are written, predicted when its key
 was requested). ``SchedGrantChecker`` then checks every grant: the channel takes part in the
 selection; ``first`` and ``start_idx``; readiness and the exact slot length (``max_groups =
