@@ -740,8 +740,10 @@ Top level (``acg_top``)
   indices, at least the window's length in epochs, the last epoch of the window present), time
   tags (each epoch starting at the previous end), the worst epoch close to NCO write-back
   (``TopLoopProbe``) against 1,500 cycles, and ``LANE_LOAD[l]`` read after every 65,536-cycle
-  window, its mean within 3 points of ``LANE_BUSY``. A run simulates about 4.9 ms; not yet run to
-  completion (:doc:`known_issues`).
+  window, its mean within 3 points of ``LANE_BUSY``; with the lanes' clock gating allowed
+  (``PWR_CG_EN``), ``FIGURE capacity_lane_gated_min`` (``PWR_GATED[l] / PWR_CYCLES`` of the
+  power page) against at least 50 %. A run simulates about 4.9 ms; not yet run to completion
+  (:doc:`known_issues`).
 
 Run for the lock unit and the rebuilt loop engine at the top level, from a clean checkout of
 commit ``2c43503`` (RTL and models as at ``a1b0f66``) with these tests added, two at a time on

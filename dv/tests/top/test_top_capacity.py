@@ -21,7 +21,9 @@ Channel sets (+chan_set=NAME):
 
 After every channel has run PULL_IN_MS, the block's own counters (region 0x06000: PERF_CTRL,
 PERF_CYCLES, LANE_BUSY[l], LANE_SLOTS[l]) measure MEASURE_MS; LANE_LOAD[l] is read after every
-65,536-cycle window of it and its mean compared with LANE_BUSY. Checked and printed as figures:
+65,536-cycle window of it and its mean compared with LANE_BUSY; with the lanes' clock gating
+allowed (PWR_CG_EN), the fraction of core cycles each lane's clock was gated (PWR_GATED[l] /
+PWR_CYCLES, power control page), target at least 50 %. Checked and printed as figures:
 the busiest lane's LANE_BUSY / PERF_CYCLES, overruns (IRQ_STATUS bit 1, every CHAN_STATE
 running, no record with the overrun flag), every epoch record a channel closes in the window
 present in the ring (consecutive epoch indices, each epoch's start index equal to the previous
@@ -59,6 +61,18 @@ L1_CHIP_HZ = 1.023e6
 BANDS = {0: (0, 2, 20.46e6, 10230, L5_CHIP_HZ), 1: (1, 5, 4.092e6, 1023, L1_CHIP_HZ)}
 L5_PRNS = tuple(range(1, 11))
 CA_PRNS = tuple(range(1, 33))
+GATED_TARGET_PCT = 50.0      # lanes busy at most 50 %: their clocks gated at least the rest
+# Power control (registers page, "Power control"): clock-gate enables and gated-cycle counters.
+PWR_CTRL = 0x07000
+PWR_CG_EN = 0x07010
+PWR_CYCLES_LO = 0x07020
+PWR_CG_EN_LANE0 = 8
+
+
+def pwr_gated_lo(lane: int) -> int:
+    return 0x07040 + 8 * lane
+
+
 LOAD_TOL_PCT = 3.0           # LANE_LOAD mean against LANE_BUSY, percentage points
 START_MARGIN = 256           # band samples between the write index and a channel's start
 
@@ -155,6 +169,9 @@ class TopCapacityTest(TopTrackTestBase):
         engine = lm.LoopEngine(self.cfg_name)
         await self.check_identification()
         await self.set_up_host(tracks, engine)
+        # The lanes' clocks may be gated between slots.
+        lane_bits = ((1 << self.cfg["num_lanes"]) - 1) << PWR_CG_EN_LANE0
+        await regs.write(PWR_CG_EN, lane_bits)
         # Noise on the two ports for the whole run.
         total_ms = self.pull_in_ms + self.measure_ms + self.tail_ms + 0.9
         n = int(total_ms * 1e-3 * 81.84e6)
@@ -180,6 +197,7 @@ class TopCapacityTest(TopTrackTestBase):
         await Timer(int(self.pull_in_ms * 1e6), "ns")
         # Measurement window.
         await regs.write(rm.PERF_CTRL, 0b10)
+        await regs.write(PWR_CTRL, 1)
         self.probe.start()
         w0 = [await regs.read48(rm.band_reg(b, rm.WR_IDX_LO)) for b in BANDS]
         await regs.write(rm.PERF_CTRL, 0b01)
@@ -198,6 +216,8 @@ class TopCapacityTest(TopTrackTestBase):
         await regs.write(rm.PERF_CTRL, 0b00)
         t1 = cocotb.utils.get_sim_time("ns")
         w1 = [await regs.read48(rm.band_reg(b, rm.WR_IDX_LO)) for b in BANDS]
+        pwr_cycles = await regs.read48(PWR_CYCLES_LO)
+        gated = [await regs.read48(pwr_gated_lo(lane)) for lane in range(self.cfg["num_lanes"])]
         cycles = await regs.read(rm.PERF_CYCLES)
         busy = [await regs.read(rm.lane_busy(lane)) for lane in range(self.cfg["num_lanes"])]
         slots = [await regs.read(rm.lane_slots(lane)) for lane in range(self.cfg["num_lanes"])]
@@ -212,12 +232,26 @@ class TopCapacityTest(TopTrackTestBase):
             for c in range(8):
                 states[8 * w + c] = (word >> (4 * c)) & 0xF
         self.check_lane_load(loads, busy, cycles)
+        self.check_gated(gated, pwr_cycles, busy)
         self.check_and_report(cycles, busy, slots, t0, t1, w0, w1, irq, states,
                               self.collector.records)
         assert not self.collector.other_types, f"{self.collector.other_types} records of " \
             f"another type on the epoch ring"
         for task in plays:
             task.cancel()
+
+    def check_gated(self, gated, pwr_cycles, busy) -> None:
+        """Fraction of core cycles each lane's clock was gated (power page, "Clock gates":
+        PWR_GATED[l] / PWR_CYCLES), read right after the window (PWR_CYCLES runs on)."""
+        name = "capacity" if self.chan_set == "balanced" else "capacity_unbal"
+        pct = [100.0 * g / pwr_cycles for g in gated]
+        for lane, value in enumerate(pct):
+            self.report(f"  lane {lane}: clock gated {value:.1f} % of {pwr_cycles} cycles")
+            assert gated[lane] + busy[lane] <= pwr_cycles, \
+                f"lane {lane}: {gated[lane]} gated and {busy[lane]} busy cycles in {pwr_cycles}"
+        self.report(f"FIGURE {name}_lane_gated_min {min(pct):.1f} % target "
+                    f">={GATED_TARGET_PCT:.0f}")
+        assert min(pct) >= GATED_TARGET_PCT, f"lane clock gated {min(pct):.1f} % of the cycles"
 
     def check_lane_load(self, loads, busy, cycles) -> None:
         """LANE_LOAD (scheduler page, "Lane load register": busy cycles of the last completed
