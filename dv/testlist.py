@@ -397,6 +397,15 @@ TESTS += [
              expect_log="assertion rfport_i_code_legal failed"),
 ]
 
+# The register map against its description rtl/regs/acg_regs.rdl (test_top_regs_rdl.py,
+# every register of the generated map dv/ral/acg_regs_map.py); the register-bus scoreboard's
+# checks, each shown to fire on a planted difference.
+TESTS += [
+    *[top_test(f"top_regs_rdl_{cfg}", "test_top_regs_rdl.py", cfg, timeout=1500)
+      for cfg in ("wearable", "handset")],
+    top_test("top_regbus_sb_fires_wearable", "test_top_regbus_sb_fires.py", "wearable"),
+]
+
 # End to end through the record path (dv/env/top/top_track_base.py): port 0 runs at the band rate
 # of 4.092 Msps (D = 1) or twice that (D = 2), so that short epochs of 255-chip codes take
 # about 250 us of simulated time; core and bus clocks run eight times slower than nominal
@@ -448,6 +457,16 @@ TESTS += [
       for cfg in CONFIG_FILES],
 ]
 
+# The C driver of sw/ through the top (dv/fw): the closed-loop scenario brought up by the driver
+# and an acquisition job submitted, completed and projected to a tracking start by it, at the
+# tracking tests' clocks.
+TESTS += [
+    top_test("top_driver_track_wearable", "test_top_driver_track.py", "wearable",
+             plusargs=RF_BAND_RATE, timeout=2400),
+    top_test("top_driver_acq_wearable", "test_top_driver_acq.py", "wearable",
+             plusargs=RF_BAND_RATE, timeout=2400),
+]
+
 # Lock unit and loop engine through the top: lock, C/N0, bit sync and symbols at the tracking
 # tests' clocks (dv/tests/top/test_top_lock.py, 80 epochs of 249 us, on both tops; the handset's
 # runs about three times longer); epoch close to NCO write-back with all 128
@@ -457,8 +476,10 @@ LATENCY_CLOCKS = ["+rf0_period_ps=61100", *[f"+rf{p}_period_ps=244379" for p in 
 TESTS += [
     top_test("top_lock_wearable", "test_top_lock.py", "wearable", plusargs=RF_BAND_RATE,
              timeout=2400),
+    # The handset run takes well over an hour here (the model chain and the slower top): a
+    # bench entry (make bench), not in make test.
     top_test("top_lock_handset", "test_top_lock.py", "handset", plusargs=RF_BAND_RATE,
-             timeout=5400),
+             timeout=3 * 3600, bench=True),
     top_test("top_loop_latency", "test_top_loop_latency.py", "handset", plusargs=LATENCY_CLOCKS,
              timeout=2400),
 ]
@@ -476,6 +497,15 @@ TESTS += [
     top_test(f"top_capacity_{s}", "test_top_capacity.py", "handset",
              plusargs=[*CAPACITY_CLOCKS, f"+chan_set={s}"], timeout=CAPACITY_TIMEOUT_S)
     for s in ("balanced", "unbalanced")
+]
+
+# Snapshot capture through the top (snapshot unit page; test_top_snap.py): port 0 at 3 ns per
+# sample (D = 1, D = 2 for the strobe case) so that the wearable buffer is lapped within about
+# 60 us; every record in the snapshot ring against the model (acg_model.snap).
+SNAP_CASES = ("absolute", "strobe", "overtaken", "overwritten", "future")
+TESTS += [
+    *[top_test(f"top_snap_{c}_wearable", "test_top_snap.py", "wearable",
+               plusargs=["+rf0_period_ps=3000", f"+case={c}"], timeout=1500) for c in SNAP_CASES],
 ]
 
 # ==== Correlation path: code generator, correlator lane, channel state RAM, scheduler ==========
