@@ -230,7 +230,7 @@ def unmapped(cfg: dict) -> dict[str, list[int]]:
                  0x030A8, 0x030FC, rm.chan_state(cfg["num_channels"] // 8), 0x03FFC],
         "profile": [rm.profile_lo(profiles, 0), 0x04FFC],
         "mcode": [0x05008, 0x05FFC],
-        "perf": [0x06008, 0x0600C, 0x06030, 0x06FFC],
+        "perf": [0x06008, 0x0600C, 0x06040, 0x06FFC],
         "ring": [dr.reg(0, 0x2C), dr.reg(0, 0x3C), dr.reg(2, 0x2C), dr.reg(3, 0),
                  dr.reg(3, dr.CTRL), 0x08FFC],
         "loop": [lm.LOOP_WINDOW + off for off in (
