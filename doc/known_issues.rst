@@ -434,10 +434,11 @@ Targets not yet measured
 - Tracking capacity with 128 channels (64 at 20.46 Msps and 64 at 4.092 Msps, lanes busy at
   most 50 %): ``top_capacity_balanced`` and ``top_capacity_unbalanced`` measure it at
   ``acg_top`` (perf counters over 2 ms after 2 ms of running, overruns, records, time tags,
-  epoch close to NCO write-back, ``LANE_LOAD``) but have not been run to completion: the handset
-  top simulates 0.30 to 0.47 us per second at the nominal clocks on the shared machine (0.46 on
-  main's earlier scheduler, commit ``3da0052``; 0.30 with the rebuilt one while two runs
-  shared the load), so one run of about 4.9 ms takes three to five hours. A 0.1 ms probe on the
+  epoch close to NCO write-back, ``LANE_LOAD``, the lanes' gated fraction) but have not been run
+  to completion: the handset top simulates 0.15 to 0.47 us per second at the nominal clocks on
+  the shared machine (0.46 on main's earlier scheduler, commit ``3da0052``; 0.15 to 0.30 with
+  the rebuilt one under a load of about 25 processes on 8 cores), so one run of about 5 ms (0.6
+  ms of it the 128 STARTs with their code seeks) takes three to nine hours. A 0.1 ms probe on the
   earlier scheduler ran the set-up and the 128 channel starts and measured nothing useful (most
   channels had not reached their start indices). In the unit harness, on one handset lane and
   its lane model: ``sched_full_rate`` (32 + 32 channels) busy 24.0 %, ``sched_unbalanced`` (64
