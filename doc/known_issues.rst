@@ -437,8 +437,9 @@ Targets not yet measured
   epoch close to NCO write-back, ``LANE_LOAD``, the lanes' gated fraction) but have not been run
   to completion: the handset top simulates 0.15 to 0.47 us per second at the nominal clocks on
   the shared machine (0.46 on main's earlier scheduler, commit ``3da0052``; 0.15 to 0.30 with
-  the rebuilt one under a load of about 25 processes on 8 cores), so one run of about 5 ms (0.6
-  ms of it the 128 STARTs with their code seeks) takes three to nine hours. A 0.1 ms probe on the
+  the rebuilt one under a load of about 25 processes on 8 cores), so one run of about 4.6 ms
+  (0.23 ms of it the 128 STARTs with their code seeks) takes three to nine hours; they are bench
+  entries (``make bench``). A 0.1 ms probe on the
   earlier scheduler ran the set-up and the 128 channel starts and measured nothing useful (most
   channels had not reached their start indices). In the unit harness, on one handset lane and
   its lane model: ``sched_full_rate`` (32 + 32 channels) busy 24.0 %, ``sched_unbalanced`` (64
