@@ -489,7 +489,7 @@ TESTS += [
 # loops and the epoch ring, measured by the perf counters over 2 ms after 2 ms of running (idle
 # ports 2 and 3 on slow clocks); the balanced and the unbalanced channel set. Measured on this
 # machine under load, the handset top simulates 0.15 to 0.47 us per second at the nominal
-# clocks, so one run of about 5 ms simulated (0.6 ms of it the 128 STARTs with their code
+# clocks, so one run of about 4.6 ms simulated (0.23 ms of it the 128 STARTs with their code
 # seeks) takes three to nine hours: bench entries (make bench), not in make test.
 CAPACITY_CLOCKS = [f"+rf{p}_period_ps=244379" for p in (2, 3)]
 CAPACITY_TIMEOUT_S = 10 * 3600
