@@ -98,6 +98,11 @@ Failing tests
   variants were not run. Test out of date with the page.
   test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_wearable,
   test: top_regs_traffic_handset, test: top_regs_rdl_wearable, test: top_regs_rdl_handset
+- Register-map test that probes 0x06030 in the performance block as unmapped: the register
+  page maps LANE_LOAD[0] there (:doc:`registers`, "Scheduler and performance"), which answers
+  OKAY. Run on the wearable top: ``unmapped perf read: read 0x06030 answered 0, expected 2``;
+  the handset variant was not run and has the same address in its list. Test out of date with
+  the page. test: top_regs_map_wearable, test: top_regs_map_handset
 
 Other tests: see :doc:`testplan`, "What was run".
 
@@ -302,8 +307,8 @@ Limits of the implementation
   3,095 flops, setup slack +871.5 ps at commit ``d3f019b`` (before the rebuild: 14,795 cells,
   2,055 flops, +1,014.6 ps): with eight channels the pointer and late RAMs are under the
   4,096-bit macro limit and become flops, and the fixed cost of the key pipeline, slot-end path
-  and grant check outweighs the per-channel saving; the handset figures are in
-  :doc:`units/sched`, "Checks run", where they were run.
+  and grant check outweighs the per-channel saving (handset: 52,874 cells and 7,180 flops
+  against 110,214 and 11,835 before, +492.3 ps; :doc:`units/sched`, "Checks run").
 - Scheduler, power hooks: ``drain_i``, ``park_stop_i`` and ``parked_o`` are tied off (0,
   unused) at ``acg_top`` until power control drives them; only the scheduler's unit tests
   exercise them.

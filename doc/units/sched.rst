@@ -596,5 +596,42 @@ in modular order, or equal with a lower index.
 Checks run
 ----------
 
-See :doc:`../known_issues` for what the current build does not yet do and which tests follow
-the previous version of this page.
+On the rebuilt unit (commits ``d3f019b`` and ``4a3a003``, then after taking in the register
+description from main): ``make lint`` (Verilator ``-Wall`` and slang ``-Wextra`` on both
+configurations, Verible format and lint, the generated register files) and ``make elab``
+(Yosys: no latch, loop or multiple driver) in both configurations; the unit tests
+``sched_*`` in both configurations against the scheduler's reference model, written
+separately from this page (``dv/env/sched``); at the wearable top ``top_open_loop_wearable``,
+``top_closed_loop_wearable`` and the ``top_regs_*wearable*`` tests; at the handset top
+``top_acq_handover`` (ACQ_HO_LATENCY 27 cycles against one epoch plus 200); the lane and
+sample-buffer unit tests of the wearable configuration for the wider ``SlotGroupsWidth``.
+Results are in :doc:`../known_issues` where a test fails.
+
+Measured in ``sched_full_rate`` (handset lane, 64 channels at the tracking-capacity load,
+three 1 ms epochs, lane model of the unit harness): 9,982 slots in 1,227,600 cycles, the lane
+model busy 24.0 % (the page's figure), no overrun, worst lag 0.031 epoch; the first two epochs
+of each channel run in short slots (above), so the slot count per epoch falls from the third
+epoch on. ``sched_unbalanced`` (wearable): eight 20.46 Msps channels on one lane, 16 slots
+over its window, lane busy 10.07 % (10.00 % by the page plus the per-slot overhead).
+
+Synthesis (``make synth UNIT=acg_sched``, one lane's scheduler, ASAP7, slow corner):
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - before the rebuild (commit ``c324b6b``)
+     - rebuilt (commit ``d3f019b``)
+   * - wearable
+     - 14,795 cells, 2,055 flops, 2,002.0 um^2, +1,014.6 ps
+     - 18,470 cells, 3,095 flops, 2,593.2 um^2, +871.5 ps
+   * - handset
+     - 110,214 cells, 11,835 flops, 14,293.0 um^2, +846.6 ps
+     - 52,874 cells, 7,180 flops, 7,422.4 um^2 (458.6 um^2 of it in RAM macros), +492.3 ps
+
+So for the handset, of the figures of the design review (about 23,700 flops and 214,000 cells
+for the two schedulers), one scheduler falls from 11,835 to 7,180 flops and from 110,214 to
+52,874 cells; for the wearable (eight channels) the fixed pipelines outweigh the saving
+(:doc:`../known_issues`). The worst path of the rebuilt handset unit leaves +492.3 ps at the
+core clock. Not run: formal proofs, coverage, layout, the handset top-level tests other than
+``top_acq_handover``.
