@@ -388,7 +388,9 @@ On the tree of the power-control RTL commit and its follow-up (reset settling):
   stopped on the top's quiesced-idle assertion out of reset in Q_STOPPED, which now applies to
   a Q_STOPPED entered by an accept (the rerun is in :doc:`../known_issues`).
 * the unit harnesses of the DMA, acquisition unit and front end with the hook ports connected:
-  Verilator lint of each harness (clean).
+  Verilator lint of each harness (clean), and ``dma_bursts_w``, ``dma_coalesce_timeout_w``,
+  ``dma_ring_full_w``, ``acq_band_stop_w``, ``acq_queue_ctrl_w``, ``fe_w_decim0`` and
+  ``fe_overflow`` pass (the hooks held inactive).
 * not run: the handset top, synthesis.
 
 Register window
