@@ -84,7 +84,8 @@ Failing tests
   channel in ``ChanStarting``, and a request with one is not accepted within the 64 core
   cycles the test allows for an idle block (what follows was not looked at). On the RTL of
   ``cdc1bac`` (wearable): ``request (accepted expected): pins still (1, 0) after 64 core
-  cycles`` at the first request with a starting channel; the handset variant was not run.
+  cycles`` at the first request with a starting channel (the same on ``1504859``); the handset
+  variant was not run.
   ``top_regs_qchannel_quiesced_wearable`` passes with the update (the handset variant was not
   run). test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
   test: top_regs_qchannel_quiesced_handset
@@ -93,10 +94,6 @@ Failing tests
   scheduler's drain ports are not on main (entry above). On the RTL of ``cdc1bac``: ``drain:
   request denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)`` (the limit set
   to four epochs, 50,992 cycles). test: top_pwr_drain_wearable
-- ``top_pwr_reset_low_wearable`` (every reset with QREQn low): the design's own assertion
-  ``quiesced_idle`` (``acg_top``: the block is idle in ``PwrStopped``) fails at 253,000 ps, the
-  first core cycles out of reset in Q_STOPPED, before any access of the test. Not analysed
-  further (which term is not idle out of reset). test: top_pwr_reset_low_wearable
 - ``top_pwr_errored_wearable`` (the requirements' corner case, a quiesce at the AW handshake of
   an epoch-ring burst answered SLVERR, records pending): every check of the test passed on the
   RTL of ``cdc1bac`` (denied 12 core cycles after the request with ``DenyRingError``, the ring

@@ -762,85 +762,117 @@ Power control and snapshot capture at the top level
 
 Written from :doc:`units/pwr`, :doc:`units/snap`, :doc:`formats` ("Snapshot record"),
 :doc:`registers` and the integration page's Q-Channel rules, not from the RTL; every run has
-``acg_qchannel_checker`` bound. The quiesce tests run the tracking scenario of
-``TopTrackTestBase`` (``dv/env/pwr/pwr_track_base.py``: four GPS L1 C/A channels on port 0 at
-the band rate, loops open, every epoch record compared bit for bit with the model chain's, in
-epoch order per channel) at the tracking tests' clocks; the others at the nominal clocks.
+``acg_qchannel_checker`` bound. The quiesce tests run the tracking scenario of ``TopTrackTestBase``
+(``dv/env/pwr/pwr_track_base.py``: four GPS L1 C/A channels on port 0 at the band rate, loops open,
+every epoch record compared bit for bit with the model chain's, in epoch order per channel) at the
+tracking tests' clocks; the others at the nominal clocks.
 
-* ``top_pwr_idle_wearable``: the power window's reset values (PWR_STATUS run with the drain
-  terms 8 to 11 set and not blocked, PWR_DRAIN_LIMIT 0x9C000, PWR_CG_EN and PWR_QSTOP 0), PWR_CG_EN keeping only the
-  bits of present units, PWR_DRAIN_LIMIT read-back, SLVERR for writes to RO registers, an
-  unlisted offset and a lane beyond the configuration; three quiesces of the idle block
-  accepted within 64 core cycles (PWR_STATUS stopped with the accepted bit, no reason,
-  PWR_DRAIN_CYCLES no more than the answer time), held, withdrawn (run); QACTIVE low until the
-  first register access in Q_STOPPED, high from it to Q_EXIT (the wake of an access while
-  quiesced).
-* ``top_pwr_reset_low_wearable``: all resets with QREQn low: Q_STOPPED at every core edge
-  after the reset's release (never leaving it alone), QACTIVE low, PWR_STATUS 4, reads
-  answered, a BAND_CTRL enable refused (SLVERR, BAND_STATUS unchanged), QACTIVE high after; QREQn high:
-  Q_RUN 2 to 5 cycles later, PWR_STATUS run, QACTIVE low, the enable accepted.
-* ``top_pwr_reset_high_wearable``: all resets with QREQn high: Q_RUN (QACCEPTn high) at every
-  core edge after the reset's release, as the *AMBA Low Power Interface Specification*
-  requires for that level; PWR_STATUS run; a request accepted.
+* ``top_pwr_idle_wearable``: the power window's reset values (PWR_STATUS run with the drain terms 8
+  to 11 set and not blocked, PWR_DRAIN_LIMIT 0x9C000, PWR_CG_EN and PWR_QSTOP 0), PWR_CG_EN keeping
+  only the bits of present units, PWR_DRAIN_LIMIT read-back, SLVERR for writes to RO registers, an
+  unlisted offset and a lane beyond the configuration; three quiesces of the idle block accepted
+  within 64 core cycles (PWR_STATUS stopped with the accepted bit, no reason, PWR_DRAIN_CYCLES no
+  more than the answer time), held, withdrawn (run); QACTIVE low until the first register access in
+  Q_STOPPED, high from it to Q_EXIT (the wake of an access while quiesced).
+* ``top_pwr_reset_low_wearable``: all resets with QREQn low: Q_STOPPED at every core edge after the
+  reset's release (never leaving it alone), QACTIVE low, PWR_STATUS 4, reads answered, a BAND_CTRL
+  enable refused (SLVERR, BAND_STATUS unchanged), QACTIVE high after; QREQn high: Q_RUN 2 to 5
+  cycles later, PWR_STATUS run, QACTIVE low, the enable accepted.
+* ``top_pwr_reset_high_wearable``: all resets with QREQn high: Q_RUN (QACCEPTn high) at every core
+  edge after the reset's release, as the *AMBA Low Power Interface Specification* requires for that
+  level; PWR_STATUS run; a request accepted.
 * ``top_pwr_wake_wearable``: a quiesce accepted, the core clock stopped (``core_hold_i``): an
   AXI4-Lite read raises QACTIVE within 8 bus cycles, is taken on the bus and not answered; a
-  BAND_CTRL enable is not answered either; with the core clock running again the read returns
-  ID and the enable SLVERR (still Q_STOPPED), QACTIVE stays high until Q_EXIT and falls after
-  it; the enable is then accepted.
-* ``top_pwr_drain_wearable``: PWR_DRAIN_LIMIT four epochs; the request with channels running
-  and records pending (the epoch ring's count set out of reach and its timeout cleared just
-  before, IRQ bit 8 cleared): accepted within the limit, PWR_STATUS stopped with the accepted bit, PWR_DRAIN_CYCLES
-  below the answer time, IRQ bit 8 raised by the flush; while Q_STOPPED: PWR_QSTOP names the
-  four channels, BAND_STATUS stopped by a quiesce (enable kept), no overrun event, no record
-  written for an epoch; after Q_EXIT each channel's context (READ): idle, at least one record
-  more than before the request (the open epoch completed), as many records in memory as the
-  epoch index it holds, its next read index the model's first sample of that epoch; QACTIVE
-  low; the band runs again at its next enable.
-* ``top_pwr_deny_limit_wearable``: PWR_DRAIN_LIMIT 200: denied, DenyLimit, PWR_DRAIN_CYCLES
-  200 to 202; after the withdrawal every record of the 14 epochs equal to the model's, the
-  channels running, the band running, no overrun.
-* ``top_pwr_deny_full_wearable``: the epoch ring of 4 slots, the host stops freeing them;
-  full (RING_STATUS bit 3) and half an epoch more: denied with DenyRingFull; the host frees
-  the slots: every record of the 14 epochs arrives equal to the model's, RING_DROPPED 0.
-* ``top_pwr_deny_error_wearable``: the snapshot ring stopped on an error (an 8-sample
-  snapshot into memory answering SLVERR): denied within 5 core cycles with DenyRingError;
-  every epoch record of the 14 epochs arrives equal to the model's.
-* ``top_pwr_errored_wearable`` and ``top_pwr_errored_random{1,2,3}_wearable`` (the
-  requirements' corner case): one burst of the epoch ring, for a slot a few records ahead,
-  answered SLVERR (random: DECERR or SLVERR, the slot, the coalescing count and the delay of
-  the request after the burst's AW handshake from the seed); the request lowered at that
-  handshake (plus the delay): denied with DenyRingError; the ring stopped with the burst's
-  address and response logged and the DMA error event; the channels keep running and closing
-  epochs; once stopped by the host, records exposed (each equal to the model's, in order) plus
-  RING_DROPPED equal the epochs the channels closed (nothing lost unaccounted); with the error
-  cleared a second request is accepted and stops the band with cause quiesce.
-* ``top_pwr_cg_wearable``: PWR_CG_EN with every present unit's bit before the band starts,
-  then open-loop tracking: every band word and epoch record equal to the model's; lane 0's
-  clock pin shows fewer rising edges than the core clock; PWR_GATED of every lane above 0 and
-  below PWR_CYCLES, PWR_CYCLES at least the core edges counted.
+  BAND_CTRL enable is not answered either; with the core clock running again the read returns ID and
+  the enable SLVERR (still Q_STOPPED), QACTIVE stays high until Q_EXIT and falls after it; the
+  enable is then accepted.
+* ``top_pwr_drain_wearable``: PWR_DRAIN_LIMIT four epochs; the request with channels running and
+  records pending (the epoch ring's count set out of reach and its timeout cleared just before, IRQ
+  bit 8 cleared): accepted within the limit, PWR_STATUS stopped with the accepted bit,
+  PWR_DRAIN_CYCLES below the answer time, IRQ bit 8 raised by the flush; while Q_STOPPED: PWR_QSTOP
+  names the four channels, BAND_STATUS stopped by a quiesce (enable kept), no overrun event, no
+  record written for an epoch; after Q_EXIT each channel's context (READ): idle, at least one record
+  more than before the request (the open epoch completed), as many records in memory as the epoch
+  index it holds, its next read index the model's first sample of that epoch; QACTIVE low; the band
+  runs again at its next enable.
+* ``top_pwr_deny_limit_wearable``: PWR_DRAIN_LIMIT 200: denied, DenyLimit, PWR_DRAIN_CYCLES 200 to
+  202; after the withdrawal every record of the 14 epochs equal to the model's, the channels
+  running, the band running, no overrun.
+* ``top_pwr_deny_full_wearable``: the epoch ring of 4 slots, the host stops freeing them; full
+  (RING_STATUS bit 3) and half an epoch more: denied with DenyRingFull; the host frees the slots:
+  every record of the 14 epochs arrives equal to the model's, RING_DROPPED 0.
+* ``top_pwr_deny_error_wearable``: the snapshot ring stopped on an error (an 8-sample snapshot into
+  memory answering SLVERR): denied within 5 core cycles with DenyRingError; every epoch record of
+  the 14 epochs arrives equal to the model's.
+* ``top_pwr_errored_wearable`` and ``top_pwr_errored_random{1,2,3}_wearable`` (the requirements'
+  corner case): one burst of the epoch ring, for a slot a few records ahead, answered SLVERR
+  (random: DECERR or SLVERR, the slot, the coalescing count and the delay of the request after the
+  burst's AW handshake from the seed); the request lowered at that handshake (plus the delay):
+  denied with DenyRingError; the ring stopped with the burst's address and response logged and the
+  DMA error event; the channels keep running and closing epochs; once stopped by the host, records
+  exposed (each equal to the model's, in order) plus RING_DROPPED equal the epochs the channels
+  closed (nothing lost unaccounted); with the error cleared a second request is accepted and stops
+  the band with cause quiesce.
+* ``top_pwr_cg_wearable``: PWR_CG_EN with every present unit's bit before the band starts, then
+  open-loop tracking: every band word and epoch record equal to the model's; lane 0's clock pin
+  shows fewer rising edges than the core clock; PWR_GATED of every lane above 0 and below
+  PWR_CYCLES, PWR_CYCLES at least the core edges counted.
 * ``top_regs_qchannel_{handset,wearable}`` and ``top_regs_qchannel_quiesced_{handset,wearable}``
-  follow the draining quiesce: a running band or a starting channel no longer makes the device
-  deny; the quiesce stops the band (cause quiesce, enable kept, running again only at the next
-  enable) and the starting channel (ChanIdle, PWR_QSTOP); a channel in configuration error is
-  left alone; the quiesced test also refuses SNAP_CMD ARM and keeps SNAP_STATUS and
-  PWR_STATUS; withdrawals answered 2 to 5 cycles after QREQn rises, accepts of an idle block
-  within 64.
+  follow the draining quiesce: a running band or a starting channel no longer makes the device deny;
+  the quiesce stops the band (cause quiesce, enable kept, running again only at the next enable) and
+  the starting channel (ChanIdle, PWR_QSTOP); a channel in configuration error is left alone; the
+  quiesced test also refuses SNAP_CMD ARM and keeps SNAP_STATUS and PWR_STATUS; withdrawals answered
+  2 to 5 cycles after QREQn rises, accepts of an idle block within 64.
 * ``top_snap_{absolute,strobe,overtaken,overwritten,future}_wearable``
-  (``dv/tests/top/test_top_snap.py``, port 0 at 3 ns per sample; the handset configuration is
-  not in the list, its top build did not fit the time of this work): every beat of every record in the snapshot ring against ``acg_model.snap``
-  (header, data beats, markers, trailer), SNAP_STATUS (busy, waiting, sticky bits, code,
-  sequence number, the first ARM after reset taken as number 1), SNAP_FIRST, SNAP_DELIVERED,
-  SNAP_INFO, IRQ bit 10 and ``irq_ring_o`` exactly when records were exposed, IRQ bit 6 and
-  ``irq_error_o`` exactly for the statuses the page names. Absolute: 2 full records and a
-  short one at an odd index already written. Strobe: D = 2, the capture cleared, armed with
-  offset -37 before the strobe (busy and waiting), the start ``ceil((C - T) / D) + offset``
+  (``dv/tests/top/test_top_snap.py``, port 0 at 3 ns per sample; the handset configuration is not in
+  the list, its top build did not fit the time of this work): every beat of every record in the
+  snapshot ring against ``acg_model.snap`` (header, data beats, markers, trailer), SNAP_STATUS
+  (busy, waiting, sticky bits, code, sequence number, the first ARM after reset taken as number 1),
+  SNAP_FIRST, SNAP_DELIVERED, SNAP_INFO, IRQ bit 10 and ``irq_ring_o`` exactly when records were
+  exposed, IRQ bit 6 and ``irq_error_o`` exactly for the statuses the page names. Absolute: 2 full
+  records and a short one at an odd index already written. Strobe: D = 2, the capture cleared, armed
+  with offset -37 before the strobe (busy and waiting), the start ``ceil((C - T) / D) + offset``
   from TIME_CAPTURE and START_TAG (C bracketed by the write index read around the strobe).
-  Overtaken: a ring of 2 slots the host does not free until the writer has lapped what the
-  unit holds: SnapOverrun, the end on a read-port group, at least two records delivered, the
-  writer past the first lost sample by the buffer's depth, the last record with markers.
-  Overwritten: a window 1,500 samples below the overrun limit refused with SnapRefusedOld, no
-  record; then one 2,500 samples inside it delivered. Future: 3,000 samples ahead of the
-  writer: busy and waiting, then delivered.
+  Overtaken: a ring of 2 slots the host does not free until the writer has lapped what the unit
+  holds: SnapOverrun, the end on a read-port group, at least two records delivered, the writer past
+  the first lost sample by the buffer's depth, the last record with markers. Overwritten: a window
+  1,500 samples below the overrun limit refused with SnapRefusedOld, no record; then one 2,500
+  samples inside it delivered. Future: 3,000 samples ahead of the writer: busy and waiting, then
+  delivered.
+
+What was run for these tests (wearable top, the Q-Channel checker bound, at most two runs at a time
+on a machine loaded by other builds, the power-control RTL of commit ``cdc1bac`` and the snapshot
+unit of ``b9d2507`` with the working tree's testbench of that time):
+
+* passed: ``top_pwr_idle_wearable``, ``top_pwr_reset_high_wearable``, ``top_pwr_wake_wearable``,
+  ``top_pwr_deny_error_wearable`` (denied 3 core cycles after the request, 14 records per channel
+  equal to the model), ``top_pwr_cg_wearable`` (lane 0 gated 123,633 of 163,033 core cycles, 75.8 %;
+  its clock 39,440 rising edges against 163,015 core edges; every record equal to the model) and
+  ``top_regs_qchannel_quiesced_wearable``;
+* ``top_pwr_deny_limit_wearable`` printed every check passed (denied 204 core cycles after the
+  request, ``PWR_DRAIN_CYCLES`` 200, 14 records per channel equal to the model) before its run was
+  stopped to free the machine; it and ``top_pwr_deny_full_wearable`` (denied 865 core cycles after
+  the request, every record of the 14 epochs, none dropped) passed whole on the power-control RTL as
+  it stood about 30 minutes before its commit;
+* failed (:doc:`known_issues`): ``top_pwr_drain_wearable``, ``top_pwr_errored_wearable`` (every
+  check of its own passed; the register description then lacked BAND_STATUS bit 4) and
+  ``top_regs_qchannel_wearable`` (also on ``1504859``); ``top_pwr_reset_low_wearable`` failed on
+  the design's ``quiesced_idle`` assertion on ``cdc1bac`` and ``2217932`` and passed on
+  ``1504859``;
+* snapshot: ``top_snap_absolute_wearable``, ``top_snap_strobe_wearable`` and
+  ``top_snap_future_wearable`` passed on ``b9d2507``; ``top_snap_overtaken_wearable``
+  (``SnapOverrun`` after 4,680 samples in 3 records, markers after the last delivered sample) and
+  ``top_snap_overwritten_wearable`` passed every check of their own there and failed only in the
+  register-bus scoreboard of that tree (IRQ bit 6 was added to the register description in
+  ``d661f74``); both passed whole on the RTL of ``2217932``;
+* one-line faults on copies of the RTL: the snapshot header's sequence number plus one
+  (``acg_snap_pack``) failed all five snapshot tests at record 0, beat 0 (header: sequence ``0x02``
+  where the model has ``0x01``); the deny reason inverted in PWR_STATUS (``acg_pwr_regs``) failed
+  ``top_pwr_idle_wearable`` (``PWR_STATUS 0x2f30 after the Q_EXIT out of reset``),
+  ``top_pwr_deny_limit_wearable`` (``deny reason 0 expected 3``) and ``top_pwr_deny_error_wearable``
+  (``deny reason 2 expected 1``);
+* not run: the three random seeds of the errored-burst test, the handset variants, one-line faults
+  for the other power tests (:doc:`known_issues`).
 
 Code generator (``acg_codegen``)
 --------------------------------
