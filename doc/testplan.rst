@@ -587,15 +587,15 @@ it. On ``b9d2507`` (snapshot unit) with the snapshot window described: ``top_reg
 ``top_regbus_sb_fires``, ``top_regs_rdl``, ``top_driver_acq`` (snapshot record equal to the
 model's) and ``top_driver_track`` passed. On ``486602a`` (power control) with the power window
 described: ``top_regs_rdl`` (3,278 accesses checked by the scoreboard, no difference),
-``top_regbus_sb_fires``, ``top_driver_acq`` (power control read through the driver) and
-``top_driver_track`` passed; ``top_regs_map`` failed only on its known 0x07000 probe
-(:doc:`known_issues`). The walk fails when the description and the RTL
+``top_regbus_sb_fires``, ``top_driver_acq`` (power control read through the driver),
+``top_driver_track`` and ``top_lock_wearable`` (1,519 s) passed; ``top_regs_map`` failed only on
+its known 0x07000 probe (:doc:`known_issues`). The walk fails when the description and the RTL
 disagree: with ``+rdl_fault=lock.LOCK_K1.k1``, and with a copy of the description whose
 LOCK_CNT.lp reset was changed from 50 to 51 (its map generated and used for one run, not
 committed), it failed on exactly that register. Not run: the handset top tests with the new
 register-bus agent other than that walk, ``top_regs_rdl_handset`` with the snapshot and power
-windows (its build did not finish in the time available), ``top_lock_wearable`` with the new
-agent (not run to completion).
+windows (its build did not finish in the time available).
+
 * ``top_regs_windows_{handset,wearable}``: per ring, the enable refused (RING_STATUS enable
   refused only, no burst, no DMA error interrupt, the other rings unchanged) for a base not 4 KiB
   aligned, a base bit above 39, size codes 0, 17 and 31, a ring one page beyond 2^40 and twice
