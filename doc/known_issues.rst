@@ -154,8 +154,8 @@ Limits of the implementation
   the reset's release while some unit still reports work for its first cycles (seen as the
   top's quiesced-idle assertion failing at about 250 ns in ``top_pwr_reset_low_wearable``; the
   unit was not identified). The assertion now applies only to a Q_STOPPED entered by an
-  accept; QACTIVE is held low for the 4 settling cycles only, so it may rise after them until
-  that unit is idle.
+  accept (``top_pwr_reset_low_wearable`` then passes); QACTIVE is held low for the 4 settling
+  cycles only, so it may rise after them until that unit is idle.
 - Power control, not gated: the front-end conditioners (sample clocks, port counters and
   crossings must run) and the snapshot unit (not in this release's gate list).
 - Power control, gated-clock checks: a concurrent assertion on the core clock that reads a

@@ -386,7 +386,8 @@ On the tree of the power-control RTL commit and its follow-up (reset settling):
   denied 12 cycles after its request as it should be, and failed on the register-bus
   scoreboard's description, which lacked BAND_STATUS bit 4 (added since); ``top_pwr_reset_low``
   stopped on the top's quiesced-idle assertion out of reset in Q_STOPPED, which now applies to
-  a Q_STOPPED entered by an accept (the rerun is in :doc:`../known_issues`).
+  a Q_STOPPED entered by an accept; rerun on that RTL, ``top_pwr_reset_low``, ``top_pwr_idle``
+  and the updated ``top_regs_qchannel_quiesced`` pass (wearable).
 * the unit harnesses of the DMA, acquisition unit and front end with the hook ports connected:
   Verilator lint of each harness (clean), and ``dma_bursts_w``, ``dma_coalesce_timeout_w``,
   ``dma_ring_full_w``, ``acq_band_stop_w``, ``acq_queue_ctrl_w``, ``fe_w_decim0`` and
