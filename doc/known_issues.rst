@@ -100,7 +100,8 @@ Failing tests
   channel in ``ChanStarting``, and a request with one is not accepted within the 64 core
   cycles the test allows for an idle block (what follows was not looked at). On the RTL of
   ``cdc1bac`` (wearable): ``request (accepted expected): pins still (1, 0) after 64 core
-  cycles`` at the first request with a starting channel; the handset variant was not run.
+  cycles`` at the first request with a starting channel (the same on ``1504859``); the handset
+  variant was not run.
   ``top_regs_qchannel_quiesced_wearable`` passes with the update (the handset variant was not
   run). test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
   test: top_regs_qchannel_quiesced_handset
@@ -109,10 +110,6 @@ Failing tests
   scheduler's drain ports are not on main (entry above). On the RTL of ``cdc1bac``: ``drain:
   request denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)`` (the limit set
   to four epochs, 50,992 cycles). test: top_pwr_drain_wearable
-- ``top_pwr_reset_low_wearable`` (every reset with QREQn low): the design's own assertion
-  ``quiesced_idle`` (``acg_top``: the block is idle in ``PwrStopped``) fails at 253,000 ps, the
-  first core cycles out of reset in Q_STOPPED, before any access of the test. Not analysed
-  further (which term is not idle out of reset). test: top_pwr_reset_low_wearable
 - ``top_pwr_errored_wearable`` (the requirements' corner case, a quiesce at the AW handshake of
   an epoch-ring burst answered SLVERR, records pending): every check of the test passed on the
   RTL of ``cdc1bac`` (denied 12 core cycles after the request with ``DenyRingError``, the ring
@@ -144,6 +141,11 @@ Failing tests
   passes); its handset variant stays listed until it has run with it.
   test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_wearable,
   test: top_regs_traffic_handset, test: top_regs_rdl_handset
+- Register-map test that probes 0x06030 in the performance block as unmapped: the register
+  page maps LANE_LOAD[0] there (:doc:`registers`, "Scheduler and performance"), which answers
+  OKAY. Run on the wearable top: ``unmapped perf read: read 0x06030 answered 0, expected 2``;
+  the handset variant was not run and has the same address in its list. Test out of date with
+  the page. test: top_regs_map_wearable, test: top_regs_map_handset
 
 Other tests: see :doc:`testplan`, "What was run".
 
@@ -168,8 +170,8 @@ Limits of the implementation
   the reset's release while some unit still reports work for its first cycles (seen as the
   top's quiesced-idle assertion failing at about 250 ns in ``top_pwr_reset_low_wearable``; the
   unit was not identified). The assertion now applies only to a Q_STOPPED entered by an
-  accept; QACTIVE is held low for the 4 settling cycles only, so it may rise after them until
-  that unit is idle.
+  accept (``top_pwr_reset_low_wearable`` then passes); QACTIVE is held low for the 4 settling
+  cycles only, so it may rise after them until that unit is idle.
 - Power control, not gated: the front-end conditioners (sample clocks, port counters and
   crossings must run) and the snapshot unit (not in this release's gate list).
 - Power control, gated-clock checks: a concurrent assertion on the core clock that reads a
@@ -340,12 +342,32 @@ Limits of the implementation
   macro address fails by 445.6 ps; after the pre-placement buffering that ``syn/timing.tcl``
   applies, the unit meets timing with +975.4 ps. Layout, which buffers these nets with wires,
   not yet run.
-- Scheduler: a grant decision that overlaps a recent grant and a recent eligibility change is
-  dropped and taken again (at most 7 cycles, handset); measured in ``sched_full_rate`` at the
-  load of one handset lane it costs under 0.1 % of the cycles, not measured for a load of
-  mostly short slots cut at epoch boundaries.
-- Scheduler: per-channel state that is datapath (deadlines, indices) sits in reset flops; an
-  area item, not a functional one.
+- Scheduler, first epochs: the epoch length is measured from the slot ends, so after every
+  START the first (partial) epoch and the first whole epoch run in slots of ``SlotGroupsMin``
+  groups or more (as many as are written); epoch slots start at the second boundary. Many
+  channels started together (a handover burst) therefore load the lane with short slots for
+  two epochs.
+- Scheduler, EDF key: the key is the time of the channel's epoch end, not the later deadline
+  of the timing contract; for channels of unequal epoch time the grant order is the order of
+  epoch ends, which is EDF only for equal epoch times (:doc:`units/sched`, "Choices").
+- Scheduler, lane assignment: fixed (channel c on lane ``c mod num_lanes``); the hardware does
+  not balance it. Software has to split each rate class over even and odd channels;
+  ``LANE_LOAD[l]`` shows an unbalanced placement.
+- Scheduler, grant check: one winner is checked at a time, so a lane takes at most one grant
+  every 4 cycles; enough for epoch slots, not measured for the short slots of many channels in
+  their first two epochs at once.
+- Scheduler, wearable area: ``make synth CONFIG=wearable UNIT=acg_sched`` gives 18,470 cells,
+  3,095 flops, setup slack +871.5 ps at commit ``d3f019b`` (before the rebuild: 14,795 cells,
+  2,055 flops, +1,014.6 ps): with eight channels the pointer and late RAMs are under the
+  4,096-bit macro limit and become flops, and the fixed cost of the key pipeline, slot-end path
+  and grant check outweighs the per-channel saving (handset: 52,874 cells and 7,180 flops
+  against 110,214 and 11,835 before, +492.3 ps; :doc:`units/sched`, "Checks run").
+- Scheduler, power hooks: ``drain_i``, ``park_stop_i`` and ``parked_o`` are tied off (0,
+  unused) at ``acg_top`` until power control drives them; only the scheduler's unit tests
+  exercise them.
+- Scheduler, ``ChanQuiesced``: the acquisition handover's free-channel test lists
+  ``ChanIdle``, ``ChanOverrun`` and ``ChanCfgError`` only, so a channel stopped by a quiesce is
+  not offered to a handover until the host stops or restarts it.
 - Channel state RAM: a START's LFSR seek holds the lane's command port for up to about 2,000
   core cycles; other channel commands of that lane wait (a background seek or an LFSR jump
   ahead is not built: the START's completion is its command handshake, which the scheduler
@@ -472,14 +494,35 @@ Verification gaps
   any fault's own check: that run shows the new register window, not each fault.
 - The design-review items of the register decode (raw offsets and bit slices in
   ``acg_regs_chan``) are not yet reworked.
+- Scheduler tests, reference model (``dv/env/sched/sched_ref_model.py``): the EDF check
+  compares the model's epoch deadlines with a tolerance of three key units plus one word of the
+  band, looks only at channels that took part throughout a 13-cycle decision window, and does
+  not check the tie rule (lower local index on equal keys); the starvation bound is one longest
+  slot of every other channel of the lane, not the timing contract's deadlines; the run state is
+  compared with ``chan_state_o`` within six cycles, ``parked_o`` within six cycles sampled every 32.
+- Scheduler tests, not exercised: the ageing sweep (a key more than ``KeyAgeMax`` behind), four
+  band edges between a START's check and its handshake (the two-bit run count aliases), the
+  handover command (the harness ties ``ho_pool_i`` to 0), a band sample period other than the
+  writer's constant rate, ``LANE_LOAD`` (a register of ``acg_regs_perf``, outside the unit
+  harness; read at ``acg_top`` by ``top_capacity_*``).
 
 Targets not yet measured
 ------------------------
 
 - Tracking capacity with 128 channels (64 at 20.46 Msps and 64 at 4.092 Msps, lanes busy at
-  most 50 %): not measured (the scheduler's ``sched_full_rate`` measures the grants of one
-  handset lane's 64 channels against a lane model in the unit harness: busy 26.5 % of the
-  cycles, no overrun).
+  most 50 %): ``top_capacity_balanced`` and ``top_capacity_unbalanced`` measure it at
+  ``acg_top`` (perf counters over 2 ms after 2 ms of running, overruns, records, time tags,
+  epoch close to NCO write-back, ``LANE_LOAD``, the lanes' gated fraction) but have not been run
+  to completion: the handset top simulates 0.15 to 0.47 us per second at the nominal clocks on
+  the shared machine (0.46 on main's earlier scheduler, commit ``3da0052``; 0.15 to 0.30 with
+  the rebuilt one under a load of about 25 processes on 8 cores), so one run of about 4.6 ms
+  (0.23 ms of it the 128 STARTs with their code seeks) takes three to nine hours; they are bench
+  entries (``make bench``). A 0.1 ms probe on the
+  earlier scheduler ran the set-up and the 128 channel starts and measured nothing useful (most
+  channels had not reached their start indices). In the unit harness, on one handset lane and
+  its lane model: ``sched_full_rate`` (32 + 32 channels) busy 24.0 %, ``sched_unbalanced`` (64
+  at 20.46 Msps) 40.01 %, no overrun. test: top_capacity_balanced,
+  test: top_capacity_unbalanced
 - Handover latency at the top level: measured with lightly loaded lanes (``top_acq_handover``:
   four channels started behind the writer, ACQ_HO_LATENCY 21 cycles against one epoch plus
   200) and with both lanes busy (``top_acq_handover_loaded``: 120 more channels running on

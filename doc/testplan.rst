@@ -214,19 +214,35 @@ Channel scheduler (``acg_sched``)
 ``sched_*`` (handset, lane 0 of two) and ``sched_*_w`` (wearable) in ``acg_tb_sched``
 (``dv/tb/sched/``): the scheduler between a lane model (``acg_tb_lane_stub``: one group per cycle,
 one slot waiting, epoch boundaries every programmed number of samples, ``SbufOverrun`` by the
-specification's rule, an error on any group read at or beyond the write index) and a channel
-state RAM model with random back-pressure; band writers of programmable rate. Every grant is
-checked against an earliest-deadline-first choice rebuilt from the recorded history
-(``SchedEdfChecker``: smallest weighted slack, ties to the lower channel, within the decision
-latency, ``max_groups = min(256, groups written)``, start at the read index), and no channel ever
-has two slots in flight.
+specification's rule, an error on any group read at or beyond the write index, index arithmetic
+modulo 2^48) and a channel state RAM model with random back-pressure; band writers of
+programmable rate; the power hooks ``drain_i``, ``park_stop_i`` and ``parked_o`` driven and read
+by the test.
+
+Every test replays its run in the scheduler's reference model (``SchedRefModel``,
+``dv/env/sched/sched_ref_model.py``), written from the unit page and independent of the design's
+state: the run state of each channel from the commands (START at its channel RAM handshake, a
+START answered done without one refused for its configuration, STOP at its check), slot ends,
+band runs (seen one cycle later), drain and park stops; the read index, the epoch-length
+measurement (``ep_acc``, ``ep_len``, ``bnd_seen``, ``len_known``) and ``need``; the loop gate and
+the late-update count; the band sample period measured as the page measures it; the epoch deadline
+of each channel (the time its ``need`` or ``NeedLate`` groups are written, predicted when its key
+was requested). ``SchedGrantChecker`` then checks every grant: the channel takes part in the
+selection; ``first`` and ``start_idx``; readiness and the exact slot length (``max_groups =
+min(avail, SlotGroupsMax)`` for the ``avail`` of the page's A stage, at least ``need``); the
+winner's deadline is the earliest among the channels that took part throughout the decision
+window, within the key's resolution (three key units plus one word of the band) and due; no
+channel ready and taking part waits longer than one slot of every other channel of the lane
+(no starvation); the design's ``chan_state_o`` follows the model's state within six cycles; the
+overrun pulses are the model's. No test switches the check off.
 
 * ``sched_edf_order``: channels at random distances behind writers of two rates (D = 4 and 20),
-  random idle cycles between slots; every grant an EDF choice, no overrun.
+  random idle cycles between slots; no overrun.
 * ``sched_full_rate``: the tracking-capacity load of one lane (handset: 32 channels at
   20.46 Msps and 32 at 4.092 Msps, 1 ms epochs; wearable: 8 at 4.092 Msps) for three epochs: no
-  overrun, every channel within one epoch of its writer after the first, EDF order; the lane's
-  busy cycles are measured and printed and must stay at most half the cycles.
+  overrun, every channel within one epoch of its writer after the first, every epoch from the
+  second boundary on run in one slot; the lane's busy cycles are measured and printed and must
+  stay at most half the cycles.
 * ``sched_overrun_wrap``: a channel the lane cannot follow is lapped after the buffer has wrapped:
   ``ChanOverrun``, exactly one overrun event, its last slot end flagged at a group behind the
   window, never granted again while a second channel runs; START brings it back.
@@ -241,10 +257,55 @@ has two slots in flight.
   readback, under RAM back-pressure.
 * ``sched_loop_gate``: loop-closed channels with prompt, slow and only stale updates and an
   open-loop one: a boundary grant at ``B_j`` (j >= 2) only after the update for target j; the slow
-  channel really waits; without updates every boundary is granted late, only once less than one
-  slot of slack is left and promptly then; READBACK's late-update count equals the late grants.
-* ``sched_edf_fires``: the last recorded grant handed to the EDF checker as a grant of a channel
-  that never ran; the checker must report it: the EDF check can fail.
+  channel really waits; without updates every boundary is granted late, once ``NeedLate`` groups
+  are written and promptly then; READBACK's late-update count equals the late grants.
+* ``sched_band_restart``: band 0 stops under running channels (one with a slot in flight): each
+  running channel of the band in ``ChanOverrun``, one overrun pulse per cycle of stops, the other
+  band untouched, nothing granted on the stopped band; a START while the band is stopped waits in
+  ``ChanStarting`` and gets its first grant on the next run (write index from 0); the stopped
+  channels run again only after START.
+* ``sched_stop_slot_end``: STOP checked 3 cycles before to 3 cycles after a slot end of its
+  channel (twice each): one answer, done, ``ChanIdle``, no grant after the answer, one slot end
+  per grant, the other channels running.
+* ``sched_index_wrap``: writers and channels across 2^48, one channel with a boundary on 2^48
+  itself, one started after the wrap: no overrun, epochs closed on both sides of the wrap.
+* ``sched_reset_traffic``: three rounds of traffic ended by an asynchronous reset at a random
+  phase (once with a START waiting for its RAM handshake): afterwards every channel idle, no
+  grant, slot end, event or answer, ``parked_o`` high; each round checked on its own.
+* ``sched_start_race``: a START held between its check and its channel RAM handshake while its
+  band makes one, two or three edges is refused and leaves the channel stopped and never
+  granted; with no edge (or on the other band) it is done; the refused channels start later.
+* ``sched_drain_park``: ``drain_i`` rises: no grant opens an epoch, open epochs run to their
+  boundaries, ``parked_o`` follows the model's parked condition, START refused, STOP, SHADOW and
+  READ executed; falling ``drain_i`` resumes the channels at their boundaries; ``park_stop_i``
+  after ``parked_o`` puts every running channel in ``ChanQuiesced`` with no overrun event and no
+  grant until START; ``park_stop_i`` with a slot in flight stops that channel at its slot end.
+* ``sched_unbalanced``: every channel of lane 0 at 20.46 Msps (the page's unbalanced example,
+  40.0 % of the lane) for three epochs: no overrun, one slot per epoch (two where the epoch
+  exceeds ``NeedMax``), the lane's busy share within the page's load plus the slot overhead and
+  at most 50 %. ``LANE_LOAD`` is read at ``acg_top`` (``top_capacity_unbalanced``).
+* ``sched_edf_fires``: the last recorded grant handed to the checker as a grant of a channel
+  that never ran; the checker must report it: the model check can fail.
+
+Each new scheduler test was run once (wearable, on the rebuilt scheduler of commit ``4a3a003``)
+against a copy of the RTL with one line changed, and failed there while it passed on the
+unchanged RTL:
+
+* ``sched_band_restart_w``: ``acg_sched_chan``, ``stream_lost`` without the band stop term
+  (a running channel survives its band's stop): the channel stays running.
+* ``sched_stop_slot_end_w``: ``acg_sched_cmd``, a STOP meeting a slot in flight no longer sets
+  the stop-pending flag: the channel still runs after the STOP's answer.
+* ``sched_index_wrap_w``: ``acg_sched_grant``, the behind flag from a plain comparison of the
+  write and read indices instead of the 48-bit difference's sign: the channel whose boundary is
+  2^48 closes one epoch only.
+* ``sched_reset_traffic_w``: ``acg_sched_chan``, the run state reset to ``ChanRunning``: states
+  and an overrun pulse against the model.
+* ``sched_start_race_w``: ``acg_sched_cmd``, the refusal after a band edge disabled: the START is
+  answered done.
+* ``sched_drain_park_w``: ``acg_sched_chan``, eligibility without the drain term: grants open
+  epochs while draining.
+* ``sched_unbalanced_w``: ``acg_sched``, the remaining-epoch term of ``need`` forced to 0 (slots of
+  ``SlotGroupsMin``): 1,832 slots for 8 channels in one epoch.
 
 Results DMA (``acg_dma``)
 -------------------------
@@ -526,15 +587,15 @@ it. On ``b9d2507`` (snapshot unit) with the snapshot window described: ``top_reg
 ``top_regbus_sb_fires``, ``top_regs_rdl``, ``top_driver_acq`` (snapshot record equal to the
 model's) and ``top_driver_track`` passed. On ``486602a`` (power control) with the power window
 described: ``top_regs_rdl`` (3,278 accesses checked by the scoreboard, no difference),
-``top_regbus_sb_fires``, ``top_driver_acq`` (power control read through the driver) and
-``top_driver_track`` passed; ``top_regs_map`` failed only on its known 0x07000 probe
-(:doc:`known_issues`). The walk fails when the description and the RTL
+``top_regbus_sb_fires``, ``top_driver_acq`` (power control read through the driver),
+``top_driver_track`` and ``top_lock_wearable`` (1,519 s) passed; ``top_regs_map`` failed only on
+its known 0x07000 probe (:doc:`known_issues`). The walk fails when the description and the RTL
 disagree: with ``+rdl_fault=lock.LOCK_K1.k1``, and with a copy of the description whose
 LOCK_CNT.lp reset was changed from 50 to 51 (its map generated and used for one run, not
 committed), it failed on exactly that register. Not run: the handset top tests with the new
 register-bus agent other than that walk, ``top_regs_rdl_handset`` with the snapshot and power
-windows (its build did not finish in the time available), ``top_lock_wearable`` with the new
-agent (not run to completion).
+windows (its build did not finish in the time available).
+
 * ``top_regs_windows_{handset,wearable}``: per ring, the enable refused (RING_STATUS enable
   refused only, no burst, no DMA error interrupt, the other rings unchanged) for a base not 4 KiB
   aligned, a base bit above 39, size codes 0, 17 and 31, a ring one page beyond 2^40 and twice
@@ -732,6 +793,24 @@ agent (not run to completion).
   required gets its update once, at least half of the channels offer each epoch within 1,500
   cycles of the first, every record equals the model's (no update came late). Prints ``FIGURE
   loop_latency_top`` (the worst close-to-write-back time) against 1,500 cycles.
+* ``top_capacity_balanced``, ``top_capacity_unbalanced`` (handset,
+  ``dv/tests/top/test_top_capacity.py``): the tracking-capacity target at the nominal clocks.
+  Noise on ports 0 and 1 (2-bit codes) into band 0 at D = 4 (20.46 Msps) and band 1 at D = 20
+  (4.092 Msps); 64 channels on GPS L5 I5 codes on band 0 and 64 on GPS L1 C/A codes on band 1,
+  1 ms epochs, closed loop with the loop engine's pull-in coefficient design, the epoch ring
+  drained by the host, every channel started just ahead of its writer at a random code phase.
+  Balanced: band 0 on channels 0..63, band 1 on 64..127 (each lane carries 32 of each); unbalanced:
+  band 0 on the even channels, band 1 on the odd (lane 0 all 20.46 Msps channels). After 2 ms
+  of running, the perf counters of region 0x06000 over 2 ms: ``FIGURE capacity_lane_busy_max``
+  (``capacity_unbal_`` for the unbalanced set) against 50 %, overruns (IRQ_STATUS bit 1, every
+  CHAN_STATE running, no record flagged), records missing in the window (consecutive epoch
+  indices, at least the window's length in epochs, the last epoch of the window present), time
+  tags (each epoch starting at the previous end), the worst epoch close to NCO write-back
+  (``TopLoopProbe``) against 1,500 cycles, and ``LANE_LOAD[l]`` read after every 65,536-cycle
+  window, its mean within 3 points of ``LANE_BUSY``; with the lanes' clock gating allowed
+  (``PWR_CG_EN``), ``FIGURE capacity_lane_gated_min`` (``PWR_GATED[l] / PWR_CYCLES`` of the
+  power page) against at least 50 %. A run simulates about 4.9 ms; not yet run to completion
+  (:doc:`known_issues`).
 
 Run for the lock unit and the rebuilt loop engine at the top level, from a clean checkout of
 commit ``2c43503`` (RTL and models as at ``a1b0f66``) with these tests added, two at a time on
@@ -762,85 +841,117 @@ Power control and snapshot capture at the top level
 
 Written from :doc:`units/pwr`, :doc:`units/snap`, :doc:`formats` ("Snapshot record"),
 :doc:`registers` and the integration page's Q-Channel rules, not from the RTL; every run has
-``acg_qchannel_checker`` bound. The quiesce tests run the tracking scenario of
-``TopTrackTestBase`` (``dv/env/pwr/pwr_track_base.py``: four GPS L1 C/A channels on port 0 at
-the band rate, loops open, every epoch record compared bit for bit with the model chain's, in
-epoch order per channel) at the tracking tests' clocks; the others at the nominal clocks.
+``acg_qchannel_checker`` bound. The quiesce tests run the tracking scenario of ``TopTrackTestBase``
+(``dv/env/pwr/pwr_track_base.py``: four GPS L1 C/A channels on port 0 at the band rate, loops open,
+every epoch record compared bit for bit with the model chain's, in epoch order per channel) at the
+tracking tests' clocks; the others at the nominal clocks.
 
-* ``top_pwr_idle_wearable``: the power window's reset values (PWR_STATUS run with the drain
-  terms 8 to 11 set and not blocked, PWR_DRAIN_LIMIT 0x9C000, PWR_CG_EN and PWR_QSTOP 0), PWR_CG_EN keeping only the
-  bits of present units, PWR_DRAIN_LIMIT read-back, SLVERR for writes to RO registers, an
-  unlisted offset and a lane beyond the configuration; three quiesces of the idle block
-  accepted within 64 core cycles (PWR_STATUS stopped with the accepted bit, no reason,
-  PWR_DRAIN_CYCLES no more than the answer time), held, withdrawn (run); QACTIVE low until the
-  first register access in Q_STOPPED, high from it to Q_EXIT (the wake of an access while
-  quiesced).
-* ``top_pwr_reset_low_wearable``: all resets with QREQn low: Q_STOPPED at every core edge
-  after the reset's release (never leaving it alone), QACTIVE low, PWR_STATUS 4, reads
-  answered, a BAND_CTRL enable refused (SLVERR, BAND_STATUS unchanged), QACTIVE high after; QREQn high:
-  Q_RUN 2 to 5 cycles later, PWR_STATUS run, QACTIVE low, the enable accepted.
-* ``top_pwr_reset_high_wearable``: all resets with QREQn high: Q_RUN (QACCEPTn high) at every
-  core edge after the reset's release, as the *AMBA Low Power Interface Specification*
-  requires for that level; PWR_STATUS run; a request accepted.
+* ``top_pwr_idle_wearable``: the power window's reset values (PWR_STATUS run with the drain terms 8
+  to 11 set and not blocked, PWR_DRAIN_LIMIT 0x9C000, PWR_CG_EN and PWR_QSTOP 0), PWR_CG_EN keeping
+  only the bits of present units, PWR_DRAIN_LIMIT read-back, SLVERR for writes to RO registers, an
+  unlisted offset and a lane beyond the configuration; three quiesces of the idle block accepted
+  within 64 core cycles (PWR_STATUS stopped with the accepted bit, no reason, PWR_DRAIN_CYCLES no
+  more than the answer time), held, withdrawn (run); QACTIVE low until the first register access in
+  Q_STOPPED, high from it to Q_EXIT (the wake of an access while quiesced).
+* ``top_pwr_reset_low_wearable``: all resets with QREQn low: Q_STOPPED at every core edge after the
+  reset's release (never leaving it alone), QACTIVE low, PWR_STATUS 4, reads answered, a BAND_CTRL
+  enable refused (SLVERR, BAND_STATUS unchanged), QACTIVE high after; QREQn high: Q_RUN 2 to 5
+  cycles later, PWR_STATUS run, QACTIVE low, the enable accepted.
+* ``top_pwr_reset_high_wearable``: all resets with QREQn high: Q_RUN (QACCEPTn high) at every core
+  edge after the reset's release, as the *AMBA Low Power Interface Specification* requires for that
+  level; PWR_STATUS run; a request accepted.
 * ``top_pwr_wake_wearable``: a quiesce accepted, the core clock stopped (``core_hold_i``): an
   AXI4-Lite read raises QACTIVE within 8 bus cycles, is taken on the bus and not answered; a
-  BAND_CTRL enable is not answered either; with the core clock running again the read returns
-  ID and the enable SLVERR (still Q_STOPPED), QACTIVE stays high until Q_EXIT and falls after
-  it; the enable is then accepted.
-* ``top_pwr_drain_wearable``: PWR_DRAIN_LIMIT four epochs; the request with channels running
-  and records pending (the epoch ring's count set out of reach and its timeout cleared just
-  before, IRQ bit 8 cleared): accepted within the limit, PWR_STATUS stopped with the accepted bit, PWR_DRAIN_CYCLES
-  below the answer time, IRQ bit 8 raised by the flush; while Q_STOPPED: PWR_QSTOP names the
-  four channels, BAND_STATUS stopped by a quiesce (enable kept), no overrun event, no record
-  written for an epoch; after Q_EXIT each channel's context (READ): idle, at least one record
-  more than before the request (the open epoch completed), as many records in memory as the
-  epoch index it holds, its next read index the model's first sample of that epoch; QACTIVE
-  low; the band runs again at its next enable.
-* ``top_pwr_deny_limit_wearable``: PWR_DRAIN_LIMIT 200: denied, DenyLimit, PWR_DRAIN_CYCLES
-  200 to 202; after the withdrawal every record of the 14 epochs equal to the model's, the
-  channels running, the band running, no overrun.
-* ``top_pwr_deny_full_wearable``: the epoch ring of 4 slots, the host stops freeing them;
-  full (RING_STATUS bit 3) and half an epoch more: denied with DenyRingFull; the host frees
-  the slots: every record of the 14 epochs arrives equal to the model's, RING_DROPPED 0.
-* ``top_pwr_deny_error_wearable``: the snapshot ring stopped on an error (an 8-sample
-  snapshot into memory answering SLVERR): denied within 5 core cycles with DenyRingError;
-  every epoch record of the 14 epochs arrives equal to the model's.
-* ``top_pwr_errored_wearable`` and ``top_pwr_errored_random{1,2,3}_wearable`` (the
-  requirements' corner case): one burst of the epoch ring, for a slot a few records ahead,
-  answered SLVERR (random: DECERR or SLVERR, the slot, the coalescing count and the delay of
-  the request after the burst's AW handshake from the seed); the request lowered at that
-  handshake (plus the delay): denied with DenyRingError; the ring stopped with the burst's
-  address and response logged and the DMA error event; the channels keep running and closing
-  epochs; once stopped by the host, records exposed (each equal to the model's, in order) plus
-  RING_DROPPED equal the epochs the channels closed (nothing lost unaccounted); with the error
-  cleared a second request is accepted and stops the band with cause quiesce.
-* ``top_pwr_cg_wearable``: PWR_CG_EN with every present unit's bit before the band starts,
-  then open-loop tracking: every band word and epoch record equal to the model's; lane 0's
-  clock pin shows fewer rising edges than the core clock; PWR_GATED of every lane above 0 and
-  below PWR_CYCLES, PWR_CYCLES at least the core edges counted.
+  BAND_CTRL enable is not answered either; with the core clock running again the read returns ID and
+  the enable SLVERR (still Q_STOPPED), QACTIVE stays high until Q_EXIT and falls after it; the
+  enable is then accepted.
+* ``top_pwr_drain_wearable``: PWR_DRAIN_LIMIT four epochs; the request with channels running and
+  records pending (the epoch ring's count set out of reach and its timeout cleared just before, IRQ
+  bit 8 cleared): accepted within the limit, PWR_STATUS stopped with the accepted bit,
+  PWR_DRAIN_CYCLES below the answer time, IRQ bit 8 raised by the flush; while Q_STOPPED: PWR_QSTOP
+  names the four channels, BAND_STATUS stopped by a quiesce (enable kept), no overrun event, no
+  record written for an epoch; after Q_EXIT each channel's context (READ): idle, at least one record
+  more than before the request (the open epoch completed), as many records in memory as the epoch
+  index it holds, its next read index the model's first sample of that epoch; QACTIVE low; the band
+  runs again at its next enable.
+* ``top_pwr_deny_limit_wearable``: PWR_DRAIN_LIMIT 200: denied, DenyLimit, PWR_DRAIN_CYCLES 200 to
+  202; after the withdrawal every record of the 14 epochs equal to the model's, the channels
+  running, the band running, no overrun.
+* ``top_pwr_deny_full_wearable``: the epoch ring of 4 slots, the host stops freeing them; full
+  (RING_STATUS bit 3) and half an epoch more: denied with DenyRingFull; the host frees the slots:
+  every record of the 14 epochs arrives equal to the model's, RING_DROPPED 0.
+* ``top_pwr_deny_error_wearable``: the snapshot ring stopped on an error (an 8-sample snapshot into
+  memory answering SLVERR): denied within 5 core cycles with DenyRingError; every epoch record of
+  the 14 epochs arrives equal to the model's.
+* ``top_pwr_errored_wearable`` and ``top_pwr_errored_random{1,2,3}_wearable`` (the requirements'
+  corner case): one burst of the epoch ring, for a slot a few records ahead, answered SLVERR
+  (random: DECERR or SLVERR, the slot, the coalescing count and the delay of the request after the
+  burst's AW handshake from the seed); the request lowered at that handshake (plus the delay):
+  denied with DenyRingError; the ring stopped with the burst's address and response logged and the
+  DMA error event; the channels keep running and closing epochs; once stopped by the host, records
+  exposed (each equal to the model's, in order) plus RING_DROPPED equal the epochs the channels
+  closed (nothing lost unaccounted); with the error cleared a second request is accepted and stops
+  the band with cause quiesce.
+* ``top_pwr_cg_wearable``: PWR_CG_EN with every present unit's bit before the band starts, then
+  open-loop tracking: every band word and epoch record equal to the model's; lane 0's clock pin
+  shows fewer rising edges than the core clock; PWR_GATED of every lane above 0 and below
+  PWR_CYCLES, PWR_CYCLES at least the core edges counted.
 * ``top_regs_qchannel_{handset,wearable}`` and ``top_regs_qchannel_quiesced_{handset,wearable}``
-  follow the draining quiesce: a running band or a starting channel no longer makes the device
-  deny; the quiesce stops the band (cause quiesce, enable kept, running again only at the next
-  enable) and the starting channel (ChanIdle, PWR_QSTOP); a channel in configuration error is
-  left alone; the quiesced test also refuses SNAP_CMD ARM and keeps SNAP_STATUS and
-  PWR_STATUS; withdrawals answered 2 to 5 cycles after QREQn rises, accepts of an idle block
-  within 64.
+  follow the draining quiesce: a running band or a starting channel no longer makes the device deny;
+  the quiesce stops the band (cause quiesce, enable kept, running again only at the next enable) and
+  the starting channel (ChanIdle, PWR_QSTOP); a channel in configuration error is left alone; the
+  quiesced test also refuses SNAP_CMD ARM and keeps SNAP_STATUS and PWR_STATUS; withdrawals answered
+  2 to 5 cycles after QREQn rises, accepts of an idle block within 64.
 * ``top_snap_{absolute,strobe,overtaken,overwritten,future}_wearable``
-  (``dv/tests/top/test_top_snap.py``, port 0 at 3 ns per sample; the handset configuration is
-  not in the list, its top build did not fit the time of this work): every beat of every record in the snapshot ring against ``acg_model.snap``
-  (header, data beats, markers, trailer), SNAP_STATUS (busy, waiting, sticky bits, code,
-  sequence number, the first ARM after reset taken as number 1), SNAP_FIRST, SNAP_DELIVERED,
-  SNAP_INFO, IRQ bit 10 and ``irq_ring_o`` exactly when records were exposed, IRQ bit 6 and
-  ``irq_error_o`` exactly for the statuses the page names. Absolute: 2 full records and a
-  short one at an odd index already written. Strobe: D = 2, the capture cleared, armed with
-  offset -37 before the strobe (busy and waiting), the start ``ceil((C - T) / D) + offset``
+  (``dv/tests/top/test_top_snap.py``, port 0 at 3 ns per sample; the handset configuration is not in
+  the list, its top build did not fit the time of this work): every beat of every record in the
+  snapshot ring against ``acg_model.snap`` (header, data beats, markers, trailer), SNAP_STATUS
+  (busy, waiting, sticky bits, code, sequence number, the first ARM after reset taken as number 1),
+  SNAP_FIRST, SNAP_DELIVERED, SNAP_INFO, IRQ bit 10 and ``irq_ring_o`` exactly when records were
+  exposed, IRQ bit 6 and ``irq_error_o`` exactly for the statuses the page names. Absolute: 2 full
+  records and a short one at an odd index already written. Strobe: D = 2, the capture cleared, armed
+  with offset -37 before the strobe (busy and waiting), the start ``ceil((C - T) / D) + offset``
   from TIME_CAPTURE and START_TAG (C bracketed by the write index read around the strobe).
-  Overtaken: a ring of 2 slots the host does not free until the writer has lapped what the
-  unit holds: SnapOverrun, the end on a read-port group, at least two records delivered, the
-  writer past the first lost sample by the buffer's depth, the last record with markers.
-  Overwritten: a window 1,500 samples below the overrun limit refused with SnapRefusedOld, no
-  record; then one 2,500 samples inside it delivered. Future: 3,000 samples ahead of the
-  writer: busy and waiting, then delivered.
+  Overtaken: a ring of 2 slots the host does not free until the writer has lapped what the unit
+  holds: SnapOverrun, the end on a read-port group, at least two records delivered, the writer past
+  the first lost sample by the buffer's depth, the last record with markers. Overwritten: a window
+  1,500 samples below the overrun limit refused with SnapRefusedOld, no record; then one 2,500
+  samples inside it delivered. Future: 3,000 samples ahead of the writer: busy and waiting, then
+  delivered.
+
+What was run for these tests (wearable top, the Q-Channel checker bound, at most two runs at a time
+on a machine loaded by other builds, the power-control RTL of commit ``cdc1bac`` and the snapshot
+unit of ``b9d2507`` with the working tree's testbench of that time):
+
+* passed: ``top_pwr_idle_wearable``, ``top_pwr_reset_high_wearable``, ``top_pwr_wake_wearable``,
+  ``top_pwr_deny_error_wearable`` (denied 3 core cycles after the request, 14 records per channel
+  equal to the model), ``top_pwr_cg_wearable`` (lane 0 gated 123,633 of 163,033 core cycles, 75.8 %;
+  its clock 39,440 rising edges against 163,015 core edges; every record equal to the model) and
+  ``top_regs_qchannel_quiesced_wearable``;
+* ``top_pwr_deny_limit_wearable`` printed every check passed (denied 204 core cycles after the
+  request, ``PWR_DRAIN_CYCLES`` 200, 14 records per channel equal to the model) before its run was
+  stopped to free the machine; it and ``top_pwr_deny_full_wearable`` (denied 865 core cycles after
+  the request, every record of the 14 epochs, none dropped) passed whole on the power-control RTL as
+  it stood about 30 minutes before its commit;
+* failed (:doc:`known_issues`): ``top_pwr_drain_wearable``, ``top_pwr_errored_wearable`` (every
+  check of its own passed; the register description then lacked BAND_STATUS bit 4) and
+  ``top_regs_qchannel_wearable`` (also on ``1504859``); ``top_pwr_reset_low_wearable`` failed on
+  the design's ``quiesced_idle`` assertion on ``cdc1bac`` and ``2217932`` and passed on
+  ``1504859``;
+* snapshot: ``top_snap_absolute_wearable``, ``top_snap_strobe_wearable`` and
+  ``top_snap_future_wearable`` passed on ``b9d2507``; ``top_snap_overtaken_wearable``
+  (``SnapOverrun`` after 4,680 samples in 3 records, markers after the last delivered sample) and
+  ``top_snap_overwritten_wearable`` passed every check of their own there and failed only in the
+  register-bus scoreboard of that tree (IRQ bit 6 was added to the register description in
+  ``d661f74``); both passed whole on the RTL of ``2217932``;
+* one-line faults on copies of the RTL: the snapshot header's sequence number plus one
+  (``acg_snap_pack``) failed all five snapshot tests at record 0, beat 0 (header: sequence ``0x02``
+  where the model has ``0x01``); the deny reason inverted in PWR_STATUS (``acg_pwr_regs``) failed
+  ``top_pwr_idle_wearable`` (``PWR_STATUS 0x2f30 after the Q_EXIT out of reset``),
+  ``top_pwr_deny_limit_wearable`` (``deny reason 0 expected 3``) and ``top_pwr_deny_error_wearable``
+  (``deny reason 2 expected 1``);
+* not run: the three random seeds of the errored-burst test, the handset variants, one-line faults
+  for the other power tests (:doc:`known_issues`).
 
 Code generator (``acg_codegen``)
 --------------------------------

@@ -484,6 +484,22 @@ TESTS += [
              timeout=2400),
 ]
 
+# Tracking capacity at the main configuration (dv/tests/top/test_top_capacity.py): ports 0 and 1
+# at 81.84 Msps into the 20.46 and 4.092 Msps bands, 64 channels on each, 1 ms epochs, closed
+# loops and the epoch ring, measured by the perf counters over 2 ms after 2 ms of running (idle
+# ports 2 and 3 on slow clocks); the balanced and the unbalanced channel set. Measured on this
+# machine under load, the handset top simulates 0.15 to 0.47 us per second at the nominal
+# clocks, so one run of about 4.6 ms simulated (0.23 ms of it the 128 STARTs with their code
+# seeks) takes three to nine hours: bench entries (make bench), not in make test.
+CAPACITY_CLOCKS = [f"+rf{p}_period_ps=244379" for p in (2, 3)]
+CAPACITY_TIMEOUT_S = 10 * 3600
+TESTS += [
+    top_test(f"top_capacity_{s}", "test_top_capacity.py", "handset",
+             plusargs=[*CAPACITY_CLOCKS, f"+chan_set={s}"], timeout=CAPACITY_TIMEOUT_S,
+             bench=True)
+    for s in ("balanced", "unbalanced")
+]
+
 # Power control through the top (power control unit page): the power window, reset with either
 # QREQn level and the wake from the bus clock at the nominal clocks (test_top_pwr_states.py);
 # the draining quiesce with four channels tracking and records pending, its deny cases and the
@@ -517,7 +533,8 @@ TESTS += [
 # dv/tb/lane/acg_tb_lane_pkg.sv expands ACG_TYPEDEF_CORE for the configuration of the file list.
 CORR_TB_COMMON = [CLK_GEN, "dv/tb/lane/acg_tb_lane_pkg.sv", "dv/tb/lane/acg_tb_band_writer.sv"]
 SCHED_RTL = [f"rtl/sched/{name}.sv" for name in (
-    "acg_sched_min_tree", "acg_sched_edf", "acg_sched_cmd", "acg_sched")]
+    "acg_sched_min_tree", "acg_sched_chan", "acg_sched_key", "acg_sched_pick", "acg_sched_grant",
+    "acg_sched_cmd", "acg_sched")]
 SCHED_TB = SCHED_RTL + CORR_TB_COMMON + [
     "dv/tb/sched/acg_tb_lane_stub.sv", "dv/tb/sched/acg_tb_chanram_stub.sv",
     "dv/tb/sched/acg_tb_sched.sv"]
@@ -534,14 +551,19 @@ def corr_test(name, toplevel, sources, test, cfg, **extra):
                 test=test, **extra)
 
 
+# Every scheduler test checks its grants, states and events against the reference model
+# (dv/env/sched/sched_ref_model.py); the long ones replay a million cycles or more in it.
+SCHED_LONG = ("full_rate", "unbalanced", "edf_order", "drain_park", "stop_slot_end")
 TESTS += [
-    *[corr_test(f"sched_{t}", "acg_tb_sched", SCHED_TB, SCH + f"test_sched_{t}.py", cfg)
+    *[corr_test(f"sched_{t}", "acg_tb_sched", SCHED_TB, SCH + f"test_sched_{t}.py", cfg,
+                timeout=1800 if t in SCHED_LONG else 600)
       for cfg in CONFIG_FILES
       for t in ("edf_order", "cfg_refused", "cmd_rules", "overrun_wrap", "full_rate",
-                "loop_gate")],
-    # The EDF checker fires on a planted grant to a channel that never ran.
+                "loop_gate", "band_restart", "stop_slot_end", "index_wrap", "reset_traffic",
+                "start_race", "drain_park", "unbalanced")],
+    # The model checker fires on a planted grant to a channel that never ran.
     dict(corr_test("sched_edf_fires", "acg_tb_sched", SCHED_TB, SCH + "test_sched_edf_fires.py",
-                   "handset"), expect_log=r"grants break EDF"),
+                   "handset"), expect_log=r"problems against the reference model"),
 ]
 
 CODEGEN_RTL = [f"rtl/codegen/{name}.sv" for name in (

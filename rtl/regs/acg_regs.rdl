@@ -77,6 +77,7 @@ enum chan_state_e {
   ChanRunning = 2 { desc = "running"; };
   ChanOverrun = 3 { desc = "stopped: the writer lapped the channel's read pointer"; };
   ChanCfgError = 4 { desc = "refused at start: illegal configuration"; };
+  ChanQuiesced = 5 { desc = "stopped by a quiesce (power control park stop)"; };
 };
 
 enum code_src_e {
@@ -735,6 +736,12 @@ addrmap acg_perf #(longint unsigned NUM_LANES = 2) {
     desc = "slots granted on lane l, saturating";
     ro_f value[31:0];
   } LANE_SLOTS[NUM_LANES] @ 0x020 += 4;
+  reg {
+    desc = "cycles lane l was busy in the last completed window of 65,536 core cycles
+            (0 .. 65,536; load in % = value / 655.36); measured from reset, independent of
+            PERF_CTRL";
+    ro_f value[16:0];
+  } LANE_LOAD[NUM_LANES] @ 0x030 += 4;
 };
 
 // ---- 0x07000 Power control (decoded by power control) --------------------------------------

@@ -312,6 +312,7 @@ module acg_top #(
   logic                  [Cfg.mcode_slots-1:0]                 mcode_loaded;
   logic                  [       NumLanes-1:0]                 lane_busy;
   logic                  [       NumLanes-1:0]                 lane_slot;
+  logic                  [       NumLanes-1:0]                 sched_parked;
   logic                                                        dma_reg_req_valid;
   acg_pkg::reg_req_t                                           dma_reg_req;
   logic                                                        dma_reg_rsp_valid;
@@ -665,6 +666,10 @@ module acg_top #(
       .band_decim_i      (band_decim),
       .mcode_loaded_i    (mcode_loaded),
       .ho_pool_i         (ho_pool[l]),
+      // Power control: the drain, park and park-stop hooks of the quiesce sequence.
+      .drain_i           (1'b0),
+      .parked_o          (sched_parked[l]),
+      .park_stop_i       (1'b0),
       .chan_state_o      (chan_state[l]),
       .evt_overrun_o     (evt_overrun[l]),
       .evt_cfg_error_o   (evt_cfg_error[l])
@@ -1026,6 +1031,10 @@ module acg_top #(
     .arb_done_i   (ho_arb_done),
     .arb_refused_i(ho_arb_refused)
   );
+
+  // ---- Scheduler power hooks: parked_o is not used until power control takes it -------------
+  logic unused_sched_parked;
+  assign unused_sched_parked = ^sched_parked;
 
   // Clock-gate activity terms (doc/units/pwr.rst, "Clock gates"): valid inputs held by their
   // handshakes and each unit's own busy or idle flag; the one-cycle pulse inputs of each unit

@@ -840,6 +840,11 @@ typedef struct __attribute__ ((__packed__)) {
 #define ACG_PERF__LANE_SLOTS__VALUE_bp 0
 #define ACG_PERF__LANE_SLOTS__VALUE_bw 32
 
+// reg - acg_perf::LANE_LOAD
+#define ACG_PERF__LANE_LOAD__VALUE_bm 0x1ffff
+#define ACG_PERF__LANE_LOAD__VALUE_bp 0
+#define ACG_PERF__LANE_LOAD__VALUE_bw 17
+
 // addrmap - acg_perf
 typedef struct __attribute__ ((__packed__)) {
     uint32_t PERF_CTRL;
@@ -848,6 +853,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t LANE_BUSY[2];
     uint8_t RESERVED_18_1f[0x8];
     uint32_t LANE_SLOTS[2];
+    uint8_t RESERVED_28_2f[0x8];
+    uint32_t LANE_LOAD[2];
 } acg_perf_t;
 
 // reg - acg_pwr::PWR_CTRL
@@ -1926,7 +1933,7 @@ typedef struct __attribute__ ((__packed__)) {
     acg_mcode_t mcode;
     uint8_t RESERVED_5008_5fff[0xff8];
     acg_perf_t perf;
-    uint8_t RESERVED_6028_6fff[0xfd8];
+    uint8_t RESERVED_6038_6fff[0xfc8];
     acg_pwr_t pwr;
     uint8_t RESERVED_7110_7fff[0xef0];
     acg_dma_t dma;

@@ -45,6 +45,7 @@ enum chan_state_e {
   ACG_CHAN_RUNNING = 2,
   ACG_CHAN_OVERRUN = 3,
   ACG_CHAN_CFG_ERROR = 4,
+  ACG_CHAN_QUIESCED = 5,
 };
 
 enum code_src_e {

@@ -7470,7 +7470,7 @@ MCODE_ADDR.word then increments, wrapping within the slot.</p>
 
 - Absolute Address: 0x6000
 - Base Offset: 0x6000
-- Size: 0x28
+- Size: 0x38
 
 |Offset|  Identifier |        Name       |
 |------|-------------|-------------------|
@@ -7480,6 +7480,8 @@ MCODE_ADDR.word then increments, wrapping within the slot.</p>
 | 0x14 | LANE_BUSY[1]|         —         |
 | 0x20 |LANE_SLOTS[0]|         —         |
 | 0x24 |LANE_SLOTS[1]|         —         |
+| 0x30 | LANE_LOAD[0]|         —         |
+| 0x34 | LANE_LOAD[1]|         —         |
 
 ### PERF_CTRL register
 
@@ -7571,6 +7573,40 @@ MCODE_ADDR.word then increments, wrapping within the slot.</p>
 |Bits|Identifier|Access|Reset|Name|
 |----|----------|------|-----|----|
 |31:0|   value  |   r  |  —  |  — |
+
+### LANE_LOAD register
+
+- Absolute Address: 0x6030
+- Base Offset: 0x30
+- Size: 0x4
+- Array Dimensions: [2]
+- Array Stride: 0x4
+- Total Size: 0x8
+
+<p>cycles lane l was busy in the last completed window of 65,536 core cycles
+(0 .. 65,536; load in % = value / 655.36); measured from reset, independent of
+PERF_CTRL</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|16:0|   value  |   r  |  —  |  — |
+
+### LANE_LOAD register
+
+- Absolute Address: 0x6034
+- Base Offset: 0x30
+- Size: 0x4
+- Array Dimensions: [2]
+- Array Stride: 0x4
+- Total Size: 0x8
+
+<p>cycles lane l was busy in the last completed window of 65,536 core cycles
+(0 .. 65,536; load in % = value / 655.36); measured from reset, independent of
+PERF_CTRL</p>
+
+|Bits|Identifier|Access|Reset|Name|
+|----|----------|------|-----|----|
+|16:0|   value  |   r  |  —  |  — |
 
 ## pwr address map
 
@@ -13970,6 +14006,7 @@ Fields: chan.READBACK0.state, chan.CHAN_STATE[0].ch0, chan.CHAN_STATE[0].ch1, ch
 |2|ChanRunning|running|
 |3|ChanOverrun|stopped: the writer lapped the channel's read pointer|
 |4|ChanCfgError|refused at start: illegal configuration|
+|5|ChanQuiesced|stopped by a quiesce (power control park stop)|
 
 ### code_src_e
 
