@@ -94,20 +94,17 @@ Failing tests
   scheduler's drain ports are not on main (entry above). On the RTL of ``cdc1bac``: ``drain:
   request denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)`` (the limit set
   to four epochs, 50,992 cycles). test: top_pwr_drain_wearable
-- ``top_pwr_errored_wearable`` (the requirements' corner case, a quiesce at the AW handshake of
-  an epoch-ring burst answered SLVERR, records pending): every check of the test passed on the
-  RTL of ``cdc1bac`` (denied 12 core cycles after the request with ``DenyRingError``, the ring
-  stopped with the burst's address and SLVERR logged and the DMA error event, the channels
-  running on, 22 records exposed and equal to the model plus 10 in ``RING_DROPPED`` = the 32
-  epochs the channels closed, a second request accepted with the band stopped by the quiesce);
-  the run then fails in the register-bus scoreboard: ``read band.BAND[0].BAND_STATUS (0x02004)
-  = 0x00000010: bits 0x00000010 are reserved or write-only``: the register description does not
-  have ``BAND_STATUS`` bit 4 (stopped by a quiesce) of the register page yet. Every test that
-  reads ``BAND_STATUS`` after a quiesce stop fails the same way until it does
-  (``top_pwr_drain_wearable`` once accepted, ``top_regs_qchannel_*``). The three random
-  variants were not run; they end with the same second request and are listed for that reason.
-  test: top_pwr_errored_wearable, test: top_pwr_errored_random1_wearable,
-  test: top_pwr_errored_random2_wearable, test: top_pwr_errored_random3_wearable
+- ``top_pwr_errored_random1_wearable``, ``top_pwr_errored_random2_wearable``,
+  ``top_pwr_errored_random3_wearable`` (the requirements' corner case at random: the slot, the
+  response, the coalescing count and the request's delay from the seed): not run to their end
+  in this work; listed until they have run. The directed ``top_pwr_errored_wearable`` passes
+  on the RTL of ``1504859`` with the register description of ``33ed2db`` (denied 12 core cycles
+  after the request with ``DenyRingError``, the ring stopped with the burst's address and
+  SLVERR logged, 22 records exposed and equal to the model plus 10 in ``RING_DROPPED`` = the 32
+  epochs the channels closed, a second request accepted); on ``cdc1bac`` it had failed only in
+  the register-bus scoreboard, ``BAND_STATUS`` bit 4 not yet in the register description.
+  test: top_pwr_errored_random1_wearable, test: top_pwr_errored_random2_wearable,
+  test: top_pwr_errored_random3_wearable
 - Power control and snapshot verification not done: the handset variants of the new tests (the
   handset top build did not fit the time; no handset entry is in the test list for them), the
   random seeds of the errored-burst test (above), and one-line faults for

@@ -933,9 +933,10 @@ unit of ``b9d2507`` with the working tree's testbench of that time):
   stopped to free the machine; it and ``top_pwr_deny_full_wearable`` (denied 865 core cycles after
   the request, every record of the 14 epochs, none dropped) passed whole on the power-control RTL as
   it stood about 30 minutes before its commit;
-* failed (:doc:`known_issues`): ``top_pwr_drain_wearable``, ``top_pwr_errored_wearable`` (every
-  check of its own passed; the register description then lacked BAND_STATUS bit 4) and
-  ``top_regs_qchannel_wearable`` (also on ``1504859``); ``top_pwr_reset_low_wearable`` failed on
+* failed (:doc:`known_issues`): ``top_pwr_drain_wearable`` and ``top_regs_qchannel_wearable``
+  (also on ``1504859``); ``top_pwr_errored_wearable`` passed every check of its own on
+  ``cdc1bac`` and failed in the register-bus scoreboard (BAND_STATUS bit 4 not yet described),
+  and passed whole on ``1504859`` with the description of ``33ed2db``; ``top_pwr_reset_low_wearable`` failed on
   the design's ``quiesced_idle`` assertion on ``cdc1bac`` and ``2217932`` and passed on
   ``1504859``;
 * snapshot: ``top_snap_absolute_wearable``, ``top_snap_strobe_wearable`` and
