@@ -405,4 +405,9 @@ rewritten from this page and the architecture page by another engineer:
   corner (the START's LFSR seek; the new blocks +628 to +830 ps). The handset lane was not
   synthesized.
 
-Not run: coverage; the handset lane's synthesis; layout.
+* Top level, against the same model (RTL of ``98e4d16`` merged with main):
+  ``top_open_loop_wearable``, ``top_closed_loop_wearable`` and ``top_lock_wearable`` pass.
+  ``top_main_scenario`` (handset) was started but had not completed when the branch landed.
+
+Not run: coverage; the handset lane's synthesis; layout; ``top_main_scenario`` to completion
+against the reference model on the landed sources.
