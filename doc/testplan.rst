@@ -1053,6 +1053,21 @@ samples a test reads, the writer moves at the lane's rate instead of standing st
   sample; and per window at the exact centre, which must lose what the theory gives):
   ``FIGURE lane_preint_loss`` against the specification's 0.29 dB (pre-integration and table).
 
+What was run (lane, code generator, channel state RAM after the rearranged correlator): every
+``lane_*`` and ``codegen_*`` test, both configurations, 46 pass on ``6aa4a48`` and on
+``7a6f4f0`` (after the merge of the rebuilt scheduler); ``lane_preint_loss`` 0.218 dB (handset)
+and 0.223 dB (wearable) against 0.29; ``top_open_loop_wearable``, ``top_closed_loop_wearable``
+and ``top_lock_wearable`` pass on ``6aa4a48``; the model self-checks pass, with
+``FIGURE lane_preint_loss_model 0.237 dB target <=0.29``. Each new test was shown to fail on a
+one-line fault applied to a copy of the RTL of ``6aa4a48`` that the older tests of its kind pass:
+the late flag never set (``lane_late_update_w``; ``lane_loop_update_w`` passes), a START that
+keeps a pending host commit (``lane_restart_closed_w``, ``lane_overrun_restart_w``;
+``lane_stale_update_w`` passes), the negative clamp at -2^31 (``lane_saturation_neg``, on ``0b8294a``, whose
+``acg_lane_mix`` is the same; ``lane_saturation`` passes), register-A reloads of intervals below six chips ignored after the
+first (``codegen_short_reload_w``; ``codegen_random_w`` passes), and ``floor(rate / 2)`` of the
+centre phase taken unsigned (``lane_preint_loss_w``, through its bit-exact comparison). Not run:
+coverage, the handset top-level tests on these sources.
+
 Tracking-loop engine (``acg_loop``)
 -----------------------------------
 
