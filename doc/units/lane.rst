@@ -406,8 +406,8 @@ rewritten from this page and the architecture page by another engineer:
   synthesized.
 
 * Top level, against the same model (RTL of ``98e4d16`` merged with main):
-  ``top_open_loop_wearable``, ``top_closed_loop_wearable`` and ``top_lock_wearable`` pass.
-  ``top_main_scenario`` (handset) was started but had not completed when the branch landed.
+  ``top_open_loop_wearable``, ``top_closed_loop_wearable``, ``top_lock_wearable`` and
+  ``top_main_scenario`` (handset, 76 records bit-exact, 658.9 s) pass; the last completed just
+  after the branch landed.
 
-Not run: coverage; the handset lane's synthesis; layout; ``top_main_scenario`` to completion
-against the reference model on the landed sources.
+Not run: coverage; the handset lane's synthesis; layout.
