@@ -112,8 +112,11 @@ Failing tests
   to four epochs, 50,992 cycles). test: top_pwr_drain_wearable
 - ``top_pwr_errored_random1_wearable``, ``top_pwr_errored_random2_wearable``,
   ``top_pwr_errored_random3_wearable`` (the requirements' corner case at random: the slot, the
-  response, the coalescing count and the request's delay from the seed): not run to their end
-  in this work; listed until they have run. The directed ``top_pwr_errored_wearable`` passes
+  response, the coalescing count and the request's delay from the seed): seeds 1 and 2 were
+  run only on a working tree with another change of ``acg_top`` in progress, where both failed
+  at the first epoch record, before any quiesce (``record 0: channel 0, epoch 0 of the channel
+  differs from the model: pll_disc -1435 (model -1463)``), which that change, not the seed, may
+  explain (not analysed); seed 3 was not run. Listed until they have run on main. The directed ``top_pwr_errored_wearable`` passes
   on the RTL of ``1504859`` with the register description of ``33ed2db`` (denied 12 core cycles
   after the request with ``DenyRingError``, the ring stopped with the burst's address and
   SLVERR logged, 22 records exposed and equal to the model plus 10 in ``RING_DROPPED`` = the 32
