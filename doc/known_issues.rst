@@ -141,11 +141,6 @@ Failing tests
   passes); its handset variant stays listed until it has run with it.
   test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_wearable,
   test: top_regs_traffic_handset, test: top_regs_rdl_handset
-- Register-map test that probes 0x06030 in the performance block as unmapped: the register
-  page maps LANE_LOAD[0] there (:doc:`registers`, "Scheduler and performance"), which answers
-  OKAY. Run on the wearable top: ``unmapped perf read: read 0x06030 answered 0, expected 2``;
-  the handset variant was not run and has the same address in its list. Test out of date with
-  the page. test: top_regs_map_wearable, test: top_regs_map_handset
 
 Other tests: see :doc:`testplan`, "What was run".
 
