@@ -30,11 +30,12 @@ Features not yet built
   per-lane gated-cycle counters and the register window 0x07000. Not built: the duty-cycled
   tracking idle of the requirements (no specification or RTL yet).
 - Draining quiesce with channels running: the scheduler's drain ports (``drain_i``,
-  ``parked_o``, ``park_stop_i``) are not on main yet; until they are, ``acg_top`` counts the
-  lanes as parked only with no channel running or starting, so a quiesce request while a
-  channel runs is denied at ``PWR_DRAIN_LIMIT`` (``DenyLimit``) and the block runs on; the park
-  stop and ``PWR_QSTOP`` are wired but have nothing to stop (:doc:`units/pwr`, "Scheduler ports
-  and today's wiring").
+  ``parked_o``, ``park_stop_i``) are connected at ``acg_top``; ``top_pwr_drain_wearable`` (four
+  channels tracking) was run once on that wiring: it now gets past the answer and stops on
+  its check that the flush raised the epoch ring's threshold event (``drain: IRQ_RAW 0x0: no
+  threshold event for the flushed records``); not analysed (whether records were pending at
+  the flush, which the page's event needs). The Q-Channel tests and the handset top were not
+  rerun on that wiring.
 - Driver in ``sw/``: SHADOW, aiding, override, loop RESET, the snapshot's strobe mode and
   abort, the lock window's global writes, the drain bound, clock gating and the counters'
   clear are written but no top-level test calls them, and no test runs the driver through a
@@ -105,11 +106,12 @@ Failing tests
   ``top_regs_qchannel_quiesced_wearable`` passes with the update (the handset variant was not
   run). test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
   test: top_regs_qchannel_quiesced_handset
-- ``top_pwr_drain_wearable`` (quiesce with four channels running and records pending): the
-  request is denied at ``PWR_DRAIN_LIMIT`` instead of accepted once the lanes park, because the
-  scheduler's drain ports are not on main (entry above). On the RTL of ``cdc1bac``: ``drain:
-  request denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)`` (the limit set
-  to four epochs, 50,992 cycles). test: top_pwr_drain_wearable
+- ``top_pwr_drain_wearable`` (quiesce with four channels running and records pending): on
+  the RTL of ``cdc1bac`` the request was denied at ``PWR_DRAIN_LIMIT`` (``drain: request
+  denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)``), the scheduler's drain
+  ports not yet connected; with them connected it gets past the answer and fails on ``drain:
+  IRQ_RAW 0x0: no threshold event for the flushed records`` (entry above; not analysed).
+  test: top_pwr_drain_wearable
 - ``top_pwr_errored_random1_wearable``, ``top_pwr_errored_random2_wearable``,
   ``top_pwr_errored_random3_wearable`` (the requirements' corner case at random: the slot, the
   response, the coalescing count and the request's delay from the seed): seeds 1 and 2 were

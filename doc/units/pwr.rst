@@ -283,9 +283,12 @@ Scheduler ports and today's wiring
 The scheduler's ports for the drain (``drain_i``: no slot that begins a new epoch is granted,
 START and handover refused, SHADOW/READ/STOP executed; ``parked_o``: registered, no slot
 granted or in flight and every running channel at an epoch boundary; ``park_stop_i``: pulse,
-every running channel to stopped with cause quiesce, no overrun event) are being added to
-``acg_sched``. Until they are on this tree, ``acg_top`` wires ``acg_pwr`` to today's
-scheduler as follows:
+every running channel to stopped with cause quiesce, no overrun event) are on this tree and
+connected: ``drain_o`` OR ``quiesced_o`` to every ``drain_i``, the AND of the ``parked_o`` to
+``parked_i`` (registered once more at ``acg_top``) and ``park_stop_o`` to every
+``park_stop_i``. ``acg_pwr_ho_refuse`` is kept in front of the arbiters (a handover command
+offered while draining is refused there, as the scheduler would refuse it). Before the
+scheduler had these ports, ``acg_top`` wired ``acg_pwr`` to the earlier scheduler as follows:
 
 * START and handover refused: the register file refuses every ``CHAN_CMD`` while draining
   and quiesced (its quiesced rule); a handover command of the acquisition unit offered while
@@ -392,6 +395,10 @@ On the tree of the power-control RTL commit and its follow-up (reset settling):
   Verilator lint of each harness (clean), and ``dma_bursts_w``, ``dma_coalesce_timeout_w``,
   ``dma_ring_full_w``, ``acq_band_stop_w``, ``acq_queue_ctrl_w``, ``fe_w_decim0`` and
   ``fe_overflow`` pass (the hooks held inactive).
+* with the scheduler's drain ports connected (the scheduler rebuild on main): Verilator and
+  slang lint of the wearable top, ``make elab-wearable`` (clean), ``top_open_loop_wearable``
+  and ``top_pwr_idle_wearable`` pass; ``top_pwr_drain_wearable`` gets past the answer and fails
+  on its check of the flush's threshold event (:doc:`../known_issues`).
 * not run: the handset top, synthesis.
 
 Register window

@@ -550,7 +550,6 @@ module acg_top #(
   // ---- Correlator lanes and their schedulers ------------------------------------------------
   logic       [NumLanes-1:0] epoch_valid;
   logic       [NumLanes-1:0] lane_act;  // clock-gate activity of each lane
-  logic       [NumLanes-1:0] lane_parked;  // no grant, not busy, no epoch held
   logic       [NumLanes-1:0] epoch_ready;
   epoch_out_t [NumLanes-1:0] epoch_out;
   logic       [NumLanes-1:0] upd_valid;
@@ -667,9 +666,9 @@ module acg_top #(
       .mcode_loaded_i    (mcode_loaded),
       .ho_pool_i         (ho_pool[l]),
       // Power control: the drain, park and park-stop hooks of the quiesce sequence.
-      .drain_i           (1'b0),
+      .drain_i           (refuse_work),
       .parked_o          (sched_parked[l]),
-      .park_stop_i       (1'b0),
+      .park_stop_i       (park_stop),
       .chan_state_o      (chan_state[l]),
       .evt_overrun_o     (evt_overrun[l]),
       .evt_cfg_error_o   (evt_cfg_error[l])
@@ -729,7 +728,6 @@ module acg_top #(
     // has no pulse-only input.
     assign lane_act[l] = grant_valid || busy_lane || epoch_valid[l] || ram_cmd_valid
                       || upd_valid[l] || mcode_wr_valid || (|rd_rsp_valid) || (|rd_req_valid);
-    assign lane_parked[l] = !grant_valid && !busy_lane && !epoch_valid[l];
     assign busy_lane = lane_busy[l];
 
   end
@@ -996,18 +994,10 @@ module acg_top #(
     end
   end
 
-  // Lanes parked, with today's scheduler (doc/units/pwr.rst, "Scheduler ports and today's
-  // wiring"): it cannot hold a channel at its epoch boundary, so the lanes count as parked only
-  // when no channel is starting or running, no grant is offered, no lane is busy and no epoch
-  // is held. With the scheduler's drain ports this becomes the AND of their parked_o.
+  // Lanes parked: every scheduler's parked_o (no slot granted or in flight, every running or
+  // starting channel at an epoch boundary), with drain_i held while draining or quiesced.
   always_comb begin : park_detect
-    parked_d = &lane_parked;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      for (int unsigned k = 0; k < NumLocal; k++) begin
-        parked_d &= (chan_state[l][k] != acg_pkg::ChanRunning)
-                 && (chan_state[l][k] != acg_pkg::ChanStarting);
-      end
-    end
+    parked_d = &sched_parked;
   end
 
   // Nothing has started in reset: idle, so that a device leaving reset in Q_STOPPED finds it so.
@@ -1031,10 +1021,6 @@ module acg_top #(
     .arb_done_i   (ho_arb_done),
     .arb_refused_i(ho_arb_refused)
   );
-
-  // ---- Scheduler power hooks: parked_o is not used until power control takes it -------------
-  logic unused_sched_parked;
-  assign unused_sched_parked = ^sched_parked;
 
   // Clock-gate activity terms (doc/units/pwr.rst, "Clock gates"): valid inputs held by their
   // handshakes and each unit's own busy or idle flag; the one-cycle pulse inputs of each unit
@@ -1115,10 +1101,9 @@ module acg_top #(
     .reg_rsp_o          (pwr_reg_rsp)
   );
 
-  // Nothing to stop with today's scheduler: the lanes count as parked only with no channel
-  // running or starting (above). The scheduler's park_stop_i takes this pulse.
+  // The drain level itself has no consumer beyond acg_pwr (the units take refuse_work).
   logic unused_pwr;
-  assign unused_pwr = ^{park_stop, drain};
+  assign unused_pwr = ^{drain};
 
   // ---- Parameter checks ---------------------------------------------------------------------
   `ACG_ASSERT_INIT(check_cfg, acg_pkg::acg_cfg_check(Cfg))
