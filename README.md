@@ -103,8 +103,8 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   the bands stopped with cause quiesce; denied on a stopped or full ring or at a programmable
   bound), the reset state of the QREQn level, QACTIVE from the bus clock for an access while
   quiesced, and a clock gate per band buffer, lane, acquisition unit, loop engine with lock
-  unit and DMA core side with per-lane gated-cycle counters. A drain with channels running is
-  denied until the scheduler's drain ports are on main; the duty-cycled idle is not built.
+  unit and DMA core side with per-lane gated-cycle counters, wired to the scheduler's drain
+  ports (the lanes park at epoch boundaries); the duty-cycled idle is not built.
 - Clock-domain crossings: each side reset only by its own reset, a one-sided reset reaching
   the other side through a clear handshake (`doc/common_cells.rst`); a port reset stops its
   running band with a cause in `BAND_STATUS`; a test-mode pin into every crossing.
