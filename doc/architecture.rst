@@ -436,8 +436,9 @@ Host shadow commits
    entry; a pending commit applies at that boundary (all four fields together, flag
    ``shadow_host``), overriding a loop update for the same boundary. A commit that lands in the
    same cycle as that read, or later, applies at the following boundary. A commit on a channel
-   that is stopped applies at its start. The boundary after the one where a commit applied
-   applies no loop update: the update for it was computed from the epoch before the commit, on
+   that is stopped applies at its start; the start's opening of epoch 0 counts as boundary
+   ``B_0`` here, so ``B_1`` then applies no loop update (no update can target epoch 1 anyway).
+   The boundary after the one where a commit applied applies no loop update: the update for it was computed from the epoch before the commit, on
    the old words (it is stale; the channel runs on with the committed words, without the
    ``shadow_loop`` or ``late_update`` flag). The loop engine re-bases at the epoch that ran with
    the committed words, and its update from that epoch is the first one applied after the
