@@ -80,6 +80,7 @@ START_MARGIN = 256           # band samples between the write index and a channe
 @pyuvm.test()
 class TopCapacityTest(TopTrackTestBase):
     SEED = 77
+    CLOSED = True            # the loop engine writes back every channel's NCO words
     PULL_IN_MS = 2.0
     MEASURE_MS = 2.0
     TAIL_MS = 0.3            # after the window: the records and loop updates of its last epochs
