@@ -453,9 +453,9 @@ Verification gaps
   STOP command; a stop there is the test scheduler granting the channel no more slots before
   the new ChanRamStart. STOP then START of a loop-closed channel through the scheduler and the
   register window is not covered by these tests.
-- Lane timing contract, readings not tested (:doc:`model`, "Choices where the specification is
-  silent"): a loop update targeted at epoch 1 after a host commit applied at the start (the
-  model applies it, the channel state RAM drops it; no update can target epoch 1).
+- Lane timing contract: a loop update targeted at epoch 1 after a host commit applied at the
+  start (dropped, :doc:`architecture`, "Host shadow commits") is in the model's sweeps but is
+  sent by no test of the design (no update can target epoch 1).
 - The end-to-end top-level tests (``top_open_loop_*``, ``top_closed_loop_*``,
   ``top_reset_records_handset``, ``top_main_scenario``, ``top_lock_wearable``) run the core and
   bus clocks eight times slower than nominal and port 0 at 4.092 or 8.184 MHz (the record

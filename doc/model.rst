@@ -303,12 +303,6 @@ specification must say otherwise.
   (raises). The memory-code slot check applies only with ``code_src`` = memory, the LFSR
   length check only with the Gold generator.
 * ``carr_cycles`` starts at 0 at the channel start (``chan_start_t`` has no field for it).
-* A host commit applied at the start (one pending before the channel's first slot) is at no
-  boundary: the model applies a loop update targeted at epoch 1 after it. The channel state
-  RAM marks the boundary after any slot load that took a commit, the first included, so the
-  design drops such an update. No update can target epoch 1 (the first is computed from epoch
-  0 for epoch 2) and no test sends one; the architecture page should say whether the start
-  counts.
 * A loop update that arrives after its boundary is never applied by the model. The channel
   state RAM keeps the whole 32-bit target epoch (:doc:`units/chanram`, "Loop shadow"), so the
   design would apply one only 2^32 of the channel's boundaries late; no test sends a late one

@@ -180,7 +180,8 @@ class LaneModel:
         if not (int(chan_start["code_chip"]) == 0 and int(chan_start["code_frac"]) == 0
                 and int(chan_start["period_idx"]) == 0):
             flags |= params.FLAG_PARTIAL
-        if 0 in host_at:
+        start_commit = 0 in host_at
+        if start_commit:
             shadow.update(host_at.pop(0))
             flags |= params.FLAG_SHADOW_HOST
         missing = {"code_rate", "carr_rate", "profile", "tap_spacing"} - set(shadow)
@@ -257,10 +258,10 @@ class LaneModel:
                     if profile >= self.cfg["num_profiles"]:
                         raise ValueError("host shadow selects a profile beyond num_profiles")
                 flags |= params.FLAG_SHADOW_HOST
-            elif (epoch - 1) in host_at:
+            elif (epoch - 1) in host_at or (epoch == 1 and start_commit):
                 # The boundary after a host commit's applies no loop update and is not late: that
                 # update was computed from the epoch before the commit (doc/architecture.rst,
-                # "Host shadow commits"; the start is no boundary).
+                # "Host shadow commits"; a commit applied at the start counts as at B_0).
                 pass
             elif epoch in loop_at and epoch not in late:
                 upd = loop_at[epoch]

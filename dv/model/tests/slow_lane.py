@@ -216,10 +216,10 @@ class SlowLane:
                     profile = sh.get("profile", profile)
                     spacing = sh.get("tap_spacing", spacing - 1) + 1
                     flags |= 0x08
-                elif epoch >= 2 and (epoch - 1) in commits:
-                    # The boundary after the one where a host commit applied (the start is no
-                    # boundary) takes no loop update and is not late: that update was computed
-                    # on the old words (architecture page, "Host shadow commits").
+                elif (epoch - 1) in commits:
+                    # The boundary after the one where a host commit applied (a commit at the
+                    # start counts as at B_0) takes no loop update and is not late: that update
+                    # was computed on the old words (architecture page, "Host shadow commits").
                     pass
                 elif epoch in loops and epoch not in late:
                     code_rate = loops[epoch]["code_rate"]
