@@ -516,7 +516,13 @@ Targets not yet measured
   (0.23 ms of it the 128 STARTs with their code seeks) takes three to nine hours; they are bench
   entries (``make bench``). A 0.1 ms probe on the
   earlier scheduler ran the set-up and the 128 channel starts and measured nothing useful (most
-  channels had not reached their start indices). In the unit harness, on one handset lane and
+  channels had not reached their start indices). A shortened run on the rebuilt scheduler (branch
+  commit ``459bb59``, 0.45 ms after the starts, a 0.4 ms window: far short of the target's 2 ms,
+  the channels still in their first epochs, loops left open by the test's loop parameters, since
+  fixed; no clock gating) gave busiest lane 26.6 % balanced and 43.4 % / 9.3 % unbalanced,
+  LANE_LOAD within 0.4 points of LANE_BUSY, no overrun, no time-tag error, one channel without
+  a record (its first epoch not yet closed) and no loop latency (no update written). In the
+  unit harness, on one handset lane and
   its lane model: ``sched_full_rate`` (32 + 32 channels) busy 24.0 %, ``sched_unbalanced`` (64
   at 20.46 Msps) 40.01 %, no overrun. test: top_capacity_balanced,
   test: top_capacity_unbalanced
