@@ -11,7 +11,7 @@ from __future__ import annotations
 FE_CFG_BITS = 24
 FE_CLR_BITS = 3
 BAND_CTRL_BITS = 3
-BAND_EVT_BITS = 5
+BAND_EVT_BITS = 6  # band_evt_t: stop (band_stop_e, 3 bits), running, cfg_refused, overflow_stop
 HIST_COUNT_BITS = 21
 FE_STAT_BITS = 4 + 32 + 32 + 48 + 48 + 32 + 2 * 16 * HIST_COUNT_BITS
 
