@@ -93,39 +93,36 @@ Failing tests
   test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
   the handset variant passes). Not analysed further. test: loop_aiding_w
 
-- ``top_regs_qchannel_wearable``, ``top_regs_qchannel_handset``: the tests now follow the
-  draining quiesce (:doc:`units/pwr`, "Quiesce sequence": an idle block accepted after the
-  drain steps, a running band stopped with cause quiesce, any access while quiesced raising
-  QACTIVE). They fail where the page has a starting channel stopped by the quiesce
-  (``ChanIdle``, its ``PWR_QSTOP`` bit): with today's scheduler wiring nothing can stop a
-  channel in ``ChanStarting``, and a request with one is not accepted within the 64 core
-  cycles the test allows for an idle block (what follows was not looked at). On the RTL of
-  ``cdc1bac`` (wearable): ``request (accepted expected): pins still (1, 0) after 64 core
-  cycles`` at the first request with a starting channel (the same on ``1504859``); the handset
-  variant was not run.
-  ``top_regs_qchannel_quiesced_wearable`` passes with the update (the handset variant was not
-  run). test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset,
-  test: top_regs_qchannel_quiesced_handset
+- ``top_regs_qchannel_wearable``, ``top_regs_qchannel_handset``: the tests follow the draining
+  quiesce (:doc:`units/pwr`, "Quiesce sequence") but expect a channel that was starting when
+  the quiesce was accepted to be ``ChanIdle``; with the rebuilt scheduler's ``park_stop_i``
+  wired (commit ``f527c06``) the page and the scheduler give ``ChanQuiesced`` (``chan_state_e``
+  5, with the channel's ``PWR_QSTOP`` bit). Run in CI on ``d5fe8dc``: ``starting channel not
+  idle after the accepted quiesce``. Test out of date with the page.
+  ``top_regs_qchannel_quiesced_wearable`` and ``_handset`` pass there. test:
+  top_regs_qchannel_wearable, test: top_regs_qchannel_handset
 - ``top_pwr_drain_wearable`` (quiesce with four channels running and records pending): on
   the RTL of ``cdc1bac`` the request was denied at ``PWR_DRAIN_LIMIT`` (``drain: request
   denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)``), the scheduler's drain
   ports not yet connected; with them connected it gets past the answer and fails on ``drain:
   IRQ_RAW 0x0: no threshold event for the flushed records`` (entry above; not analysed).
   test: top_pwr_drain_wearable
-- ``top_pwr_errored_random1_wearable``, ``top_pwr_errored_random2_wearable``,
-  ``top_pwr_errored_random3_wearable`` (the requirements' corner case at random: the slot, the
-  response, the coalescing count and the request's delay from the seed): seeds 1 and 2 were
-  run only on a working tree with another change of ``acg_top`` in progress, where both failed
-  at the first epoch record, before any quiesce (``record 0: channel 0, epoch 0 of the channel
-  differs from the model: pll_disc -1435 (model -1463)``), which that change, not the seed, may
-  explain (not analysed); seed 3 was not run. Listed until they have run on main. The directed ``top_pwr_errored_wearable`` passes
-  on the RTL of ``1504859`` with the register description of ``33ed2db`` (denied 12 core cycles
-  after the request with ``DenyRingError``, the ring stopped with the burst's address and
-  SLVERR logged, 22 records exposed and equal to the model plus 10 in ``RING_DROPPED`` = the 32
-  epochs the channels closed, a second request accepted); on ``cdc1bac`` it had failed only in
-  the register-bus scoreboard, ``BAND_STATUS`` bit 4 not yet in the register description.
-  test: top_pwr_errored_random1_wearable, test: top_pwr_errored_random2_wearable,
-  test: top_pwr_errored_random3_wearable
+- ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable``, ``top_pwr_errored_wearable``:
+  passed on the power control of ``1504859`` (lanes counted as parked only with no channel
+  running), fail since the rebuilt scheduler's ``drain_i``, ``parked_o`` and ``park_stop_i``
+  were connected (``f527c06``; run in CI on ``d5fe8dc``): each request is accepted where the
+  test expects a deny (``deny_limit: request accepted``, ``deny_full: request accepted``,
+  ``errored: request accepted``). A reading, not analysed on waveforms: the rebuilt scheduler
+  grants whole epochs, so a running channel between slots is already at its epoch boundary and
+  ``parked_o`` rises once no slot is in flight; the drain then completes inside the limit the
+  first test sets and before a record waits at the full ring of the second (both as the page
+  allows, so the tests' expectations are out of date with the scheduler); for the errored
+  burst, where the page denies on the stopped ring, the DMA's ``drained_o`` may be reached
+  before the error stop reaches ``drain_blocked_o`` (the two cross from the bus clock
+  separately), which would be a design fault of the requirements' corner case: not yet known.
+  The random variants ``top_pwr_errored_random1/2/3_wearable`` pass in the same CI run (the
+  request's delay from the seed). test: top_pwr_deny_limit_wearable,
+  test: top_pwr_deny_full_wearable, test: top_pwr_errored_wearable
 - Power control and snapshot verification not done: the handset variants of the new tests (the
   handset top build did not fit the time; no handset entry is in the test list for them), the
   random seeds of the errored-burst test (above), and one-line faults for
@@ -139,10 +136,10 @@ Failing tests
   wearable top: ``unmapped unlisted read: read 0x07000 answered 0, expected 2``
   (``top_regs_map``), ``unmapped write: write 0x07000 ... answered 0, expected 2``
   (``top_regs_traffic``); the handset variants were not run. Test out of date with the page.
-  ``top_regs_rdl`` now has the power window in its description (``top_regs_rdl_wearable``
-  passes); its handset variant stays listed until it has run with it.
-  test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_wearable,
-  test: top_regs_traffic_handset, test: top_regs_rdl_handset
+  ``top_regs_rdl_wearable`` and ``top_regs_rdl_handset`` (the power window in the description)
+  and ``top_regs_traffic_wearable`` pass in CI on ``d5fe8dc``; ``top_regs_traffic_handset``
+  fails there on the same probe (``write 0x07000 ... answered 0, expected 2``).
+  test: top_regs_map_wearable, test: top_regs_map_handset, test: top_regs_traffic_handset
 
 Other tests: see :doc:`testplan`, "What was run".
 
@@ -530,8 +527,10 @@ Targets not yet measured
   four channels started behind the writer, ACQ_HO_LATENCY 21 cycles against one epoch plus
   200) and with both lanes busy (``top_acq_handover_loaded``: 120 more channels running on
   noise at the writer, lanes busy 66 to 69 % of the cycles, confirmation to first prompt
-  accumulation at most 59 cycles with two job contexts, 61 with three); the worst case of the
-  scheduler's choice (lanes filled with long slots of channels catching up, every channel of
+  accumulation at most 59 cycles with two job contexts, 61 with three); on the rebuilt
+  scheduler (CI on ``d5fe8dc``) 27 and 201 cycles (``acq_handover_latency``,
+  ``acq_handover_latency_loaded``; the loaded lanes' slots now run to the epoch end); the worst
+  case of the scheduler's choice (lanes filled with long slots of channels catching up, every channel of
   the lane eligible at once) is not measured.
 - Epoch close to NCO write-back: for the time-shared loop engine measured in its unit harness
   (``loop_latency``, handset, all 128 channels offered together, record assembly one record

@@ -171,11 +171,14 @@ in `doc/known_issues.rst`.
 | DMA random error test: 10,000 injected SLVERR/DECERR on all rings and reads | 0 records lost, 0 indices exposing unacknowledged data, 0 other rings stopped; one error event per stopped ring run and per failing read burst (handset 8,985 = 2,051 + 6,934, wearable 9,004 = 2,000 + 7,004) | | `make test TESTS='dma_random_errors*'` |
 | main scenario: four channels, 76 epoch records, all bit-exact with the model (lane, lock unit on its reset parameters, loop engine) | passed | | `make scenario` |
 | lock, C/N0, bit sync and symbols at `acg_top` (wearable, 41 to 45 dB-Hz, 80 epochs of 249 us) | every record bit-exact with the model; bit sync in 11 to 19 epochs, 15 to 17 symbols per channel equal to the bits; C/N0 within 1.0 dB of the floating-point estimate | `doc/testplan.rst`, `top_lock_wearable` | `make test TESTS=top_lock_wearable` |
+| correlator lane, pre-integration loss against a floating-point correlation (windows of 16 samples, carrier phase at the window centre) | 0.218 dB handset, 0.223 dB wearable | at most 0.29 dB (the lane page's bound) | `make test TESTS='lane_preint_loss*'` |
+| scheduler unit harness, 64 channels of one handset lane at full rate against a lane model; the unbalanced set of the scheduler page | lane busy 24.0 %, no overrun; unbalanced 40.01 % (the page's 40.00 % plus slot overhead) | the capacity target is at `acg_top` (not yet measured: `doc/known_issues.rst`) | `make test TESTS='sched_full_rate*'`, `make test TESTS='sched_unbalanced*'` |
+| clock gating at `acg_top`, tracking with every clock-gate enable set (wearable) | lane 0's clock gated 90.6 % of the core cycles (CI on `d5fe8dc`), every record equal to the model | | `make test TESTS=top_pwr_cg_wearable` |
 | acquisition detection against an independent floating-point search (model Monte-Carlo, handset, GPS L1 C/A, 1 ms x 10, eight 500 Hz bins) | 100 % at 45 and 40 dB-Hz, 21.7 % at 35 dB-Hz (float search 33.3 %), 0 % at 30 dB-Hz; false alarms 0 %; implementation loss 0.76 dB | targets in `doc/testplan.rst`, "Acquisition sensitivity" | `make test` (pytest `test_acq_sensitivity`) |
 | acquisition on the RTL: peak 0 against the float search's best at 45 and 35 dB-Hz | within half a chip and one bin, records bit-exact with the model | | `make test TESTS=acq_sens` |
 | acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
 | acquisition engine busy fraction, short jobs and handover jobs (unit harness) | short 93.7 % handset (80.8 % wearable); handover 88.5 % handset (75.3 % wearable): misses listed in `doc/known_issues.rst` | at least 90 % | `make test TESTS='acq_busy_*'` |
-| handover, confirmation to first slot grant, at `acg_top` | 21 core cycles with lightly loaded lanes; 74 to the first prompt accumulation with 120 channels running | one epoch plus 200 | `make test TESTS='top_acq_handover*'` |
+| handover, confirmation to first slot grant, at `acg_top` | 27 core cycles with lightly loaded lanes on the rebuilt scheduler (21 before it); 201 with 120 channels running on noise (`top_acq_handover_loaded`, CI on `d5fe8dc`; 59 to 61 before the rebuild) | one epoch plus 200 (6,549 cycles in these tests) | `make test TESTS='top_acq_handover*'` |
 | acquisition engine, handset, post-synthesis: gate equivalents per parallel search bin | 99.76 over 16,384 bins (37.29 without the RAM macros; the 256 KiB of integration memory alone is 62.5 as mapped, 61.4 at the macros' area per bit); 142,980 um^2, 472,308 cells, 28,834 flops; slack +544.9 ps at 409.2 MHz after pre-placement buffering; misses the target, listed in `doc/known_issues.rst` | below 21 | `make synth CONFIG=handset UNIT=acg_acq` |
 | acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 648.42 (582.18 without RAM macros) over 512 bins; slack +597.6 ps at 409.2 MHz | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
 | post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
