@@ -107,6 +107,15 @@ Failing tests
   ports not yet connected; with them connected it gets past the answer and fails on ``drain:
   IRQ_RAW 0x0: no threshold event for the flushed records`` (entry above; not analysed).
   test: top_pwr_drain_wearable
+- ``top_loop_latency`` (handset, epoch close to NCO write-back with all 128 channels ending
+  their epochs on the same sample): passed on ``2c43503`` (121 cycles), fails in CI on
+  ``d5fe8dc`` at its scenario check, before the figure: ``epoch 2: only 24 of 128 channels
+  closed within 1500 cycles of the first``. The rebuilt scheduler grants a channel a slot of
+  its whole epoch once that epoch's samples are written, so the 64 channels of a lane close the
+  same epoch one slot after another, no longer together; the test's premise (half the channels
+  closing within 1,500 cycles) needs a scenario for the new slots, or the lanes' order of
+  closing read into the figure. The latency target at ``acg_top`` is therefore not measured on
+  the rebuilt scheduler. test: top_loop_latency
 - ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable``, ``top_pwr_errored_wearable``:
   passed on the power control of ``1504859`` (lanes counted as parked only with no channel
   running), fail since the rebuilt scheduler's ``drain_i``, ``parked_o`` and ``park_stop_i``

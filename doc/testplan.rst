@@ -1519,6 +1519,18 @@ model's (the harness scoreboard).
 What was run
 ------------
 
+The whole suite ran in ``.ci/run`` on a clean clone of commit ``d5fe8dc`` (power control,
+snapshot capture, the register description and driver, the rebuilt scheduler and the
+rearranged correlator on main) with an empty ``HOME``: ``make lint test elab``. Lint and elab
+clean; pytest 638 passed (one expected failure); of the 524 tests of ``dv/testlist.py`` (the
+three bench entries left out and named) 507 passed (6 of them listed tests
+reported FIXED) and 6 failed, with 11 known failures, in 52 minutes 46 seconds of wall time on eight cores. The 6 failures:
+``fe_port3_band1`` and ``fe_bad_cfg`` (the harness decoded ``band_evt_t`` at five bits per band
+after ``band_stop_e`` widened; fixed in ``5663e16``, both then passed when run alone, the suite
+not rerun), ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable``,
+``top_pwr_errored_wearable`` and ``top_loop_latency``, listed in :doc:`known_issues` with their
+first mismatches. The earlier runs follow.
+
 The whole suite ran in ``.ci/run`` on a clean clone of commit ``feceb19`` (the acquisition unit
 wired into ``acg_top``) with an empty ``HOME``: ``make lint test elab`` (Verilator -Wall
 verilation and slang -Werror of both configurations, each common cell and the ASAP7 RAM

@@ -162,7 +162,7 @@ in `doc/known_issues.rst`.
 | figure | result | target | measured by |
 |---|---|---|---|
 | epoch close to NCO write-back, 128 channels closing together (loop-engine harness; also with a record drain of one record per 16 cycles) | 1,072 core cycles, both | at most 1,500 | `make test TESTS='loop_latency*'` |
-| epoch close to NCO write-back at `acg_top`, 128 channels ending their epochs on the same sample (the lanes offer them over 1,749 cycles) | 121 core cycles, median 92 | at most 1,500 | `make test TESTS=top_loop_latency` |
+| epoch close to NCO write-back at `acg_top`, 128 channels ending their epochs on the same sample (the lanes offer them over 1,749 cycles) | 121 core cycles, median 92, on the scheduler before its rebuild (commit `2c43503`); on the rebuilt scheduler the test fails at its scenario check, not yet measured (`doc/known_issues.rst`) | at most 1,500 | `make test TESTS=top_loop_latency` |
 | lock unit, 128 channels closing together, last result out (lock-unit harness) | 529 core cycles (wearable, 8 channels: 49) | the page's schedule | `make test TESTS='lock_all_close*'` |
 | C/N0 error after one second (lock-unit harness against the signal's true C/N0), 30 / 35 / 40 / 45 dB-Hz | handset 1.07 / 0.05 / 0.19 / 0.46 dB (30 dB-Hz listed as a known failure), wearable 0.14 / 0.49 / 0.20 / 0.00 dB; 25 dB-Hz: 0.83 / 0.14 dB | within 1 dB | `make test TESTS='lock_cn0*'` |
 | bit sync at 35 dB-Hz (energy search, 20 channels, each edge offset), worst time; symbol errors | 2.44 s handset, 2.92 s wearable; 0 errors | the page's 3.4 s | `make test TESTS='lock_bitsync*'` |
