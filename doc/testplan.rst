@@ -1524,7 +1524,8 @@ snapshot capture, the register description and driver, the rebuilt scheduler and
 rearranged correlator on main) with an empty ``HOME``: ``make lint test elab``. Lint and elab
 clean; pytest 638 passed (one expected failure); of the 524 tests of ``dv/testlist.py`` (the
 three bench entries left out and named) 507 passed (6 of them listed tests
-reported FIXED) and 6 failed, with 11 known failures, in 52 minutes 46 seconds of wall time on eight cores. The 6 failures:
+reported FIXED) and 6 failed, with 11 known failures, in 52 minutes 46 seconds of wall time
+on eight cores. The 6 failures:
 ``fe_port3_band1`` and ``fe_bad_cfg`` (the harness decoded ``band_evt_t`` at five bits per band
 after ``band_stop_e`` widened; fixed in ``5663e16``, both then passed when run alone, the suite
 not rerun), ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable``,
