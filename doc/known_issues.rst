@@ -99,8 +99,8 @@ Failing tests
   wired (commit ``f527c06``) the page and the scheduler give ``ChanQuiesced`` (``chan_state_e``
   5, with the channel's ``PWR_QSTOP`` bit). Run in CI on ``d5fe8dc``: ``starting channel not
   idle after the accepted quiesce``. Test out of date with the page.
-  ``top_regs_qchannel_quiesced_wearable`` and ``_handset`` pass there. test:
-  top_regs_qchannel_wearable, test: top_regs_qchannel_handset
+  ``top_regs_qchannel_quiesced_wearable`` and ``_handset`` pass there.
+  test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset
 - ``top_pwr_drain_wearable`` (quiesce with four channels running and records pending): on
   the RTL of ``cdc1bac`` the request was denied at ``PWR_DRAIN_LIMIT`` (``drain: request
   denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)``), the scheduler's drain
@@ -483,7 +483,7 @@ Verification gaps
 - The lane model's epoch outputs carry neither ``band`` nor ``gen`` of ``epoch_out_t``; the
   top-level model chain adds the channel configuration's band and the host's run generation
   before the lock and loop models take the epoch.
-- Not yet covered by a test: a band stop at the top level stopping its running channels, a
+- Not covered by any test yet: a band stop at the top level stopping its running channels, a
   start write racing a quiesce request, QACTIVE rising after a write refused while quiesced,
   the loop engine's ``idle_o``, an interrupt event and its clear in the same cycle.
 - The loop engine's unit tests, harness and reference model follow the time-shared engine's page
