@@ -104,7 +104,10 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   bound), the reset state of the QREQn level, QACTIVE from the bus clock for an access while
   quiesced, and a clock gate per band buffer, lane, acquisition unit, loop engine with lock
   unit and DMA core side with per-lane gated-cycle counters, wired to the scheduler's drain
-  ports (the lanes park at epoch boundaries); the duty-cycled idle is not built.
+  ports (the lanes park at epoch boundaries); the duty-cycled idle is not built. Since those
+  ports were connected, the quiesce with channels running and the limit, full-ring and
+  errored-burst denies fail their top-level tests (`doc/known_issues.rst`); the idle quiesce,
+  the error-stop deny, the wake, the reset states and the clock gates pass theirs.
 - Clock-domain crossings: each side reset only by its own reset, a one-sided reset reaching
   the other side through a clear handshake (`doc/common_cells.rst`); a port reset stops its
   running band with a cause in `BAND_STATUS`; a test-mode pin into every crossing.
