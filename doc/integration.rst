@@ -30,7 +30,7 @@ Clocks
      - the RF front end's sample clock of port p; may be asynchronous to everything else and
        to the other ports
    * - ``clk_core_i``
-     - 409.2 MHz
+     - 409.2 MHz; at least five times the ``rf_clk_i`` of every port that feeds a running band
      - all signal processing, registers, DMA ring engine
    * - ``clk_bus_i``
      - 400 MHz
@@ -115,8 +115,9 @@ Q-Channel
 
 ``qreq_ni``, ``qaccept_no``, ``qdeny_o`` and ``qactive_o`` follow the Q-Channel of the *AMBA
 Low Power Interface Specification*. ``qreq_ni`` may be asynchronous: it is synchronized into the
-core clock (two stages). ``qaccept_no``, ``qdeny_o`` and ``qactive_o`` are driven by core-clock
-flops with no logic behind them, so the controller may synchronize them in its own clock.
+core clock (two stages). ``qaccept_no`` and ``qdeny_o`` are driven by core-clock flops with no
+logic behind them, and ``qactive_o`` is the OR of a core-clock flop and a bus-clock flop
+(:doc:`units/pwr`, "Wake and QACTIVE"), so the controller may synchronize them in its own clock.
 
 The handshake, as states ``(QREQn, QACCEPTn, QDENY)``:
 
@@ -171,21 +172,19 @@ clocks run. Such a refused write also raises QACTIVE in Q_STOPPED, and QACTIVE s
 until the device leaves Q_STOPPED: the block asks the controller to exit; software that needs
 the block again lets the controller leave Q_STOPPED and repeats the write.
 
-Quiesce sequence (power control, :doc:`units/pwr`). On QREQn low the device denies at once
-when a drain cannot complete (a ring stopped by an error, a ring full with records waiting; the
-reason in ``PWR_STATUS``), and otherwise drains: the register file refuses the work-starting
-writes as while quiesced, the schedulers refuse START and handover commands, the acquisition
-unit takes no new descriptor and finishes its job, every running channel completes its open
-epoch and its lane parks at the boundary, the DMA flushes its partial bursts, raises the
-threshold interrupt for what it exposed, and receives every write response. Then the parked
-channels stop (``PWR_QSTOP``), the running bands stop with cause quiesce (``BAND_STATUS`` bit
-4) and the device accepts. A drain that does not complete within ``PWR_DRAIN_LIMIT`` core cycles
-is denied and the block resumes exactly as before. After Q_EXIT, software restarts the bands
-and then the channels with new start values. An AXI4-Lite access while quiesced raises QACTIVE
-from a bus-clock flop and waits in the register crossing while the core clock is stopped.
-Until the scheduler's drain ports are on this tree, a drain with running channels is denied at
-the limit (:doc:`units/pwr`, "Scheduler ports and today's wiring"). The idle rules above still
-describe what "drained" means for the other units.
+Quiesce sequence (power control, :doc:`units/pwr`). On QREQn low the device denies at once when a
+drain cannot complete (a ring stopped by an error, a running ring with no free slot while a record
+is offered at its input; the reason in ``PWR_STATUS``); records already queued behind a full ring
+wait for the host to free slots, within ``PWR_DRAIN_LIMIT``. Otherwise it drains: the register file
+refuses the work-starting writes as while quiesced, the schedulers refuse START and handover
+commands, the acquisition unit takes no new descriptor and finishes its job, every running channel
+completes its open epoch and its lane parks at the boundary, the DMA flushes its partial bursts,
+raises the threshold interrupt for what it exposed, and receives every write response. Then the
+parked channels stop (``PWR_QSTOP``), the running bands stop with cause quiesce (``BAND_STATUS`` bit
+4) and the device accepts. A drain that does not complete within ``PWR_DRAIN_LIMIT`` core cycles is
+denied and the block resumes exactly as before. After Q_EXIT, software restarts the bands and then
+the channels with new start values. An AXI4-Lite access while quiesced raises QACTIVE from a
+bus-clock flop and waits in the register crossing while the core clock is stopped.
 
 Synthesis
 ---------
