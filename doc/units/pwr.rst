@@ -8,7 +8,7 @@ the core clock, except one flop on the bus clock (the wake request) and the cloc
 sit at ``acg_top``. Sources: ``acg_pwr.sv`` (the unit: instances and glue), ``acg_qch.sv``
 (Q-Channel device and drain sequence), ``acg_pwr_regs.sv`` (register window, gated-cycle
 counters), ``acg_pwr_cg.sv`` (clock-gate enables), ``acg_pwr_wake.sv`` (bus-clock wake flop),
-``acg_pwr_ho_refuse.sv`` (the handover refusal of today's wiring, below).
+``acg_pwr_ho_refuse.sv`` (the handover refusal in front of the arbiters, below).
 
 The duty-cycled tracking idle of the requirements is not in this release
 (:doc:`../known_issues`).
@@ -280,35 +280,16 @@ Per-channel enables
 Scheduler ports and today's wiring
 ----------------------------------
 
-The scheduler's ports for the drain (``drain_i``: no slot that begins a new epoch is granted,
-START and handover refused, SHADOW/READ/STOP executed; ``parked_o``: registered, no slot
-granted or in flight and every running channel at an epoch boundary; ``park_stop_i``: pulse,
-every running channel to stopped with cause quiesce, no overrun event) are on this tree and
-connected: ``drain_o`` OR ``quiesced_o`` to every ``drain_i``, the AND of the ``parked_o`` to
-``parked_i`` (registered once more at ``acg_top``) and ``park_stop_o`` to every
-``park_stop_i``. ``acg_pwr_ho_refuse`` is kept in front of the arbiters (a handover command
-offered while draining is refused there, as the scheduler would refuse it). Before the
-scheduler had these ports, ``acg_top`` wired ``acg_pwr`` to the earlier scheduler as follows:
-
-* START and handover refused: the register file refuses every ``CHAN_CMD`` while draining
-  and quiesced (its quiesced rule); a handover command of the acquisition unit offered while
-  ``drain_o`` or ``quiesced_o`` is high is taken at the command arbiter's input
-  (``acg_pwr_ho_refuse``, one per lane) and answered ``ho_cmd_refused`` in the next cycle,
-  never reaching the scheduler, as the scheduler's ``drain_i`` will refuse it. A handover the
-  arbiter took before the drain began completes normally.
-* ``parked`` is computed at ``acg_top``, registered: no channel in ``ChanRunning`` or
-  ``ChanStarting`` with a running band, no grant valid, no lane busy, no epoch held. Today's
-  scheduler cannot hold a channel at its epoch boundary, so a drain with running channels does
-  not park: it is denied at the limit (``DenyLimit``) and the block runs on unchanged. A
-  drain with every channel stopped by software is accepted.
-* ``park_stop``: with no running or starting channel when parked, the pulse has nothing to
-  stop; the band stop follows as specified. ``PWR_QSTOP`` stays 0.
-
-When the scheduler ports land, ``acg_top`` connects ``drain_o`` OR ``quiesced_o`` to every
-``drain_i``, the AND of the ``parked_o`` to ``parked_i`` and ``park_stop_o`` to every
-``park_stop_i``; ``acg_pwr_ho_refuse`` is removed (the scheduler refuses the handover), and a
-drain with running channels is accepted once they are parked. ``park_stop_i`` must also stop
-the channels in ``ChanStarting`` (above).
+The scheduler's ports for the drain (``drain_i``: no slot that begins a new epoch is granted, START
+and handover refused, SHADOW/READ/STOP executed; ``parked_o``: registered, no slot granted or in
+flight and every running or starting channel at an epoch boundary; ``park_stop_i``: pulse, every
+running or starting channel to stopped with cause quiesce, no overrun event) are connected at
+``acg_top``: ``drain_o`` OR ``quiesced_o`` to every ``drain_i``, the AND of the ``parked_o`` to
+``parked_i`` (registered once more at ``acg_top``) and ``park_stop_o`` to every ``park_stop_i``. In
+front of the command arbiters, ``acg_pwr_ho_refuse`` (one per lane) takes a handover command of the
+acquisition unit offered while ``drain_o`` or ``quiesced_o`` is high and answers it
+``ho_cmd_refused`` in the next cycle, never reaching the scheduler; a handover the arbiter took
+before the drain began completes normally.
 
 Verilator and gated clocks
 --------------------------
