@@ -190,7 +190,8 @@ One record per channel and epoch in the epoch-record ring; ``4 + num_fingers/2``
      - channel
    * - 0
      - [31:16]
-     - flags (``epoch_flags_t``)
+     - flags (``epoch_flags_t``): [18] ``shadow_loop``, [19] ``shadow_host``, [20] ``overrun``,
+       [21] ``acc_overflow``, [22] ``partial``, [23] ``late_update``; the other bits 0
    * - 0
      - [63:32]
      - epoch index
