@@ -125,8 +125,10 @@ Filter coefficients
    package ``acg_fe_coef_pkg.sv`` and the model's table ``dv/model/acg_model/fe_coef_table.py``
    (each file says so in its header). For each ``D >= 2``: a windowed sinc with cut-off at the
    output Nyquist frequency ``1/(2D)``, symmetric Hamming window, scaled to sum exactly 256,
-   rounded to 10-bit signed, with the rounding residual removed pair by pair so the taps stay
-   symmetric. ``python3 rtl/frontend/gen_fe_coef.py`` rewrites both files byte for byte.
+   rounded half away from zero to 10-bit signed; the residual is removed one step at a time,
+   each step moving by one both taps of the symmetric pair whose rounding error is largest in
+   the needed direction (ties to the pair nearer the centre).
+   ``python3 rtl/frontend/gen_fe_coef.py`` rewrites both files byte for byte.
 
 Start tag and port count
    The port count counts every valid pin sample since the port reset, running or not; the
