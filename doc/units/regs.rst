@@ -148,7 +148,7 @@ Interrupts (``acg_regs_irq``)
    ``IRQ_RAW & IRQ_ENABLE``, and writing ones to ``IRQ_STATUS`` clears those bits of
    ``IRQ_RAW``; an event in the same cycle sets the bit anyway. The four outputs are registered:
    ``irq_error_o = |STATUS[7:0]``, ``irq_ring_o = |STATUS[15:8]``, ``irq_job_done_o =
-   STATUS[16]``, ``irq_lock_o = STATUS[24]``, one cycle after the status. Only bits 0..5, 8..10,
+   STATUS[16]``, ``irq_lock_o = STATUS[24]``, one cycle after the status. Only bits 0..6, 8..10,
    16 and 24 exist; ``IRQ_ENABLE`` keeps only those. Event sources:
 
    .. list-table::
