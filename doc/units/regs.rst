@@ -173,7 +173,8 @@ Interrupts (``acg_regs_irq``)
       * - 8, 9, 10
         - ``evt_ring_i[0..2]`` (epoch, correlation-map, snapshot ring threshold events)
       * - 24
-        - ``evt_lock_i`` (lock change; tied to 0 in ``acg_top`` until the lock unit exists)
+        - ``evt_lock_i`` (``acg_lock`` ``evt_lock_o``: a lock change, :doc:`lock`,
+          "Lock-change interrupt")
       * - 16
         - ``evt_job_done_i`` (``acg_acq`` ``evt_job_done_o``: a job-done record sent)
 
