@@ -278,11 +278,6 @@ Limits of the implementation
 - Run generation: dropped loop updates (of an earlier run, or arriving in the cycle of their
   channel's START) are not counted; only the missing ``shadow_loop`` flag of a record shows
   them (the drop itself is tested in the lane harness, ``lane_stale_update``).
-- Acquisition, ACQ_TAIL after a failed descriptor read: the unit page ("Job queue") has the
-  queue increment TAIL after a fetch, the register page counts in ACQ_TAIL the descriptors
-  copied into the queue; the RTL leaves it at the failing slot, the reference model
-  increments it. ``top_acq_irq_*`` accepts either and checks that nothing is fetched after the
-  failing read; the two pages should say the same.
 - Top-level simulation time: with the acquisition unit instantiated in ``acg_top`` the
   handset's top-level tests run 2.3 to 3.3 times longer, measured with eight tests in parallel:
   ``top_open_loop_handset`` 416 to 515 s (180 s before), ``top_reset_records_handset`` 644 to

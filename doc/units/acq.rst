@@ -290,7 +290,8 @@ Registers (window 0x0C000, :doc:`../registers`) give the descriptor ring: base (
 aligned, below 2^40), log2 of the slot count (1..12), the host's write index ``ACQ_HEAD`` and
 the hardware read index ``ACQ_TAIL``, both counting descriptors modulo 2^32; descriptor i is
 at ``base + (i mod size) 128``. While enabled, the queue fetches the descriptor at TAIL (one
-read of 8 beats) whenever it has a free entry and ``TAIL != HEAD``, then increments TAIL.
+read of 8 beats) whenever it has a free entry and ``TAIL != HEAD``, then increments TAIL once
+every beat of the read is answered OKAY (a failed read leaves TAIL at that descriptor).
 ``AcqQueueDepth`` = 4 fetched descriptors wait in the queue. When the engine can take a job,
 the queue dispatches the waiting descriptor of the highest priority, the oldest among equal
 priorities (priority order is among the fetched descriptors).
