@@ -391,7 +391,7 @@ nothing. Counters are read LO then HI as every 48-bit pair.
      - writing [0] = 1 clears every gated-cycle counter and PWR_CYCLES (the clear wins over a
        count in the same cycle); other bits ignored
    * - 0x07004
-     - PWR_STATUS = 0x00000004 (state 4 in reset; 0 once QREQn high is seen)
+     - PWR_STATUS = state from the QREQn level at reset (0 high, 4 low); bits [13:8] live
      - RO / W1C
      - [2:0] state (0 run, 1 drain, 2 flush, 3 stop, 4 stopped, 5 denied; RO), [3] draining
        (state 1 to 3, RO), [5:4] deny reason of the last denied request (0 none, 1 ring

@@ -161,7 +161,7 @@ enum pwr_state_e {
   PwrDrain = 1 { desc = "draining: no new work, open work completing"; };
   PwrFlush = 2 { desc = "flushing the DMA"; };
   PwrStop = 3 { desc = "stopping the lanes"; };
-  PwrStopped = 4 { desc = "quiesced (Q_STOPPED), and in reset until QREQn high is seen"; };
+  PwrStopped = 4 { desc = "quiesced (Q_STOPPED), or out of a reset with QREQn low"; };
   PwrDenied = 5 { desc = "the last request was denied"; };
 };
 
@@ -779,7 +779,7 @@ addrmap acg_pwr #(
     name = "Power status";
     ro_f state[2:0];
     state->encode = pwr_state_e;
-    state->desc = "PwrStopped in reset, PwrRun once QREQn high is seen";
+    state->desc = "from the QREQn level at reset: PwrRun with QREQn high, PwrStopped with it low";
     ro_f draining[3:3];
     ro_f deny_reason[5:4];
     deny_reason->encode = pwr_deny_e;

@@ -7668,7 +7668,7 @@ PERF_CTRL</p>
 
 #### state field
 
-<p>PwrStopped in reset, PwrRun once QREQn high is seen</p>
+<p>from the QREQn level at reset: PwrRun with QREQn high, PwrStopped with it low</p>
 
 #### accepted field
 
@@ -14109,7 +14109,7 @@ Fields: pwr.PWR_STATUS.state
 |1|PwrDrain|draining: no new work, open work completing|
 |2|PwrFlush|flushing the DMA|
 |3|PwrStop|stopping the lanes|
-|4|PwrStopped|quiesced (Q_STOPPED), and in reset until QREQn high is seen|
+|4|PwrStopped|quiesced (Q_STOPPED), or out of a reset with QREQn low|
 |5|PwrDenied|the last request was denied|
 
 ### rf_fmt_e
