@@ -167,7 +167,7 @@ layout is the lane's (``doc/units/lane.rst``); the content is:
      - 32, 48
      - index and first sample of the open epoch
    * - flags
-     - 8
+     - 16
      - open-epoch flags (``epoch_flags_t``)
 
 Epoch record

@@ -60,10 +60,9 @@ bit falling; its FIFO empties; re-enable the band to restart it. The channels of
 Test mode
   ``test_mode_i`` is the one test-mode pin of ``acg_top`` (static; 0 in functional mode). In
   test mode the reset synchronizers of the top, of the DMA and of the register interface pass
-  their reset inputs straight through, every crossing cell bypasses its clear handshake
-  (each side then reset directly by its own reset input), and the clock gates are open. Every
-  flop's reset is then controlled from the reset pins. The pin existed before; test mode now
-  also reaches the crossing cells (front end, register interface, DMA).
+  their reset inputs straight through, every crossing cell (front end, register interface, DMA)
+  bypasses its clear handshake (each side then reset directly by its own reset input), and the
+  clock gates are open. Every flop's reset is then controlled from the reset pins.
 
 A bus reset alone, also under register traffic, never hangs the register interface: the access
 in flight loses its answer on the bus side, and every unit behind the register file answers the

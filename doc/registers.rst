@@ -395,8 +395,8 @@ nothing. Counters are read LO then HI as every 48-bit pair.
      - RO / W1C
      - [2:0] state (0 run, 1 drain, 2 flush, 3 stop, 4 stopped, 5 denied; RO), [3] draining
        (state 1 to 3, RO), [5:4] deny reason of the last denied request (0 none, 1 ring
-       stopped on an error, 2 ring full with records waiting, 3 drain limit; RO, 0 after an
-       accept), [8] acquisition drained, [9] lanes parked,
+       stopped on an error, 2 a running ring with no free slot while a record is offered at its
+       input, 3 drain limit; RO, 0 after an accept), [8] acquisition drained, [9] lanes parked,
        [10] lock unit and loop engine idle, [11] DMA drained, [12] DMA drain blocked, [13]
        snapshot unit idle (RO, live terms), [16] a request was accepted, [17] a request was
        denied (W1C, sticky)

@@ -365,8 +365,8 @@ On the tree of the power-control RTL commit and its follow-up (reset settling):
   versions in the tree at the time, not yet in the suite): ``top_pwr_idle``,
   ``top_pwr_reset_high``, ``top_pwr_wake``, ``top_pwr_deny_limit``, ``top_pwr_deny_full``,
   ``top_pwr_deny_error`` and ``top_pwr_cg`` (tracking with every clock gate allowed) pass on
-  the wearable top; ``top_pwr_drain`` (four channels tracking) is denied at the limit, as
-  today's wiring does until the scheduler's drain ports are on main; ``top_pwr_errored`` is
+  the wearable top; ``top_pwr_drain`` (four channels tracking) is denied at the limit (that
+  tree's scheduler had no drain ports; the run with them connected is below); ``top_pwr_errored`` is
   denied 12 cycles after its request as it should be, and failed on the register-bus
   scoreboard's description, which lacked BAND_STATUS bit 4 (added since); ``top_pwr_reset_low``
   stopped on the top's quiesced-idle assertion out of reset in Q_STOPPED, which now applies to

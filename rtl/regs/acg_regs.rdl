@@ -168,7 +168,9 @@ enum pwr_state_e {
 enum pwr_deny_e {
   PwrDenyNone = 0 { desc = "no deny (0 after an accept)"; };
   PwrDenyRingError = 1 { desc = "a ring stopped on an error"; };
-  PwrDenyRingFull = 2 { desc = "a ring full with records waiting"; };
+  PwrDenyRingFull = 2 {
+    desc = "a running ring with no free slot while a record is offered at its input";
+  };
   PwrDenyLimit = 3 { desc = "the drain limit was reached"; };
 };
 

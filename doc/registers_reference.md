@@ -14096,7 +14096,7 @@ Fields: pwr.PWR_STATUS.deny_reason
 |-----|----|-------|
 |0|PwrDenyNone|no deny (0 after an accept)|
 |1|PwrDenyRingError|a ring stopped on an error|
-|2|PwrDenyRingFull|a ring full with records waiting|
+|2|PwrDenyRingFull|a running ring with no free slot while a record is offered at its input|
 |3|PwrDenyLimit|the drain limit was reached|
 
 ### pwr_state_e
