@@ -261,8 +261,8 @@ must say otherwise):
 * ``HoCfgError``: the job-done record names the channel and its start index, with the
   handed-over bit clear.
 * A descriptor read that errors gives a job-done record with tag 0; the jobs already
-  dispatched (running or with their codes loaded) complete. TAIL counts fetched descriptors,
-  as the page's job queue paragraph says.
+  dispatched (running or with their codes loaded) complete. TAIL increments once a
+  descriptor's read is answered OKAY; a failed read leaves it at that descriptor.
 * Dispatch: the next job is dispatched when a job starts on the correlator, and a dispatched
   entry is refilled at once; records of refused, invalid and read-error jobs are written at
   their dispatch, before the records of the job then running.

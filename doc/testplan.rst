@@ -746,8 +746,8 @@ windows (its build did not finish in the time available).
 * ``top_acq_irq_{handset,wearable}``: at the nominal clocks, with the Q-Channel checker bound.
   Two descriptors published, the read of the first answering SLVERR (then, after a clear and
   a new enable, DECERR): the queue stops (ACQ_STATUS stopped and not running), ACQ_ERR_ADDR
-  and ACQ_ERR_RESP as ``acg_model.acq.run_queue`` on the same memory gives them, ACQ_TAIL at the
-  failing slot or one past it (never further: the second descriptor is not fetched), the
+  and ACQ_ERR_RESP as ``acg_model.acq.run_queue`` on the same memory gives them, ACQ_TAIL as the
+  model gives it (at the failing slot: the failed read does not increment it), the
   ReadError job-done record on the map ring equal to the model's; IRQ_RAW and IRQ_STATUS bit 5
   and ``irq_error_o`` raised, the pin masked by IRQ_ENABLE and the raw bit not, both cleared by
   the W1C and not raised again; ACQ_JOBS_DONE and bit 16 follow the record. A refused

@@ -65,7 +65,8 @@ Job queue (acq_job)
     AcqQueue(cfg, base, log2_size, mem, *, samples, templates=None, channels=None,
              wr_idx=None, aborts=None): write_head(head), run(head_writes) -> results
     (JobResult per job in record order, index = ring index), order (ring indices in dispatch
-    order), records, beats, tail, stopped, err_addr, err_resp.
+    order), records, beats, tail (ACQ_TAIL: at the descriptor whose read failed after a read
+    error), stopped, err_addr, err_resp.
     run_queue(cfg, base, log2_size, mem, head_writes, **kwargs) -> the AcqQueue after run().
     head_writes: (k, head) pairs, HEAD written before the k-th dispatch.
     Dispatch order: a job is dispatched when the correlator is idle and the next one when a

@@ -301,7 +301,9 @@ class AcqQueue:
     (band, ring index) -> int); aborts: ring index -> the abort of run_job.
 
     Schedule: the queue fetches descriptors at TAIL while it has fewer than QUEUE_DEPTH and
-    TAIL != HEAD, and refills an entry as soon as it is dispatched. A job is dispatched when the
+    TAIL != HEAD, incrementing TAIL once a descriptor's read is answered without an error (a
+    failed read leaves TAIL at that descriptor), and refills an entry as soon as it is
+    dispatched. A job is dispatched when the
     correlator is idle, and the next one as soon as a job starts on the correlator (its code
     load overlaps the running job); each dispatch takes the waiting descriptor of the highest
     priority, the oldest among equal priorities. A refused descriptor, a StartInvalid job and
@@ -357,14 +359,15 @@ class AcqQueue:
     def _fetch(self) -> None:
         while not self.stopped and len(self.queue) < QUEUE_DEPTH and self.tail != self.head:
             index = self.tail
-            self.tail = (self.tail + 1) & MASK32
             try:
                 data = self.mem.read(self.slot_addr(index), DESC_BYTES)
             except AcqReadError as err:
+                # TAIL stays at the descriptor whose read failed.
                 self._stop(err)
                 self.results.append(_ended(None, AcqStatus.READ_ERROR, index=index,
                                            read_error=err))
                 return
+            self.tail = (self.tail + 1) & MASK32
             self.queue.append((index, decode_descriptor(bytes(data))))
 
     def _band_wr_idx(self, band: int, index: int):

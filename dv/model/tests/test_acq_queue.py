@@ -112,7 +112,8 @@ def test_descriptor_read_error_stops_queue():
     assert q.order == [0, 1]
     got = [(r.index, r.tag, int(r.status)) for r in q.results]
     assert got == [(5, 0, 9), (0, 60, 0), (1, 61, 0)]
-    assert q.tail == 6
+    # The failed read leaves TAIL at descriptor 5.
+    assert q.tail == 5
 
 
 def test_memory_code_read_error_stops_queue():
@@ -128,6 +129,8 @@ def test_memory_code_read_error_stops_queue():
     # 2 fails its code load while 1 runs: 0 and 1 complete, 3 is never dispatched.
     assert got == [(70, 0), (72, 9), (71, 0)]
     assert q.results[1].n0 == 16 * 72
+    # The four descriptor reads were answered OKAY: TAIL counts them all.
+    assert q.tail == 4
 
 
 def test_handover_channels_carry_over():

@@ -6,8 +6,8 @@ Read errors: the descriptor ring in system memory with two descriptors published
 the first answers SLVERR (first round) or DECERR (second round). The queue stops: ACQ_STATUS
 shows the stop and not running, ACQ_ERR_ADDR and ACQ_ERR_RESP are the model's
 (acg_model.acq.run_queue on the same memory: the failing slot's address, the response with
-the valid bit), the second descriptor is not fetched (ACQ_TAIL at the failing slot or one past
-it: the two pages read differently here), the ReadError job-done record (tag 0,
+the valid bit), the second descriptor is not fetched and ACQ_TAIL is the model's (the failed
+read leaves it at the failing slot), the ReadError job-done record (tag 0,
 channel 0xFFFF, every other field 0) reaches the correlation-map ring and equals the model's;
 IRQ_RAW and IRQ_STATUS bit 5 and irq_error_o rise (with the enable) and fall with the W1C and
 stay low (one event per stop); ACQ_JOBS_DONE and the job-done interrupt (bit 16, irq_job_done_o)
@@ -147,12 +147,11 @@ class TopAcqIrqTest(RegsTestBase):
         status = await regs.read(arm.STATUS)
         self.check(status & arm.STATUS_READ_ERROR and not status & arm.STATUS_RUNNING,
                    f"{what}: ACQ_STATUS {status:#x} (stopped on a read error, not running)")
-        # ACQ_TAIL counts the descriptors copied into the queue (registers page), while the
-        # unit page increments it after a fetch: after a failed read it is at the failing slot
-        # or one past it (the model: one past), never further.
+        # A failed read leaves ACQ_TAIL at the failing descriptor: TAIL one past it would
+        # count a descriptor never copied into the queue.
         tail = await regs.read(arm.TAIL)
-        self.check(tail in (slots[0], model.tail), f"{what}: ACQ_TAIL {tail}, the failing "
-                   f"slot is {slots[0]}: nothing may be fetched after the failing read")
+        self.check(tail == model.tail, f"{what}: ACQ_TAIL {tail}, the model gives "
+                   f"{model.tail} (the failing slot is {slots[0]})")
         addr = await regs.read(arm.ERR_ADDR_LO) | (await regs.read(arm.ERR_ADDR_HI) << 32)
         self.check(addr == model.err_addr, f"{what}: ACQ_ERR_ADDR {addr:#x}, the failing read "
                    f"was at {model.err_addr:#x}")
