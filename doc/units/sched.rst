@@ -386,7 +386,7 @@ arithmetic: the flops above and the key are all a channel contributes.
    * - G
      - grant when not negative and ``avail >= need`` and the channel still takes part
        (ignoring the mask of its own check), once the grant register is empty or being taken
-       and no command is in its check cycle; request a re-key when not ready; release the
+       and no command is in ``CmdCheck``; request a re-key when not ready; release the
        channel as it stands when it no longer takes part. A late grant (gate closed) writes
        ``late_count + 1`` (or 1 when ``late_valid`` is clear). The winner's flops are updated
        the cycle after (``in_flight``), and the mask is released then
@@ -412,8 +412,7 @@ Slot-end path
    length from the low 20 bits of the two read indices, S2 adds it to ``ep_acc`` (or closes the
    epoch), and S3 computes ``need`` and writes the new word, three cycles after the arrival; in
    that cycle ``in_flight`` is cleared and a re-key is requested (if the channel still runs).
-   The path takes one slot end per cycle. Every command waits in its check while a slot end of
-   the lane is in this path or a START's word is not yet written (at most a few cycles).
+   The path takes one slot end per cycle; commands wait for it in ``CmdCheck`` (below).
 
 Load and grant rate
    At the handset's target (64 channels at 20.46 Msps and 64 at 4.092 Msps, 1 ms epochs, 32 of
@@ -462,11 +461,17 @@ through the arbiter below.
      - take a command
      - ``CmdCheck``
    * - ``CmdCheck``
-     - check it against the channel's state and act (below); no grant is loaded in this cycle.
-       Every command waits here while a slot end of the lane is in the slot-end path, a
-       START's word is not yet written, or the channel is in the key pipeline or the grant
-       check; a READ also reads the pointer and late RAMs here (it waits while the port is
-       taken by a slot end)
+     - check it against the channel's state and act (below), in the first cycle in which
+       nothing holds the command (its check cycle). START, HANDOVER, STOP and READ are held
+       while a slot end of the lane is in the slot-end path or a START's word is not yet
+       written; a START or HANDOVER of a channel in a stopped state also while the channel is
+       in the key pipeline; SHADOW is never held. No command waits for the grant check. A READ
+       reads the pointer and late RAMs in its check cycle (the one read before it in priority,
+       a slot end's, holds the check). No grant is loaded while a command is in ``CmdCheck``,
+       so only the ``M`` channels of the lane in flight in its first cycle can bring a slot
+       end: the command leaves ``CmdCheck`` within ``4 M + 6`` cycles (four cycles of the
+       slot-end path per slot end, one for a START's word, four of the key pipeline after a
+       channel stops)
      - ``CmdIdle``, ``CmdRam`` or ``CmdStopWait``
    * - ``CmdRam``
      - offer ``ChanRamStart``, ``ChanRamShadow`` or ``ChanRamRead``; at the handshake a START
@@ -502,6 +507,15 @@ Rules checked in ``CmdCheck``:
 
 Answers are one-cycle pulses, registered, one cycle after the command took effect, so
 ``chan_state_o`` already shows the new state in the cycle of the pulse.
+
+A command and a grant check of the same channel: the grant check waits in G for the command's
+check cycle, and in the next cycle it releases the channel if the command made it leave the
+selection. A STOP of a channel with no slot in flight makes it ``ChanIdle`` before any grant
+can load it; a grant loaded before the STOP's check cycle has made the channel in flight, so
+the STOP ends it at that slot's end (``CmdStopWait``). A START of a starting or running channel
+is refused at once, whatever the grant check holds. A START of a stopped channel never meets a
+grant of that channel (it does not take part in the selection), and it waits for a key still
+in the pipeline, which would otherwise make it take part with its earlier run's pointer word.
 
 Command arbiter (``acg_sched_cmd_arb``)
 ---------------------------------------

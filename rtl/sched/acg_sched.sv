@@ -591,7 +591,7 @@ module acg_sched #(
     .ram_rdback_i      (ram_rdback_i),
     .chan_state_i      (chan_state),
     .chan_in_flight_i  (chan_in_flight),
-    .chan_busy_i       (chan_keying | check_hit),
+    .chan_keying_i     (chan_keying),
     .slot_path_busy_i  (slot_path_busy),
     .mcode_loaded_i    (mcode_loaded_i),
     .ho_pool_i         (ho_pool_i),

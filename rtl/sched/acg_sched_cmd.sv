@@ -12,8 +12,8 @@
 // RAMs, read in the check). A command that breaks a run-state rule, an unknown operation, a
 // SHADOW with illegal NCO or profile values, a START or HANDOVER while drain_i is high, and a
 // START whose band stopped or started between its check and its RAM handshake are refused.
-// A command waits in its check while a slot end of the lane is being written back or the
-// channel's key or grant is being computed.
+// A command waits in its check while a slot end of the lane or a START's word is being written
+// back, a START of a stopped channel also while its key is computed; never for the grant check.
 // Latency: the command is checked the cycle after its transfer; done or refused is a one-cycle
 // pulse one cycle after the command took effect (RAM handshake, readback, or slot end for a
 // STOP of a running slot), so the new run state is visible together with the pulse.
@@ -53,7 +53,7 @@ module acg_sched_cmd #(
   // Per-channel state (flops of acg_sched)
   input acg_pkg::chan_state_e [NumLocal-1:0] chan_state_i,  // run state
   input logic [NumLocal-1:0] chan_in_flight_i,  // slot granted, not written back
-  input logic [NumLocal-1:0] chan_busy_i,  // key or grant being computed
+  input logic [NumLocal-1:0] chan_keying_i,  // in the key pipeline
   input logic slot_path_busy_i,  // a slot end is being written back
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // memory-code slot written since reset
   input logic [NumLocal-1:0] ho_pool_i,  // channel may be taken by a handover
@@ -138,9 +138,14 @@ module acg_sched_cmd #(
   assign cur_in_flight = chan_in_flight_i[cmd_idx];
   // Slots beyond mcode_slots read as not loaded (and are refused by their index anyway).
   assign slot_loaded   = McodeSlotsMax'(mcode_loaded_i);
-  // A slot end in the write-back path, or a key or grant computed for the channel, changes
-  // what the command reads: the check waits for them (a few cycles).
-  assign hold          = slot_path_busy_i || chan_busy_i[cmd_idx];
+  // The check waits until what it reads is settled. A slot end in the write-back path changes
+  // the run state before it clears the in-flight flag; a START's word waits for the slot end's
+  // write. A key computed for a channel that has since stopped would be taken for the run a
+  // START begins, with the pointer word of the run before. No grant is loaded while a command
+  // is in its check, so only the slots already in flight can keep the path busy. The check
+  // never waits for the grant check: a grant check of the same channel waits for this decision
+  // (block_grant_o) and then finds the channel changed.
+  assign hold          = slot_path_busy_i || (is_start && startable && chan_keying_i[cmd_idx]);
   assign band_sel      = (Cfg.num_bands > 1) ? cmd_q.cfg.band : 1'b0;
   // The band's run count moved since the check, or moves now: the START's time base is gone.
   assign runs_moved    = (band_runs_i[band_sel] != runs_q) || band_edge_i[band_sel];
@@ -294,7 +299,8 @@ module acg_sched_cmd #(
   `ACG_FFLNR(rb_next_idx_q, rd_next_idx_i, rd_latch_q, clk_i)
   `ACG_FFLNR(rb_late_q, rd_late_i, rd_latch_q, clk_i)
 
-  // A STOP or START decision must not race a grant of the same channel: grants wait one cycle.
+  // A decision must not meet a grant of the same channel in its cycle, and the slot ends the
+  // check waits for must not be renewed by new slots: no grant while a command is in its check.
   assign block_grant_o     = (state_q == CmdCheck);
   assign eff_idx_o         = cmd_idx;
   assign eff_start_idx_o   = cmd_q.start.start_idx;
