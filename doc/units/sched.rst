@@ -607,6 +607,14 @@ and command states; exactly one answer per command; ``parked_o`` only with nothi
 (``winner_is_minimum``): no entry that took part in the decision's cycle was before the winner
 in modular order, or equal with a lower index.
 
+Waits between the command engine and the grant check: in ``acg_sched_cmd`` (``check_decides``,
+``check_bounded``) a command in ``CmdCheck`` decides in the first cycle nothing holds it, and at
+the latest in its cycle ``4 M + 5`` (``M`` channels in flight in its first cycle, cycle 0); in
+``acg_sched_grant`` (``decide_block_bounded``, ``read_wait_bounded``) G waits for command checks
+at most ``4 NCL + 6`` cycles in a row, and R waits for the read port at most ``2 NCL + 2``
+cycles (slot-end arrivals, at most one per channel in flight as no grant is loaded meanwhile,
+and READ reads, one per command, at least four cycles apart).
+
 Checks run
 ----------
 

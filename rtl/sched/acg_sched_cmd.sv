@@ -385,6 +385,38 @@ module acg_sched_cmd #(
     clk_i, rst_ni)
   `ACG_COVER(cover_handover_pool_refused, (state_q == CmdCheck) && pool_refused && startable,
              clk_i, rst_ni)
+  // The check decides in the first cycle nothing holds it: a READ's read is then granted, as
+  // only a slot end's arrival, which holds the check, takes the port before it.
+  `ACG_ASSERT(check_decides, (state_q == CmdCheck) && !hold |=> (state_q != CmdCheck), clk_i,
+              rst_ni)
+  // The check is bounded. No grant is loaded while it lasts, so only the M channels in flight
+  // in its first cycle can bring a slot end, each holding the slot-end path 4 cycles (arrival,
+  // S1 to S3); a START's word takes one more cycle; a START of a channel that stops during the
+  // check waits at most 4 cycles for a key picked before the stop. It decides at the latest in
+  // its cycle 4 M + 5, its first cycle being cycle 0.
+  localparam int unsigned CheckCountWidth = $clog2(4 * NumLocal + 6) + 1;
+
+  typedef logic [CheckCountWidth-1:0] check_count_t;
+
+  check_count_t check_age_d;
+  check_count_t check_age_q;  // cycles of the check before this one
+  check_count_t check_limit_d;
+  check_count_t check_limit_q;  // last cycle of the check, set in its first cycle
+  check_count_t check_limit;
+
+  always_comb begin : check_bound
+    check_age_d   = (state_q == CmdCheck) ? check_age_q + 1'b1 : '0;
+    check_limit_d = check_count_t'(4 * $countones(chan_in_flight_i) + 5);
+    check_limit   = (check_age_q == '0) ? check_limit_d : check_limit_q;
+  end
+
+  `ACG_FF(check_age_q, check_age_d, '0, clk_i, rst_ni)
+  `ACG_FFL(check_limit_q, check_limit_d, (state_q == CmdCheck) && (check_age_q == '0), '0, clk_i,
+           rst_ni)
+
+  `ACG_ASSERT(check_bounded, (state_q == CmdCheck) |-> (check_age_q <= check_limit), clk_i, rst_ni)
+  `ACG_COVER(cover_check_held, (state_q == CmdCheck) && (check_age_q > check_count_t'(2)), clk_i,
+             rst_ni)
 `endif
 
 endmodule

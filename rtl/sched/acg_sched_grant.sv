@@ -262,6 +262,29 @@ module acg_sched_grant #(
   `ACG_COVER(cover_grant_queued, slot_grant_valid_o && !slot_grant_ready_i, clk_i, rst_ni)
   `ACG_COVER(cover_recheck, recheck, clk_i, rst_ni)
   `ACG_COVER(cover_late_grant, late_wr_o, clk_i, rst_ni)
+  // A check held by the command engine is released within a bound. A command check lasts at
+  // most 4 cycles per channel in flight plus 6 (acg_sched_cmd), so the decision waits for
+  // block_grant_i at most 4 NumLocal + 6 cycles in a row. The read waits only for slot ends'
+  // arrivals (no grant is loaded during the check, so at most one per channel in flight) and
+  // for a READ's read (one per command, at least four cycles apart): at most 2 NumLocal + 2.
+  localparam int unsigned BlockMax = 4 * NumLocal + 6;
+  localparam int unsigned ReadWaitMax = 2 * NumLocal + 2;
+  localparam int unsigned WaitCountWidth = $clog2(BlockMax) + 1;
+
+  typedef logic [WaitCountWidth-1:0] wait_count_t;
+
+  wait_count_t block_wait_q;  // cycles in a row the decision waited for a command check
+  wait_count_t read_wait_q;  // cycles the read has waited for the port
+
+  `ACG_FF(block_wait_q, ((phase_q == ChkDecide) && block_grant_i) ? block_wait_q + 1'b1 : '0, '0,
+          clk_i, rst_ni)
+  `ACG_FF(read_wait_q, ((phase_q == ChkRead) && !rd_gnt_i) ? read_wait_q + 1'b1 : '0, '0, clk_i,
+          rst_ni)
+
+  `ACG_ASSERT(decide_block_bounded, block_wait_q <= wait_count_t'(BlockMax), clk_i, rst_ni)
+  `ACG_ASSERT(read_wait_bounded, read_wait_q <= wait_count_t'(ReadWaitMax), clk_i, rst_ni)
+  `ACG_COVER(cover_decide_blocked,
+             (phase_q == ChkDecide) && block_grant_i && ready && elig_i[win_idx_q], clk_i, rst_ni)
 `endif
 
 endmodule
