@@ -507,7 +507,10 @@ Verification gaps
   band edges between a START's check and its handshake (the two-bit run count aliases), the
   handover command (the harness ties ``ho_pool_i`` to 0), a band sample period other than the
   writer's constant rate, ``LANE_LOAD`` (a register of ``acg_regs_perf``, outside the unit
-  harness; read at ``acg_top`` by ``top_capacity_*``).
+  harness; read at ``acg_top`` by ``top_capacity_*``), a command in the cycles of its channel's
+  grant check (READ, STOP, or START of a starting or running channel; the case of the command
+  check's wait rule, :doc:`units/sched`, "Channel commands"), which only the assertions
+  ``check_decides`` and ``check_bounded`` watch where a test happens to reach it.
 
 Targets not yet measured
 ------------------------
