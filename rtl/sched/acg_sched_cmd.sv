@@ -12,8 +12,8 @@
 // RAMs, read in the check). A command that breaks a run-state rule, an unknown operation, a
 // SHADOW with illegal NCO or profile values, a START or HANDOVER while drain_i is high, and a
 // START whose band stopped or started between its check and its RAM handshake are refused.
-// A command waits in its check while a slot end of the lane is being written back or the
-// channel's key or grant is being computed.
+// A command waits in its check while a slot end of the lane or a START's word is being written
+// back, a START of a stopped channel also while its key is computed; never for the grant check.
 // Latency: the command is checked the cycle after its transfer; done or refused is a one-cycle
 // pulse one cycle after the command took effect (RAM handshake, readback, or slot end for a
 // STOP of a running slot), so the new run state is visible together with the pulse.
@@ -53,7 +53,7 @@ module acg_sched_cmd #(
   // Per-channel state (flops of acg_sched)
   input acg_pkg::chan_state_e [NumLocal-1:0] chan_state_i,  // run state
   input logic [NumLocal-1:0] chan_in_flight_i,  // slot granted, not written back
-  input logic [NumLocal-1:0] chan_busy_i,  // key or grant being computed
+  input logic [NumLocal-1:0] chan_keying_i,  // in the key pipeline
   input logic slot_path_busy_i,  // a slot end is being written back
   input logic [Cfg.mcode_slots-1:0] mcode_loaded_i,  // memory-code slot written since reset
   input logic [NumLocal-1:0] ho_pool_i,  // channel may be taken by a handover
@@ -138,9 +138,14 @@ module acg_sched_cmd #(
   assign cur_in_flight = chan_in_flight_i[cmd_idx];
   // Slots beyond mcode_slots read as not loaded (and are refused by their index anyway).
   assign slot_loaded   = McodeSlotsMax'(mcode_loaded_i);
-  // A slot end in the write-back path, or a key or grant computed for the channel, changes
-  // what the command reads: the check waits for them (a few cycles).
-  assign hold          = slot_path_busy_i || chan_busy_i[cmd_idx];
+  // The check waits until what it reads is settled. A slot end in the write-back path changes
+  // the run state before it clears the in-flight flag; a START's word waits for the slot end's
+  // write. A key computed for a channel that has since stopped would be taken for the run a
+  // START begins, with the pointer word of the run before. No grant is loaded while a command
+  // is in its check, so only the slots already in flight can keep the path busy. The check
+  // never waits for the grant check: a grant check of the same channel waits for this decision
+  // (block_grant_o) and then finds the channel changed.
+  assign hold          = slot_path_busy_i || (is_start && startable && chan_keying_i[cmd_idx]);
   assign band_sel      = (Cfg.num_bands > 1) ? cmd_q.cfg.band : 1'b0;
   // The band's run count moved since the check, or moves now: the START's time base is gone.
   assign runs_moved    = (band_runs_i[band_sel] != runs_q) || band_edge_i[band_sel];
@@ -294,7 +299,8 @@ module acg_sched_cmd #(
   `ACG_FFLNR(rb_next_idx_q, rd_next_idx_i, rd_latch_q, clk_i)
   `ACG_FFLNR(rb_late_q, rd_late_i, rd_latch_q, clk_i)
 
-  // A STOP or START decision must not race a grant of the same channel: grants wait one cycle.
+  // A decision must not meet a grant of the same channel in its cycle, and the slot ends the
+  // check waits for must not be renewed by new slots: no grant while a command is in its check.
   assign block_grant_o     = (state_q == CmdCheck);
   assign eff_idx_o         = cmd_idx;
   assign eff_start_idx_o   = cmd_q.start.start_idx;
@@ -379,6 +385,38 @@ module acg_sched_cmd #(
     clk_i, rst_ni)
   `ACG_COVER(cover_handover_pool_refused, (state_q == CmdCheck) && pool_refused && startable,
              clk_i, rst_ni)
+  // The check decides in the first cycle nothing holds it: a READ's read is then granted, as
+  // only a slot end's arrival, which holds the check, takes the port before it.
+  `ACG_ASSERT(check_decides, (state_q == CmdCheck) && !hold |=> (state_q != CmdCheck), clk_i,
+              rst_ni)
+  // The check is bounded. No grant is loaded while it lasts, so only the M channels in flight
+  // in its first cycle can bring a slot end, each holding the slot-end path 4 cycles (arrival,
+  // S1 to S3); a START's word takes one more cycle; a START of a channel that stops during the
+  // check waits at most 4 cycles for a key picked before the stop. It decides at the latest in
+  // its cycle 4 M + 5, its first cycle being cycle 0.
+  localparam int unsigned CheckCountWidth = $clog2(4 * NumLocal + 6) + 1;
+
+  typedef logic [CheckCountWidth-1:0] check_count_t;
+
+  check_count_t check_age_d;
+  check_count_t check_age_q;  // cycles of the check before this one
+  check_count_t check_limit_d;
+  check_count_t check_limit_q;  // last cycle of the check, set in its first cycle
+  check_count_t check_limit;
+
+  always_comb begin : check_bound
+    check_age_d   = (state_q == CmdCheck) ? check_age_q + 1'b1 : '0;
+    check_limit_d = check_count_t'(4 * $countones(chan_in_flight_i) + 5);
+    check_limit   = (check_age_q == '0) ? check_limit_d : check_limit_q;
+  end
+
+  `ACG_FF(check_age_q, check_age_d, '0, clk_i, rst_ni)
+  `ACG_FFL(check_limit_q, check_limit_d, (state_q == CmdCheck) && (check_age_q == '0), '0, clk_i,
+           rst_ni)
+
+  `ACG_ASSERT(check_bounded, (state_q == CmdCheck) |-> (check_age_q <= check_limit), clk_i, rst_ni)
+  `ACG_COVER(cover_check_held, (state_q == CmdCheck) && (check_age_q > check_count_t'(2)), clk_i,
+             rst_ni)
 `endif
 
 endmodule
