@@ -232,7 +232,8 @@ The DMA, acquisition and front-end hooks:
                                                 threshold event for records exposed and not
                                                 yet covered by one
                  drained_o                      nothing held, queued or in flight, every B
-                                                received (core and bus side)
+                                                received (core and bus side), no blocking
+                                                condition now or on drain_blocked_o
                  drain_blocked_o[2]             [0] a ring stopped on an error, [1] a running
                                                 ring with no free slot and a record offered
                  evt_pending_o                  records exposed and not yet covered by a

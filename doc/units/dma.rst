@@ -414,8 +414,13 @@ until Q_EXIT), ``drained_o`` and ``drain_blocked_o``.
   record as soon as it is complete. Each ring's coalescing raises its threshold event whenever
   records are exposed and no event has covered them yet (the timeout rule with a zero wait):
   one event may follow another as records keep being exposed during the flush.
-* ``drained_o`` is ``idle_o``: nothing held, queued or in flight on either clock, every B and
-  every read beat received.
+* ``drained_o`` is ``idle_o`` (nothing held, queued or in flight on either clock, every B and
+  every read beat received) while no blocking condition below holds and ``drain_blocked_o``
+  shows none. The blocking flags are registered: an errored B stops its ring and empties that
+  ring's burst tracker at the same edge, so ``idle_o`` can rise one cycle before
+  ``drain_blocked_o``; ``drained_o`` stays low in that cycle and rises, if at all, only once the
+  blocking condition has cleared from ``drain_blocked_o`` (power control, "Quiesce sequence",
+  ordering of the drained and blocking terms).
 * ``drain_blocked_o`` (two bits, registered): [0] some ring is stopped on an error
   (RING_STATUS bit 1 set, the ring in ``Drain`` or ``Idle``: its records can never be written),
   [1] a running ring has no free slot (``slot_room`` clear) while a record is offered at its

@@ -68,6 +68,20 @@ The two DMA conditions come from the DMA's ``drain_blocked_o``; if it rises duri
 denied with that reason at once, without waiting for the limit. The reason holds until the
 next request is answered; 0 (``DenyNone``) after an accept.
 
+Ordering of the drained and blocking terms: a blocking condition present in any cycle up to
+the last drained cycle (the cycle in which ``PwrFlush`` sees every term drained) denies the
+request. ``drain_blocked_o`` is registered, one cycle behind the conditions, so the DMA's
+``drained_o`` is low in every cycle in which a blocking condition holds or ``drain_blocked_o``
+shows one: a ring stopped by an errored write response and the emptied burst tracker of that
+ring appear at the same edge, one cycle before ``drain_blocked_o`` shows the stop, and
+``drained_o`` stays low from that edge on while the stop holds; ``PwrFlush`` denies when
+``drain_blocked_o`` rises. The producers' drained terms are
+low while they offer a record to the DMA (acquisition: ``map_valid_o``; snapshot: until its
+last beat has left; loop engine: its record buffer), so a record waiting at a full ring keeps
+the drain from completing until ``drain_blocked_o`` shows it. The stop steps do not look at
+``drain_blocked_o``; an assertion checks that no accept follows a cycle of the request in
+which it was high.
+
 What "drained" means, term by term (each an input of ``acg_pwr``):
 
 * acquisition: with ``drain_i`` the job queue takes no new descriptor from the host's ring
@@ -338,13 +352,16 @@ value of a gated-clock flop for a core-clock assertion is not always its pre-edg
 processes were not affected (a process on the core clock read the pre-edge value in every
 printed cycle). The design therefore has no concurrent assertion on the core clock that reads a
 flop of a gated clock; the gate check is the enable check of ``acg_pwr_cg`` (below).
+
 Assertions
 ----------
 
 In ``acg_pwr`` and its parts: the state register legal and the answers never both given;
 QACCEPTn falls only from a drain with every term drained and QDENY rises only on a limit or
-blocking condition; answers held until QREQn rises and withdrawn only after it; the drain
-counter never passes the limit in ``PwrDrain`` or ``PwrFlush``; ``PwrStop`` ends within 64
+blocking condition; no accept follows a cycle of its request (drain, flush or stop steps) in
+which ``drain_blocked_i`` named a reason; answers held until QREQn rises and withdrawn only
+after it; the drain counter never passes the limit in ``PwrDrain`` or ``PwrFlush``;
+``PwrStop`` ends within 64
 cycles; ``park_stop_o`` and ``band_stop_o`` one-cycle pulses, one per accept; in
 ``PwrStopped`` the block is idle (asserted at ``acg_top``, as before); for each gated unit, no
 pulse-only input of that unit is high in a cycle its enable is low (``acg_top`` lists each

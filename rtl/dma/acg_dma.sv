@@ -14,10 +14,10 @@
 // Latency: a record's first beat reaches WDATA about 12 core cycles after it was taken when the
 // bus is idle; RING_WR moves one core cycle after the last write response of the record leaves
 // its crossing. Handshakes: valid/ready streams; register window and events one-cycle pulses.
-// idle_o: nothing held, queued or in flight on either clock, no read outstanding or read error
-// pending (the bus side's idle arrives 3 core cycles late through a synchronizer, covered by
-// the core side, which counts every burst and read until its answer is back).
-// Quiesce drain: drain_i, drained_o (idle_o), drain_blocked_o, evt_pending_o (unit page).
+// idle_o: nothing held, queued or in flight on either clock, no read or read error pending (the
+// bus side's idle arrives 3 core cycles late, covered by the core side's burst and read counts).
+// Quiesce drain: drain_i, drained_o (idle_o with no blocking condition in this or the previous
+// cycle), drain_blocked_o (registered), evt_pending_o (unit page).
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -606,7 +606,10 @@ module acg_dma #(
 
   assign idle_o = rec_idle && (&ring_idle) && issue_idle && (rd_count_q == '0) && !rd_err_valid
                 && bus_idle_sync;
-  assign drained_o = idle_o;
+  // Drained only with no blocking condition now or on drain_blocked_o: the blocking reasons are
+  // registered, while an errored B stops its ring and empties the ring's burst tracker at the
+  // same edge, so idle_o rises one cycle before drain_blocked_o does.
+  assign drained_o = idle_o && (drain_blocked_d == '0) && (drain_blocked_q == '0);
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks

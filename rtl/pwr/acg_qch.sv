@@ -5,7 +5,8 @@
 // running work completes) until drained_i, then the flush (dma_drain_o) until dma_drained_i
 // with drained_i, then the stop steps: a park_stop_o pulse, wait until no channel is active, a
 // band_stop_o pulse, wait until no band runs, and accept (qaccept_no low). A drain that lasts
-// drain_limit_i cycles, or a blocking reason during it, is denied (qdeny_o high). The answer
+// drain_limit_i cycles, or a blocking reason during it, is denied (qdeny_o high); the drained
+// inputs must be low while a blocking reason holds. The answer
 // holds until the request is withdrawn (Q_EXIT, Q_CONTINUE). Reset: the state and QACCEPTn are
 // loaded from the QREQn level while rst_ni is low (QREQn low: Stopped, QACCEPTn low; high: Run),
 // and the request and idle_i are ignored for SettleCycles after reset (their synchronizers
@@ -142,6 +143,8 @@ module acg_qch #(
           reason_d = DenyLimit;
         end
       end
+      // A blocking reason comes first: drained inputs are never high while one holds, and the
+      // stop steps do not look at it.
       PwrFlush: begin
         if (drain_blocked_i != DenyNone) begin
           state_d  = PwrDenied;
@@ -276,6 +279,17 @@ module acg_qch #(
   // The drain counter never passes the limit while the drain can still be denied.
   `ACG_ASSERT(counter_bounded, draining && (drain_limit_i != '1) |-> (cnt_q <= drain_limit_i),
               clk_i, rst_ni)
+  // Ordering of the drained and blocking inputs: a blocking reason seen in any cycle of a
+  // request, stop steps included, rules out its accept.
+  logic request_blocked;
+  logic blocked_seen_q;
+
+  assign request_blocked = (drain_blocked_i != DenyNone)
+                        && (state_q inside {PwrDrain, PwrFlush, PwrStopChan, PwrStopBand});
+
+  `ACG_FF(blocked_seen_q, (state_q != PwrRun) && (blocked_seen_q || request_blocked), 1'b0, clk_i,
+          rst_ni)
+  `ACG_ASSERT(no_accept_after_blocked, $fell(qaccept_no) |-> !blocked_seen_q, clk_i, rst_ni)
   // The stop steps end within their bound; each pulse is one cycle, one per accept.
   `ACG_ASSERT(stop_bounded, stop_cnt_q < StopCntWidth'(StopCyclesMax), clk_i, rst_ni)
   `ACG_ASSERT(park_stop_pulse, park_stop_o |=> !park_stop_o, clk_i, rst_ni)
