@@ -31,14 +31,15 @@ The device states, with the Q-Channel states each covers (pins ``QREQn, QACCEPTn
        complete (below), else ``PwrDrain`` with the drain counter cleared
    * - ``PwrDrain`` (1)
      - Q_REQUEST
-     - new work is refused and running work completes (below). All drained: ``PwrFlush``.
-       Drain counter reaches ``PWR_DRAIN_LIMIT``, or a drain-blocking condition appears:
-       ``PwrDenied``
+     - new work is refused and running work completes (below). A drain-blocking condition,
+       or the drain counter at ``PWR_DRAIN_LIMIT``: ``PwrDenied`` (the flush still needs a
+       cycle); else all drained: ``PwrFlush``
    * - ``PwrFlush`` (2)
      - Q_REQUEST
      - the DMA sends its partial bursts, raises the threshold events for records exposed
-       since their last event and waits for every write response. DMA drained (and every
-       other term still drained): ``PwrStop``. Limit or blocking condition: ``PwrDenied``
+       since their last event and waits for every write response. A blocking condition:
+       ``PwrDenied``; else DMA drained (and every other term still drained): ``PwrStop``, also
+       in the cycle the counter reaches the limit; else the counter at the limit: ``PwrDenied``
    * - ``PwrStop`` (3)
      - Q_REQUEST
      - the parked channels are stopped (cause quiesce), then the running bands (cause
@@ -110,9 +111,12 @@ The drain counter counts core cycles from the entry into ``PwrDrain``; it is com
 epoch may take up to one epoch of samples to complete, so software that runs longer epochs
 raises the limit; the limit must stay below the buffer depth minus one epoch at the band's rate
 (a parked channel does not read while the band writes: at 20.46 Msps the handset buffer holds
-3.2 ms), or a denied drain could leave a channel overrun. ``PWR_DRAIN_LIMIT = 0`` denies every
-request that is not drained in the first cycle. ``PWR_DRAIN_CYCLES`` reads the counter of the
-last drain (accepted or denied).
+3.2 ms), or a denied drain could leave a channel overrun. A drain not complete, flush included,
+in the cycle the counter reaches the limit is denied (``DenyLimit``), so the counter never
+passes the limit and ``PWR_DRAIN_CYCLES`` of an accept is at most ``PWR_DRAIN_LIMIT``.
+``PWR_DRAIN_LIMIT = 0`` denies every request: the flush takes at least one cycle after the
+drain (the reason is a blocking condition's when one holds, else ``DenyLimit``).
+``PWR_DRAIN_CYCLES`` reads the counter of the last drain (accepted or denied).
 
 While ``drain`` is high (``PwrDrain``, ``PwrFlush``, ``PwrStop``) and in ``PwrStopped``, the
 register file refuses the work-starting writes (SLVERR, nothing changes) exactly as while

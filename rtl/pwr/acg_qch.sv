@@ -4,9 +4,9 @@
 // once when drain_blocked_i names a reason, else the block drains: drain_o (new work refused,
 // running work completes) until drained_i, then the flush (dma_drain_o) until dma_drained_i
 // with drained_i, then the stop steps: a park_stop_o pulse, wait until no channel is active, a
-// band_stop_o pulse, wait until no band runs, and accept (qaccept_no low). A drain that lasts
-// drain_limit_i cycles, or a blocking reason during it, is denied (qdeny_o high); the drained
-// inputs must be low while a blocking reason holds. The answer
+// band_stop_o pulse, wait until no band runs, and accept (qaccept_no low). A drain not complete,
+// flush included, when its counter reaches drain_limit_i, or a blocking reason during it, is
+// denied (qdeny_o high); the drained inputs must be low while a blocking reason holds. The answer
 // holds until the request is withdrawn (Q_EXIT, Q_CONTINUE). Reset: the state and QACCEPTn are
 // loaded from the QREQn level while rst_ni is low (QREQn low: Stopped, QACCEPTn low; high: Run),
 // and the request and idle_i are ignored for SettleCycles after reset (their synchronizers
@@ -132,19 +132,22 @@ module acg_qch #(
           end
         end
       end
+      // The limit comes before drained: the flush takes at least one more cycle, in which the
+      // counter would pass the limit.
       PwrDrain: begin
         if (drain_blocked_i != DenyNone) begin
           state_d  = PwrDenied;
           reason_d = drain_blocked_i;
-        end else if (drained_i) begin
-          state_d = PwrFlush;
         end else if (limit_hit) begin
           state_d  = PwrDenied;
           reason_d = DenyLimit;
+        end else if (drained_i) begin
+          state_d = PwrFlush;
         end
       end
-      // A blocking reason comes first: drained inputs are never high while one holds, and the
-      // stop steps do not look at it.
+      // A flush complete in the cycle the counter reaches the limit is accepted: the counter
+      // stops there. A blocking reason comes first: drained inputs are never high while one
+      // holds, and the stop steps do not look at it.
       PwrFlush: begin
         if (drain_blocked_i != DenyNone) begin
           state_d  = PwrDenied;
