@@ -166,9 +166,9 @@ Limits of the implementation
   handover that a job would otherwise have made (the rest of the block resumes unchanged).
 - Power control, wake: an AXI4-Lite access while the power controller has stopped the core
   clock waits in the register crossing with no bound until the clock runs again.
-- Power control, reset: the Q-Channel state and QACCEPTn flops take their reset value from
-  ``qreq_ni`` (an asynchronous load, the design's one pin-valued reset); Yosys elaborates it
-  (``$aldff``), but no synthesis to ASAP7 cells has been run with it.
+- Power control, reset: the Q-Channel state, QACCEPTn and quiesced flops take their reset
+  value from ``qreq_ni`` (an asynchronous load, the design's only pin-valued resets); Yosys
+  elaborates it (``$aldff``), but no synthesis to ASAP7 cells has been run with it.
 - Power control, reset in Q_STOPPED: with QREQn low at reset the device is in Q_STOPPED from
   the reset's release while some unit still reports work for its first cycles (seen as the
   top's quiesced-idle assertion failing at about 250 ns in ``top_pwr_reset_low_wearable``; the

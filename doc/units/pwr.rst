@@ -163,8 +163,8 @@ Reset
    The Q-Channel leaves reset in the state that the *AMBA Low Power Interface Specification*
    asks for the QREQn level at reset, which the controller holds stable around the reset:
    QREQn low gives Q_STOPPED (``PwrStopped``, QACCEPTn low, QDENY low), QREQn high gives Q_RUN
-   (``PwrRun``, QACCEPTn high). The state register and the QACCEPTn flop take their reset
-   value from the ``qreq_ni`` pin (an asynchronous load while the core reset is asserted: the
+   (``PwrRun``, QACCEPTn high). The state register, the QACCEPTn flop and the quiesced flop
+   take their reset value from the ``qreq_ni`` pin (an asynchronous load while the core reset is asserted: the
    flop follows the stable pin in reset and keeps its level at the release); QDENY resets low.
    The QREQn synchronizer resets to a constant, so the device ignores the synchronized request,
    and its idle input, for ``SettleCycles`` = 4 cycles after the reset, by which time the
@@ -173,8 +173,8 @@ Reset
    of reset in ``PwrStopped`` the block is idle (nothing has been started) and the register
    file refuses work-starting writes as while quiesced; the controller brings the device to
    Q_RUN by raising QREQn (Q_EXIT, 3 core cycles). The asynchronous load maps to a flop with
-   asynchronous set and clear (or a reset flop and a multiplexer) in synthesis; it is the one
-   flop of the design whose reset value is a pin.
+   asynchronous set and clear (or a reset flop and a multiplexer) in synthesis; these are the
+   only flops of the design whose reset value is a pin.
 
 Wake and QACTIVE
 ----------------
@@ -188,7 +188,11 @@ Wake and QACTIVE
   (as before).
 * ``wake_bus_q`` (bus clock, ``acg_pwr_wake``): set by an AXI4-Lite AW or AR valid at the
   pins while the bus-clock copy of ``quiesced`` (``acg_sync``, 2 stages) is high; cleared
-  when that copy is low. It works with the core clock stopped.
+  when that copy is low. It works with the core clock stopped. ``quiesced`` is a core-clock
+  flop loaded with the next state's decode, so it equals ``state == PwrStopped`` in every
+  cycle with no added latency; a decode of the state register would pass through
+  ``PwrStopped`` for an instant on the step from ``PwrDenied`` (5) to ``PwrRun`` (0), which
+  the synchronizer could sample.
 
 The OR of the two flops is acceptable here because QACTIVE is asynchronous in the *AMBA Low
 Power Interface Specification*: the controller synchronizes it, it carries no handshake, and
@@ -365,7 +369,7 @@ QACCEPTn falls only from a drain with every term drained and QDENY rises only on
 blocking condition; no accept follows a cycle of its request (drain, flush or stop steps) in
 which ``drain_blocked_i`` named a reason; answers held until QREQn rises and withdrawn only
 after it; the drain counter never passes the limit in ``PwrDrain`` or ``PwrFlush``;
-``PwrStop`` ends within 64
+``quiesced_o`` equals ``state == PwrStopped``; ``PwrStop`` ends within 64
 cycles; ``park_stop_o`` and ``band_stop_o`` one-cycle pulses, one per accept; in
 ``PwrStopped`` the block is idle (asserted at ``acg_top``, as before); for each gated unit, no
 pulse-only input of that unit is high in a cycle its enable is low (``acg_top`` lists each

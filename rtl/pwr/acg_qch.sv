@@ -7,12 +7,12 @@
 // band_stop_o pulse, wait until no band runs, and accept (qaccept_no low). A drain not complete,
 // flush included, when its counter reaches drain_limit_i, or a blocking reason during it, is
 // denied (qdeny_o high); the drained inputs must be low while a blocking reason holds. The answer
-// holds until the request is withdrawn (Q_EXIT, Q_CONTINUE). Reset: the state and QACCEPTn are
-// loaded from the QREQn level while rst_ni is low (QREQn low: Stopped, QACCEPTn low; high: Run),
+// holds until the request is withdrawn (Q_EXIT, Q_CONTINUE). Reset: the state, QACCEPTn and
+// quiesced_o are loaded from the QREQn level while rst_ni is low (low: Stopped; high: Run),
 // and the request and idle_i are ignored for SettleCycles after reset (their synchronizers
 // settle). qactive_o is the registered inverse of idle_i, and is high in Stopped from a wake_i
 // pulse until the device leaves it.
-// Glitch-free outputs: qaccept_no, qdeny_o and qactive_o are flops.
+// Glitch-free outputs: qaccept_no, qdeny_o, qactive_o and quiesced_o are flops.
 // Latency: a request is answered 3 core cycles after qreq_ni falls (two synchronizer stages,
 // then the state register) plus the drain; a withdrawal is answered 3 cycles after it.
 // Handshakes: Q-Channel four-phase (QREQn, QACCEPTn / QDENY); park_stop_o and band_stop_o
@@ -64,6 +64,7 @@ module acg_qch #(
   pwr_state_e                      state_q;
   logic                            qreq_n_sync;
   logic                            accept_n_q;
+  logic                            quiesced_q;
   logic                            deny_q;
   logic                            qactive_q;
   logic                            wake_d;
@@ -210,6 +211,8 @@ module acg_qch #(
 
   `ACG_FF(state_q, state_d, reset_state, clk_i, rst_ni)
   `ACG_FF(accept_n_q, state_d != PwrStopped, qreq_ni, clk_i, rst_ni)
+  // quiesced_o crosses into the bus clock (wake): a flop, as the state's decode can glitch.
+  `ACG_FF(quiesced_q, state_d == PwrStopped, reset_state == PwrStopped, clk_i, rst_ni)
   `ACG_FF(settle_q, settle_d, SettleWidth'(SettleCycles), clk_i, rst_ni)
   `ACG_FF(deny_q, state_d == PwrDenied, 1'b0, clk_i, rst_ni)
   `ACG_FF(reason_q, reason_d, DenyNone, clk_i, rst_ni)
@@ -232,7 +235,7 @@ module acg_qch #(
   assign qactive_o = qactive_q;
   assign state_o = state_q;
   assign drain_o = draining || (state_q == PwrStopChan) || (state_q == PwrStopBand);
-  assign quiesced_o = (state_q == PwrStopped);
+  assign quiesced_o = quiesced_q;
   assign dma_drain_o    = (state_q == PwrFlush) || (state_q == PwrStopChan)
                        || (state_q == PwrStopBand) || (state_q == PwrStopped);
   assign park_stop_o = park_stop_q;
@@ -293,6 +296,7 @@ module acg_qch #(
   `ACG_FF(blocked_seen_q, (state_q != PwrRun) && (blocked_seen_q || request_blocked), 1'b0, clk_i,
           rst_ni)
   `ACG_ASSERT(no_accept_after_blocked, $fell(qaccept_no) |-> !blocked_seen_q, clk_i, rst_ni)
+  `ACG_ASSERT(quiesced_state, quiesced_o == (state_q == PwrStopped), clk_i, rst_ni)
   // The stop steps end within their bound; each pulse is one cycle, one per accept.
   `ACG_ASSERT(stop_bounded, stop_cnt_q < StopCntWidth'(StopCyclesMax), clk_i, rst_ni)
   `ACG_ASSERT(park_stop_pulse, park_stop_o |=> !park_stop_o, clk_i, rst_ni)
