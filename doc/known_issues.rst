@@ -116,22 +116,17 @@ Failing tests
   closing within 1,500 cycles) needs a scenario for the new slots, or the lanes' order of
   closing read into the figure. The latency target at ``acg_top`` is therefore not measured on
   the rebuilt scheduler. test: top_loop_latency
-- ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable``, ``top_pwr_errored_wearable``:
-  passed on the power control of ``1504859`` (lanes counted as parked only with no channel
-  running), fail since the rebuilt scheduler's ``drain_i``, ``parked_o`` and ``park_stop_i``
-  were connected (``f527c06``; run in CI on ``d5fe8dc``): each request is accepted where the
-  test expects a deny (``deny_limit: request accepted``, ``deny_full: request accepted``,
-  ``errored: request accepted``). A reading, not analysed on waveforms: the rebuilt scheduler
-  grants whole epochs, so a running channel between slots is already at its epoch boundary and
-  ``parked_o`` rises once no slot is in flight; the drain then completes inside the limit the
-  first test sets and before a record waits at the full ring of the second (both as the page
-  allows, so the tests' expectations are out of date with the scheduler); for the errored
-  burst, where the page denies on the stopped ring, the DMA's ``drained_o`` may be reached
-  before the error stop reaches ``drain_blocked_o`` (the two cross from the bus clock
-  separately), which would be a design fault of the requirements' corner case: not yet known.
-  The random variants ``top_pwr_errored_random1/2/3_wearable`` pass in the same CI run (the
-  request's delay from the seed). test: top_pwr_deny_limit_wearable,
-  test: top_pwr_deny_full_wearable, test: top_pwr_errored_wearable
+- ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable``: passed on the power control
+  of ``1504859`` (lanes counted as parked only with no channel running), fail since the rebuilt
+  scheduler's ``drain_i``, ``parked_o`` and ``park_stop_i`` were connected (``f527c06``; run in
+  CI on ``d5fe8dc``, and again with the drain-counter and drained-ordering changes of power
+  control): each request is accepted where the test expects a deny (``deny_limit: request
+  accepted``, ``deny_full: request accepted``). A reading, not analysed on waveforms: the
+  rebuilt scheduler grants whole epochs, so a running channel between slots is already at its
+  epoch boundary and ``parked_o`` rises once no slot is in flight; the drain then completes
+  inside the limit the first test sets and before a record waits at the full ring of the
+  second (both as the page allows, so the tests' expectations are out of date with the
+  scheduler). test: top_pwr_deny_limit_wearable, test: top_pwr_deny_full_wearable
 - Power control and snapshot verification not done: the handset variants of the new tests (the
   handset top build did not fit the time; no handset entry is in the test list for them), the
   random seeds of the errored-burst test (above), and one-line faults for

@@ -100,7 +100,7 @@ What "drained" means, term by term (each an input of ``acg_pwr``):
 * snapshot unit: its ``idle_o`` (a capture in progress completes; arming it is a work-starting
   write, refused while draining).
 * DMA: its ``drained_o``: nothing held, nothing in flight, every B received (the core and bus
-  sides; the records of the parked epochs are written).
+  sides; the records of the parked epochs are written), and no blocking condition (above).
 * register file: ``idle_o`` (no work-starting write pending or settling). A work-starting
   write executed just before the request is seen settles (its unit shows the work) and is then
   drained like any other work; one still waiting when the refusal starts is refused.

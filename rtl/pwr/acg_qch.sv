@@ -286,7 +286,8 @@ module acg_qch #(
   `ACG_ASSERT(counter_bounded, draining && (drain_limit_i != '1) |-> (cnt_q <= drain_limit_i),
               clk_i, rst_ni)
   // Ordering of the drained and blocking inputs: a blocking reason seen in any cycle of a
-  // request, stop steps included, rules out its accept.
+  // request, stop steps included, rules out its accept (checked at the edge that lowers
+  // QACCEPTn, so that a failure is reported before the pin changes).
   logic request_blocked;
   logic blocked_seen_q;
 
@@ -295,7 +296,10 @@ module acg_qch #(
 
   `ACG_FF(blocked_seen_q, (state_q != PwrRun) && (blocked_seen_q || request_blocked), 1'b0, clk_i,
           rst_ni)
-  `ACG_ASSERT(no_accept_after_blocked, $fell(qaccept_no) |-> !blocked_seen_q, clk_i, rst_ni)
+  `ACG_ASSERT(
+    no_accept_after_blocked,
+    (state_q == PwrStopBand) && (state_d == PwrStopped) |-> !blocked_seen_q && !request_blocked,
+    clk_i, rst_ni)
   `ACG_ASSERT(quiesced_state, quiesced_o == (state_q == PwrStopped), clk_i, rst_ni)
   // The stop steps end within their bound; each pulse is one cycle, one per accept.
   `ACG_ASSERT(stop_bounded, stop_cnt_q < StopCntWidth'(StopCyclesMax), clk_i, rst_ni)
