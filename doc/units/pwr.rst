@@ -31,14 +31,15 @@ The device states, with the Q-Channel states each covers (pins ``QREQn, QACCEPTn
        complete (below), else ``PwrDrain`` with the drain counter cleared
    * - ``PwrDrain`` (1)
      - Q_REQUEST
-     - new work is refused and running work completes (below). All drained: ``PwrFlush``.
-       Drain counter reaches ``PWR_DRAIN_LIMIT``, or a drain-blocking condition appears:
-       ``PwrDenied``
+     - new work is refused and running work completes (below). A drain-blocking condition,
+       or the drain counter at ``PWR_DRAIN_LIMIT``: ``PwrDenied`` (the flush still needs a
+       cycle); else all drained: ``PwrFlush``
    * - ``PwrFlush`` (2)
      - Q_REQUEST
      - the DMA sends its partial bursts, raises the threshold events for records exposed
-       since their last event and waits for every write response. DMA drained (and every
-       other term still drained): ``PwrStop``. Limit or blocking condition: ``PwrDenied``
+       since their last event and waits for every write response. A blocking condition:
+       ``PwrDenied``; else DMA drained (and every other term still drained): ``PwrStop``, also
+       in the cycle the counter reaches the limit; else the counter at the limit: ``PwrDenied``
    * - ``PwrStop`` (3)
      - Q_REQUEST
      - the parked channels are stopped (cause quiesce), then the running bands (cause
@@ -68,6 +69,20 @@ The two DMA conditions come from the DMA's ``drain_blocked_o``; if it rises duri
 denied with that reason at once, without waiting for the limit. The reason holds until the
 next request is answered; 0 (``DenyNone``) after an accept.
 
+Ordering of the drained and blocking terms: a blocking condition present in any cycle up to
+the last drained cycle (the cycle in which ``PwrFlush`` sees every term drained) denies the
+request. ``drain_blocked_o`` is registered, one cycle behind the conditions, so the DMA's
+``drained_o`` is low in every cycle in which a blocking condition holds or ``drain_blocked_o``
+shows one: a ring stopped by an errored write response and the emptied burst tracker of that
+ring appear at the same edge, one cycle before ``drain_blocked_o`` shows the stop, and
+``drained_o`` stays low from that edge on while the stop holds; ``PwrFlush`` denies when
+``drain_blocked_o`` rises. The producers' drained terms are
+low while they offer a record to the DMA (acquisition: ``map_valid_o``; snapshot: until its
+last beat has left; loop engine: its record buffer), so a record waiting at a full ring keeps
+the drain from completing until ``drain_blocked_o`` shows it. The stop steps do not look at
+``drain_blocked_o``; an assertion checks that no accept follows a cycle of the request in
+which it was high.
+
 What "drained" means, term by term (each an input of ``acg_pwr``):
 
 * acquisition: with ``drain_i`` the job queue takes no new descriptor from the host's ring
@@ -85,7 +100,7 @@ What "drained" means, term by term (each an input of ``acg_pwr``):
 * snapshot unit: its ``idle_o`` (a capture in progress completes; arming it is a work-starting
   write, refused while draining).
 * DMA: its ``drained_o``: nothing held, nothing in flight, every B received (the core and bus
-  sides; the records of the parked epochs are written).
+  sides; the records of the parked epochs are written), and no blocking condition (above).
 * register file: ``idle_o`` (no work-starting write pending or settling). A work-starting
   write executed just before the request is seen settles (its unit shows the work) and is then
   drained like any other work; one still waiting when the refusal starts is refused.
@@ -96,9 +111,12 @@ The drain counter counts core cycles from the entry into ``PwrDrain``; it is com
 epoch may take up to one epoch of samples to complete, so software that runs longer epochs
 raises the limit; the limit must stay below the buffer depth minus one epoch at the band's rate
 (a parked channel does not read while the band writes: at 20.46 Msps the handset buffer holds
-3.2 ms), or a denied drain could leave a channel overrun. ``PWR_DRAIN_LIMIT = 0`` denies every
-request that is not drained in the first cycle. ``PWR_DRAIN_CYCLES`` reads the counter of the
-last drain (accepted or denied).
+3.2 ms), or a denied drain could leave a channel overrun. A drain not complete, flush included,
+in the cycle the counter reaches the limit is denied (``DenyLimit``), so the counter never
+passes the limit and ``PWR_DRAIN_CYCLES`` of an accept is at most ``PWR_DRAIN_LIMIT``.
+``PWR_DRAIN_LIMIT = 0`` denies every request: the flush takes at least one cycle after the
+drain (the reason is a blocking condition's when one holds, else ``DenyLimit``).
+``PWR_DRAIN_CYCLES`` reads the counter of the last drain (accepted or denied).
 
 While ``drain`` is high (``PwrDrain``, ``PwrFlush``, ``PwrStop``) and in ``PwrStopped``, the
 register file refuses the work-starting writes (SLVERR, nothing changes) exactly as while
@@ -145,8 +163,8 @@ Reset
    The Q-Channel leaves reset in the state that the *AMBA Low Power Interface Specification*
    asks for the QREQn level at reset, which the controller holds stable around the reset:
    QREQn low gives Q_STOPPED (``PwrStopped``, QACCEPTn low, QDENY low), QREQn high gives Q_RUN
-   (``PwrRun``, QACCEPTn high). The state register and the QACCEPTn flop take their reset
-   value from the ``qreq_ni`` pin (an asynchronous load while the core reset is asserted: the
+   (``PwrRun``, QACCEPTn high). The state register, the QACCEPTn flop and the quiesced flop
+   take their reset value from the ``qreq_ni`` pin (an asynchronous load while the core reset is asserted: the
    flop follows the stable pin in reset and keeps its level at the release); QDENY resets low.
    The QREQn synchronizer resets to a constant, so the device ignores the synchronized request,
    and its idle input, for ``SettleCycles`` = 4 cycles after the reset, by which time the
@@ -155,8 +173,8 @@ Reset
    of reset in ``PwrStopped`` the block is idle (nothing has been started) and the register
    file refuses work-starting writes as while quiesced; the controller brings the device to
    Q_RUN by raising QREQn (Q_EXIT, 3 core cycles). The asynchronous load maps to a flop with
-   asynchronous set and clear (or a reset flop and a multiplexer) in synthesis; it is the one
-   flop of the design whose reset value is a pin.
+   asynchronous set and clear (or a reset flop and a multiplexer) in synthesis; these are the
+   only flops of the design whose reset value is a pin.
 
 Wake and QACTIVE
 ----------------
@@ -170,7 +188,11 @@ Wake and QACTIVE
   (as before).
 * ``wake_bus_q`` (bus clock, ``acg_pwr_wake``): set by an AXI4-Lite AW or AR valid at the
   pins while the bus-clock copy of ``quiesced`` (``acg_sync``, 2 stages) is high; cleared
-  when that copy is low. It works with the core clock stopped.
+  when that copy is low. It works with the core clock stopped. ``quiesced`` is a core-clock
+  flop loaded with the next state's decode, so it equals ``state == PwrStopped`` in every
+  cycle with no added latency; a decode of the state register would pass through
+  ``PwrStopped`` for an instant on the step from ``PwrDenied`` (5) to ``PwrRun`` (0), which
+  the synchronizer could sample.
 
 The OR of the two flops is acceptable here because QACTIVE is asynchronous in the *AMBA Low
 Power Interface Specification*: the controller synchronizes it, it carries no handshake, and
@@ -319,13 +341,16 @@ value of a gated-clock flop for a core-clock assertion is not always its pre-edg
 processes were not affected (a process on the core clock read the pre-edge value in every
 printed cycle). The design therefore has no concurrent assertion on the core clock that reads a
 flop of a gated clock; the gate check is the enable check of ``acg_pwr_cg`` (below).
+
 Assertions
 ----------
 
 In ``acg_pwr`` and its parts: the state register legal and the answers never both given;
 QACCEPTn falls only from a drain with every term drained and QDENY rises only on a limit or
-blocking condition; answers held until QREQn rises and withdrawn only after it; the drain
-counter never passes the limit in ``PwrDrain`` or ``PwrFlush``; ``PwrStop`` ends within 64
+blocking condition; no accept follows a cycle of its request (drain, flush or stop steps) in
+which ``drain_blocked_i`` named a reason; answers held until QREQn rises and withdrawn only
+after it; the drain counter never passes the limit in ``PwrDrain`` or ``PwrFlush``;
+``quiesced_o`` equals ``state == PwrStopped``; ``PwrStop`` ends within 64
 cycles; ``park_stop_o`` and ``band_stop_o`` one-cycle pulses, one per accept; in
 ``PwrStopped`` the block is idle (asserted at ``acg_top``, as before); for each gated unit, no
 pulse-only input of that unit is high in a cycle its enable is low (``acg_top`` lists each
