@@ -129,7 +129,7 @@ Failing tests
   scheduler). test: top_pwr_deny_limit_wearable, test: top_pwr_deny_full_wearable
 - Power control and snapshot verification not done: the handset variants of the new tests (the
   handset top build did not fit the time; no handset entry is in the test list for them), the
-  random seeds of the errored-burst test (above), and one-line faults for
+  random seeds of the errored-burst test (three in the test list), and one-line faults for
   ``top_pwr_reset_high_wearable``, ``top_pwr_wake_wearable``, ``top_pwr_cg_wearable``,
   ``top_pwr_deny_full_wearable`` and ``top_pwr_errored_wearable`` (:doc:`testplan`, "Power
   control and snapshot capture at the top level"). The clock-gate test checks lane 0's clock

@@ -424,6 +424,18 @@ On the tree of the power-control RTL commit and its follow-up (reset settling):
   slang lint of the wearable top, ``make elab-wearable`` (clean), ``top_open_loop_wearable``
   and ``top_pwr_idle_wearable`` pass; ``top_pwr_drain_wearable`` gets past the answer and fails
   on its check of the flush's threshold event (:doc:`../known_issues`).
+* with the limit tested before the move to ``PwrFlush``, the DMA's ``drained_o`` low while a
+  blocking condition holds or ``drain_blocked_o`` shows one, and ``quiesced`` from a flop:
+  ``make lint`` and ``make elab`` (clean); on the wearable top ``top_pwr_errored_wearable``
+  (denied 13 core cycles after the request), ``top_pwr_errored_random1/2/3_wearable``,
+  ``top_pwr_deny_error_wearable``, ``top_pwr_idle_wearable``, ``top_pwr_reset_low_wearable``,
+  ``top_pwr_reset_high_wearable``, ``top_pwr_wake_wearable``, ``top_pwr_cg_wearable`` and
+  ``top_regs_qchannel_quiesced_wearable`` pass; ``top_pwr_drain_wearable``,
+  ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable`` and
+  ``top_regs_qchannel_wearable`` fail as :doc:`../known_issues` lists them. With the DMA's
+  earlier ``drained_o`` (``idle_o`` alone) ``top_pwr_errored_wearable`` was accepted and the
+  assertion that no accept follows a blocking reason failed at the accept edge. The DMA unit
+  tests pass (their harness leaves the drain ports unconnected, so they check the build only).
 * not run: the handset top, synthesis.
 
 Register window
