@@ -403,7 +403,7 @@ nothing. Counters are read LO then HI as every 48-bit pair.
    * - 0x07008
      - PWR_DRAIN_LIMIT = 0x0009C000
      - RW
-     - drain bound in core cycles (32 bits)
+     - drain bound in core cycles (32 bits), taken at each request
    * - 0x0700C
      - PWR_DRAIN_CYCLES = 0
      - RO

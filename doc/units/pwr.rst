@@ -106,7 +106,8 @@ What "drained" means, term by term (each an input of ``acg_pwr``):
   drained like any other work; one still waiting when the refusal starts is refused.
 
 The drain counter counts core cycles from the entry into ``PwrDrain``; it is compared with
-``PWR_DRAIN_LIMIT`` in every cycle of ``PwrDrain`` and ``PwrFlush``. Reset value of the limit:
+``PWR_DRAIN_LIMIT`` in every cycle of ``PwrDrain`` and ``PwrFlush``, as the register was at the
+request: a write during a drain applies from the next request. Reset value of the limit:
 0x0009_C000 = 638,976 cycles (1.56 ms at 409.2 MHz), one 1 ms epoch with margin. A channel's
 epoch may take up to one epoch of samples to complete, so software that runs longer epochs
 raises the limit; the limit must stay below the buffer depth minus one epoch at the band's rate

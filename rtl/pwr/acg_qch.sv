@@ -5,13 +5,13 @@
 // running work completes) until drained_i, then the flush (dma_drain_o) until dma_drained_i
 // with drained_i, then the stop steps: a park_stop_o pulse, wait until no channel is active, a
 // band_stop_o pulse, wait until no band runs, and accept (qaccept_no low). A drain not complete,
-// flush included, when its counter reaches drain_limit_i, or a blocking reason during it, is
-// denied (qdeny_o high); the drained inputs must be low while a blocking reason holds. The answer
-// holds until the request is withdrawn (Q_EXIT, Q_CONTINUE). Reset: the state, QACCEPTn and
-// quiesced_o are loaded from the QREQn level while rst_ni is low (low: Stopped; high: Run),
-// and the request and idle_i are ignored for SettleCycles after reset (their synchronizers
-// settle). qactive_o is the registered inverse of idle_i, and is high in Stopped from a wake_i
-// pulse until the device leaves it.
+// flush included, when its counter reaches drain_limit_i (as it was at the request), or a
+// blocking reason during it, is denied (qdeny_o high); the drained inputs must be low while a
+// blocking reason holds. The answer holds until the request is withdrawn (Q_EXIT, Q_CONTINUE).
+// Reset: the state, QACCEPTn and quiesced_o are loaded from the QREQn level while rst_ni is low
+// (low: Stopped; high: Run); the request and idle_i are ignored for SettleCycles after reset
+// (their synchronizers settle). qactive_o is the registered inverse of idle_i, and is high in
+// Stopped from a wake_i pulse until the device leaves it.
 // Glitch-free outputs: qaccept_no, qdeny_o, qactive_o and quiesced_o are flops.
 // Latency: a request is answered 3 core cycles after qreq_ni falls (two synchronizer stages,
 // then the state register) plus the drain; a withdrawal is answered 3 cycles after it.
@@ -71,6 +71,7 @@ module acg_qch #(
   logic                            wake_q;
   logic                            draining;  // the drain counter runs
   logic                            limit_hit;
+  logic         [            31:0] limit_q;  // drain_limit_i taken at the request
   logic                            park_stop_d;
   logic                            band_stop_d;
   logic                            park_stop_q;
@@ -117,7 +118,9 @@ module acg_qch #(
 
   // ---- Next state ----------------------------------------------------------------------------
   assign draining  = (state_q == PwrDrain) || (state_q == PwrFlush);
-  assign limit_hit = (cnt_q >= drain_limit_i);
+  // The limit of a drain is the one in force at its request: a write during the drain applies to
+  // the next request, so the counter can never be found past a limit lowered under it.
+  assign limit_hit = (cnt_q >= limit_q);
 
   always_comb begin : next_state
     state_d  = state_q;
@@ -217,6 +220,7 @@ module acg_qch #(
   `ACG_FF(deny_q, state_d == PwrDenied, 1'b0, clk_i, rst_ni)
   `ACG_FF(reason_q, reason_d, DenyNone, clk_i, rst_ni)
   `ACG_FF(cnt_q, cnt_d, '0, clk_i, rst_ni)
+  `ACG_FFL(limit_q, drain_limit_i, (state_q == PwrRun) && (state_d == PwrDrain), '0, clk_i, rst_ni)
   `ACG_FF(park_stop_q, park_stop_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(band_stop_q, band_stop_d, 1'b0, clk_i, rst_ni)
   `ACG_FF(stop_cnt_q, stop_cnt_d, '0, clk_i, rst_ni)
@@ -273,7 +277,7 @@ module acg_qch #(
   `ACG_ASSERT(deny_on_request, $rose(qdeny_o) |-> $past(state_q inside {PwrRun, PwrDrain, PwrFlush}
                                                          ), clk_i, rst_ni)
   `ACG_ASSERT(deny_limit_reached, $rose(qdeny_o) && (deny_reason_o == DenyLimit) |-> $past
-                                  (cnt_q >= drain_limit_i), clk_i, rst_ni)
+                                  (cnt_q >= limit_q), clk_i, rst_ni)
   // The controller's rule: no withdrawal before the answer (assumed); answers held until then.
   `ACG_ASSUME(request_held,
               (state_q inside {PwrDrain, PwrFlush, PwrStopChan, PwrStopBand}) |-> !qreq_n_sync,
@@ -283,8 +287,7 @@ module acg_qch #(
   `ACG_ASSERT(accept_release, $rose(qaccept_no) |-> $past(qreq_n_sync), clk_i, rst_ni)
   `ACG_ASSERT(deny_release, $fell(qdeny_o) |-> $past(qreq_n_sync), clk_i, rst_ni)
   // The drain counter never passes the limit while the drain can still be denied.
-  `ACG_ASSERT(counter_bounded, draining && (drain_limit_i != '1) |-> (cnt_q <= drain_limit_i),
-              clk_i, rst_ni)
+  `ACG_ASSERT(counter_bounded, draining && (limit_q != '1) |-> (cnt_q <= limit_q), clk_i, rst_ni)
   // Ordering of the drained and blocking inputs: a blocking reason seen in any cycle of a
   // request, stop steps included, rules out its accept (checked at the edge that lowers
   // QACCEPTn, so that a failure is reported before the pin changes).

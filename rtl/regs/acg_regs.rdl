@@ -799,7 +799,7 @@ addrmap acg_pwr #(
 
   reg {
     rw_f limit[31:0] = 0x0009C000;
-    limit->desc = "drain bound in core cycles";
+    limit->desc = "drain bound in core cycles, taken at each request";
   } PWR_DRAIN_LIMIT @ 0x008;
   reg {
     desc = "core cycles of the last drain, from its start to its accept or deny (saturating)";

@@ -7690,7 +7690,7 @@ PERF_CTRL</p>
 
 #### limit field
 
-<p>drain bound in core cycles</p>
+<p>drain bound in core cycles, taken at each request</p>
 
 ### PWR_DRAIN_CYCLES register
 
