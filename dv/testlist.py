@@ -560,7 +560,7 @@ TESTS += [
       for cfg in CONFIG_FILES
       for t in ("edf_order", "cfg_refused", "cmd_rules", "overrun_wrap", "full_rate",
                 "loop_gate", "band_restart", "stop_slot_end", "index_wrap", "reset_traffic",
-                "start_race", "drain_park", "unbalanced")],
+                "start_race", "drain_park", "unbalanced", "cmd_grant")],
     # The model checker fires on a planted grant to a channel that never ran.
     dict(corr_test("sched_edf_fires", "acg_tb_sched", SCHED_TB, SCH + "test_sched_edf_fires.py",
                    "handset"), expect_log=r"problems against the reference model"),

@@ -8,7 +8,8 @@ class SchedHostDriver(uvm_driver):
     """Offers each command on host_cmd_valid_i/host_cmd_i until it is taken, then waits for the
     one answer (done or refused pulse) the interface promises and fills in the item.
     ANSWER_CYCLES covers a STOP answered at the end of the slot in flight: two slots of
-    SlotGroupsMax groups (the running one and the one the lane holds) and the path.
+    SlotGroupsMax groups (the running one and the one the lane holds) and the path; an item
+    may set a tighter bound (answer_cycles) and a shorter watch for a second answer.
 
     Inputs change after a falling edge; a transfer is taken at the rising edge that follows a
     falling edge where ready was high. ANSWER_CYCLES bounds the wait for the answer.
@@ -52,17 +53,19 @@ class SchedHostDriver(uvm_driver):
                                  f"cycles")
         item.taken_cycle = int(dut.cycle_o.value) - 1
         dut.host_cmd_valid_i.value = 0
-        for _ in range(self.ANSWER_CYCLES):
+        limit = item.answer_cycles or self.ANSWER_CYCLES
+        for _ in range(limit):
             done = int(dut.cmd_done_o.value) - done0
             refused = int(dut.cmd_refused_o.value) - refused0
             if done or refused:
                 break
             await FallingEdge(dut.clk)
         else:
-            raise AssertionError(f"{item}: no done or refused pulse within {self.ANSWER_CYCLES} "
-                                 f"cycles")
-        # Exactly one answer, and no second one right behind it.
-        for _ in range(4):
+            raise AssertionError(f"{item}: no done or refused pulse within {limit} cycles of "
+                                 f"its transfer in cycle {item.taken_cycle}")
+        # Exactly one answer, and no second one right behind it (the harness also asserts that
+        # no answer comes without a command open).
+        for _ in range(item.settle_cycles):
             await FallingEdge(dut.clk)
         done = int(dut.cmd_done_o.value) - done0
         refused = int(dut.cmd_refused_o.value) - refused0

@@ -278,11 +278,22 @@ class SchedTestBase(uvm_test):
                 else:
                     cfg_errors.append((item.answer_cycle - 1, k))
             elif item.op == CMD_STOP:
-                stops.append((item.taken_cycle + 1, k))
+                stops.append((self.stop_check_cycle(item), k))
         return {"wr": mon.wr, "running": self.running_log, "decim": self.decim,
                 "starts": starts, "cfg_errors": cfg_errors, "stops": stops,
                 "updates": self.updates, "dones": mon.dones, "grants": mon.grants,
                 "drain": self.drain_log, "park_stops": self.park_stops}
+
+    def stop_check_cycle(self, item) -> int:
+        """The cycle a STOP decided in: its check cycle (the one after its transfer), or, when
+        a grant of its channel was offered between that cycle and its answer, the cycle after
+        that offer. A command waits in its check while its channel is in the grant check
+        (unit page, "Channel commands"), and a channel stopped before its grant was loaded is
+        never loaded ("Selection and grant pipeline"): such a STOP met the slot in flight."""
+        check = item.taken_cycle + 1
+        offers = [g["offer"] for g in self.env.monitor.grants
+                  if g["chan"] == item.chan and check <= g["offer"] <= item.answer_cycle]
+        return max([check] + [o + 1 for o in offers])
 
     def reference(self) -> SchedRefModel:
         model = SchedRefModel(self.cfg, self.LANE_IDX)
