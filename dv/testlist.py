@@ -445,12 +445,18 @@ TESTS += [
     *[top_test(f"top_acq_race_{kind}", "test_top_acq_race.py", "handset",
                plusargs=[*RF_BAND_RATE, f"+race={kind}"], timeout=1500)
       for kind in ("directed", "random")],
+    # A host START placed so that the handover START meets its channel's first grant check.
+    top_test("top_acq_race_grant", "test_top_acq_race.py", "handset",
+             plusargs=[*RF_BAND_RATE, "+race=grant"], timeout=3600),
     top_test("top_acq_busy", "test_top_acq_busy.py", "handset", plusargs=["+rf0_period_ps=3000"],
              timeout=900),
     # The handover latency to the first prompt accumulation with 120 more channels running on
     # noise on both lanes.
     top_test("top_acq_handover_loaded", "test_top_acq_handover_loaded.py", "handset",
              plusargs=RF_BAND_RATE, timeout=2400),
+    # READ, STOP and START of a running channel written so that they meet its grant check.
+    *[top_test(f"top_cmd_grant_{cfg}", "test_top_cmd_grant.py", cfg, plusargs=RF_BAND_RATE,
+               timeout=3600) for cfg in ("wearable", "handset")],
     # The acquisition error interrupt (descriptor read errors) and ACQ_HEAD refused while
     # quiesced, at the nominal clocks.
     *[top_test(f"top_acq_irq_{cfg}", "test_top_acq_irq.py", cfg, timeout=900)

@@ -193,6 +193,26 @@ class TopAcqTestBase(TopTrackTestBase):
             waited += 20
             assert waited < limit_us, f"band 0: sample {index} not written in {limit_us} us"
 
+    async def stage_host_start(self, chan: int, k: int, behind: int = 2048,
+                               loop_closed: int = 1) -> Track:
+        """Staging registers of a host START of chan: satellite k's code and Doppler, started
+        `behind` band samples behind the writer (its samples are in the buffer) on a code
+        period start, four band samples per chip exactly."""
+        sat = self.sats[k % len(self.sats)]
+        gen = dict(acg_model.gps_ca_gen_cfg(PRNS[k % len(self.sats)]))
+        gen["code_len"] = self.CODE_LEN
+        track = Track(chan, sat, 0.0, 0.0)
+        track.cfg = acg_model.make_chan_cfg(gen, band=0, epoch_periods=1,
+                                            loop_closed=loop_closed)
+        wr = await self.env.regs.read48(rm.band_reg(0, rm.WR_IDX_LO))
+        track.start = {"start_idx": (wr - behind) // 64 * 64, "code_chip": 0, "code_frac": 0,
+                       "sec_idx": 0, "period_idx": 0, "carr_phase": 0}
+        track.shadow = {"code_rate": self.code_rate_word(),
+                        "carr_rate": self.hz_word(sat.doppler_hz) & 0xFFFF_FFFF,
+                        "profile": 0, "tap_spacing": 0}
+        await self.host.write_staging(track.cfg, track.start, track.shadow)
+        return track
+
     # ---- Jobs ----------------------------------------------------------------------------
     def channels(self) -> macq.HandoverChannels:
         return macq.HandoverChannels(pool=set(self.pool), states=dict(self.chan_states))

@@ -23,6 +23,29 @@ OP_START = 1
 OP_STOP = 2
 OP_HANDOVER = 5
 
+# A command's fixed waits at the scheduler, in core cycles (scheduler page, "Channel
+# commands"): in its check a slot end in the slot-end path (S0 to S3), a START's pointer word
+# not yet written (a few cycles), the key pipeline (five stages) and the grant check (W to G);
+# the channel RAM's read (a cycle without a slot load, the answer in the next); the registered
+# transfer and answer.
+CMD_FIXED_WAIT = 4 + 4 + 5 + 4 + 3 + 2
+
+
+def lane_slot_cycles(groups: int) -> int:
+    """Longest time a lane runs a slot of `groups` lane groups: one group per cycle, plus the
+    first group's read latency (4 to 7 cycles and a row's slot, sample buffer page, "Read
+    engine"), four cycles per read slot lost to the writer (at most one in 40 cycles), slot_done
+    eight cycles after the last group entered stage F (lane page), and the slot's load."""
+    return groups + 7 + 4 + 4 * (-(-groups // 40)) + 8 + 8
+
+
+def command_bound(groups: int, slots: int = 1) -> int:
+    """Cycles from a command's check to its answer at most: the fixed waits and `slots` slots
+    of `groups` groups (one for the grant check waiting in G for the grant register, which
+    empties at the end of the slot the lane runs; four for a STOP that meets a slot in flight,
+    which may stand in the grant register behind the slot the lane runs and the one it holds)."""
+    return CMD_FIXED_WAIT + slots * lane_slot_cycles(groups)
+
 
 @dataclasses.dataclass
 class CmdEvent:

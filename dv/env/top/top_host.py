@@ -68,13 +68,17 @@ class TopHost:
             f"{status:#x}"
         return status
 
-    async def start_channel(self, chan: int, cfg: dict, start: dict, shadow: dict) -> None:
+    async def write_staging(self, cfg: dict, start: dict, shadow: dict) -> None:
+        """STG_CFG, STG_START and STG_SHADOW for the next START."""
         for k, w in enumerate(stg_cfg_words(cfg)):
             await self.regs.write(rm.stg_cfg(k), w)
         for k, w in enumerate(stg_start_words(start)):
             await self.regs.write(rm.stg_start(k), w)
         for k, w in enumerate(stg_shadow_words(shadow)):
             await self.regs.write(rm.stg_shadow(k), w)
+
+    async def start_channel(self, chan: int, cfg: dict, start: dict, shadow: dict) -> None:
+        await self.write_staging(cfg, start, shadow)
         await self.command(chan, rm.CHAN_OP_START)
         self.gen[chan] = (self.gen.get(chan, 0) + 1) % 16
 

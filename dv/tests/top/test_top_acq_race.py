@@ -19,7 +19,13 @@ the stopped run's loop updates may be in flight). Random cases (+race=random, af
 cases that measure the delays): three pool clears and three host STARTs, each issued at a
 random offset within +-RACE_WINDOW core cycles of the predicted cycle of the handover command
 (one offset drawn from each third of the window), in random order; both outcomes of each kind
-must occur.
+must occur. Grant cases (+race=grant, after three directed cases that measure the delays and
+the cycles from a host START to its channel's first grant offer): a host START of c placed so
+that the handover START to c reaches the scheduler in the cycles around c's first grant check
+(its check cycle GRANT_FIRST .. GRANT_LAST cycles from that offer, one offset per job): the host
+START is done, the handover START to c is refused within the scheduler's bound (command_bound:
+the fixed waits of a command's check plus one slot) and c2 is taken; every offset
+swept, the first grants seen by a passive probe of the lanes' slot ports (TopGrantProbe).
 
 Checked every time: the job-done record against the model with the outcome the observed order
 gives (pool, states and refusals), the answers of both commands, every epoch record of every
@@ -36,13 +42,12 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Timer
 
-import acg_model
 from acg_model import acq as macq
 
 from env.regs import regmap as rm
 from env.top.top_acq_base import CHAN_STARTING, TopAcqTestBase
-from env.top.top_cmd_probe import OP_HANDOVER, OP_START, TopCmdProbe
-from env.top.top_host import stg_cfg_words, stg_shadow_words, stg_start_words
+from env.top.top_cmd_probe import OP_HANDOVER, OP_START, TopCmdProbe, command_bound
+from env.top.top_grant_probe import TopGrantProbe
 from env.top.top_track_base import PRNS
 from env.top.track import Track
 
@@ -55,6 +60,10 @@ CHAN_IDLE = 0
 DIRECTED = ["pool_before", "start_before", "pool_after", "start_after", "stop_after"]
 # The random run first measures the delays its window is centred on.
 CALIBRATION = ["pool_after", "start_after"]
+GRANT_CALIBRATION = ["pool_after", "start_after", "start_before"]
+GRANT_FIRST = -7         # check cycle of the handover START from c's first grant offer
+GRANT_LAST = 3
+GRANT_TRIES = 4          # jobs per offset at most
 
 
 @pyuvm.test()
@@ -67,33 +76,14 @@ class TopAcqRaceTest(TopAcqTestBase):
     def build_phase(self):
         super().build_phase()
         self.probe = TopCmdProbe("probe", self)
+        self.grant_run = cocotb.plusargs.get("race", "directed") == "grant"
+        if self.grant_run:
+            self.grants = TopGrantProbe("grants", self)
 
     # ---- Host actions ----------------------------------------------------------------------
     def cycle(self) -> int:
         return self.probe.cycle()
 
-    async def stage_host_start(self, chan: int, k: int) -> Track:
-        """Staging registers of a host START of chan: satellite k's code and Doppler, started
-        behind the writer (its samples are in the buffer), loop closed."""
-        sat = self.sats[k % len(self.sats)]
-        gen = dict(acg_model.gps_ca_gen_cfg(PRNS[k % len(self.sats)]))
-        gen["code_len"] = self.CODE_LEN
-        track = Track(chan, sat, 0.0, 0.0)
-        track.cfg = acg_model.make_chan_cfg(gen, band=0, epoch_periods=1, loop_closed=1)
-        wr = await self.env.regs.read48(rm.band_reg(0, rm.WR_IDX_LO))
-        track.start = {"start_idx": (wr - 2048) // 64 * 64, "code_chip": 0, "code_frac": 0,
-                       "sec_idx": 0, "period_idx": 0, "carr_phase": 0}
-        track.shadow = {"code_rate": self.code_rate_word(),
-                        "carr_rate": self.hz_word(sat.doppler_hz) & 0xFFFF_FFFF,
-                        "profile": 0, "tap_spacing": 0}
-        regs = self.env.regs
-        for n, w in enumerate(stg_cfg_words(track.cfg)):
-            await regs.write(rm.stg_cfg(n), w)
-        for n, w in enumerate(stg_start_words(track.start)):
-            await regs.write(rm.stg_start(n), w)
-        for n, w in enumerate(stg_shadow_words(track.shadow)):
-            await regs.write(rm.stg_shadow(n), w)
-        return track
 
     async def issue(self, chan: int, op: int) -> int:
         """Write CHAN_CMD without waiting for its answer; returns the cycle of the write."""
@@ -178,7 +168,8 @@ class TopAcqRaceTest(TopAcqTestBase):
     async def run_body(self):
         self.rng = random.Random(self.SEED)
         self.stopped: dict = {}
-        self.delays = {"ho": [], "host": [], "pool": []}
+        self.delays = {"ho": [], "host": [], "pool": [], "first": []}
+        self.grant_hits = []
         sides = {"pool": {"refused": 0, "owned": 0}, "start": {"host": 0, "handover": 0}}
         await self.set_up_acq(macq.HoTemplate(epoch_periods=1, loop_closed=1))
         await self.start_stream()
@@ -195,10 +186,15 @@ class TopAcqRaceTest(TopAcqTestBase):
                     offsets.append((kind, self.rng.randint(lo, hi)))
             self.rng.shuffle(offsets)
             cases += [kind for kind, _ in offsets]
+        elif self.grant_run:
+            cases = list(GRANT_CALIBRATION) + ["start_grant"] * (
+                GRANT_TRIES * (GRANT_LAST - GRANT_FIRST + 1))
         else:
             cases = list(DIRECTED)
         offsets = [o for _, o in offsets]
         for k, case in enumerate(cases):
+            if case == "start_grant" and self.grant_offsets_left() is None:
+                break
             wr = await self.env.regs.read48(rm.band_reg(0, rm.WR_IDX_LO))
             self.n0 = (wr - self.dwell_samples() - 512) // 8 * 8
             idle = [c for c in sorted(self.POOL) if c not in self.chan_states]
@@ -223,11 +219,18 @@ class TopAcqRaceTest(TopAcqTestBase):
                 assert not status & rm.CMD_ST_REFUSED, f"{note}: host START refused"
                 self.host_run(track)
                 runs.append((c, self.host.gen[c]))
-                self.delays["host"].append(self.probe.commands(c, t0, OP_START)[0].cycle - t0)
+                host_ev = self.probe.commands(c, t0, OP_START)[0]
+                self.delays["host"].append(host_ev.cycle - t0)
                 await self.acq_host.submit(desc)
                 model = await self.finish_job(desc, count, self.pool, self.chan_states, (),
                                               note)
                 assert model.handover.chan == c2, f"{note}: {model.handover.chan}"
+                if self.grant_run:
+                    first = self.grants.of(c, host_ev.cycle)
+                    assert first and first[0].first, f"{note}: no first grant of channel {c}"
+                    self.delays["first"].append(first[0].offer - host_ev.cycle)
+            elif case == "start_grant":
+                model = await self.start_grant(c, c2, k, desc, count, note, runs)
             else:
                 t_pub = self.cycle()
                 if case.endswith("_race"):
@@ -343,11 +346,77 @@ class TopAcqRaceTest(TopAcqTestBase):
             await self.stop_runs(sorted({r[0] for r in runs}))
         await self.wait_stopped()
         self.run_sb.final_check()
+        if self.grant_run:
+            self.check_grant_sweep()
         if random_run:
             self.report(f"acq race: sides taken at random {sides}")
             for kind, counts in sides.items():
                 assert all(counts.values()), f"the random {kind} races fell on one side only " \
                     f"({counts}): the window is not centred on the handover command"
+
+    # ---- Grant cases ------------------------------------------------------------------------
+    def grant_offsets_left(self):
+        """The next offset of the grant sweep not yet hit, or None when all are."""
+        hit = {h["rel"] for h in self.grant_hits}
+        tried = [h["want"] for h in self.grant_hits]
+        for rel in range(GRANT_FIRST, GRANT_LAST + 1):
+            if rel not in hit and tried.count(rel) < GRANT_TRIES:
+                return rel
+        return None
+
+    async def start_grant(self, c: int, c2: int, k: int, desc, count: int, note: str, runs):
+        """A host START of c, then the handover START to c checked `want` cycles from c's
+        first grant offer (predicted from the measured delays); returns the model's result."""
+        want = self.grant_offsets_left()
+        med = {n: statistics.median(v) for n, v in self.delays.items()}
+        track = await self.stage_host_start(c, k + 1)
+        t_pub = self.cycle()
+        await self.acq_host.submit(desc)
+        wait = int(med["ho"] + 1 - med["host"] - med["first"] - want) - (self.cycle() - t_pub)
+        assert wait >= 0, f"{note}: the host START cannot be placed {want} cycles from the " \
+            f"first grant (delays {med})"
+        await Timer(max(1, wait) * self.tb_cfg.core_ps, "ps")
+        t0 = await self.issue(c, rm.CHAN_OP_START)
+        status = await self.cmd_status()
+        assert not status & rm.CMD_ST_REFUSED, f"{note}: host START refused"
+        self.host_run(track)
+        runs.append((c, self.host.gen[c]))
+        await self.wait_job_records(count)
+        await self.answered(lambda: self.handover_events(t_pub))
+        host_ev = self.probe.commands(c, t0, OP_START)[0]
+        self.delays["host"].append(host_ev.cycle - t0)
+        to_c = [e for e in self.handover_events(t_pub) if e.chan == c]
+        assert to_c, f"{note}: no handover START to channel {c} (host START in cycle " \
+            f"{host_ev.cycle}, handover commands {self.handover_events(t_pub)})"
+        ho = to_c[0]
+        if ho.cycle > host_ev.answer_cycle + 1:
+            # Not held by the arbiter behind the host START: the job's own delay.
+            self.delays["ho"].append(ho.cycle - t_pub)
+        assert host_ev.cycle < ho.cycle, f"{note}: handover START before the host START"
+        first = self.grants.of(c, host_ev.cycle)
+        assert first and first[0].first, f"{note}: no first grant of channel {c}"
+        predicted = host_ev.cycle + med["first"]
+        rel = ho.cycle + 1 - int(predicted)
+        wait_ho = ho.answer_cycle - (ho.cycle + 1)
+        bound = command_bound(self.epoch_samples // self.cfg["lane_samples"] + 1)
+        self.report(f"acq race grant: handover START to {c} checked in cycle {ho.cycle + 1}, "
+                    f"{rel:+d} from the predicted first grant offer (offered in cycle "
+                    f"{first[0].offer}), {ho.answer} after {wait_ho} cycles")
+        assert ho.answer == "refused", f"{note}: handover START to the starting channel {c} " \
+            f"{ho.answer}"
+        assert wait_ho <= bound, f"{note}: the handover START answered {wait_ho} cycles after " \
+            f"its check, bound {bound}"
+        self.grant_hits.append({"want": want, "rel": rel, "offer": first[0].offer - ho.cycle - 1})
+        model = await self.finish_job(desc, count, set(self.POOL), self.chan_states, (c,), note)
+        assert model.handover.chan == c2, f"{note}: handover to {model.handover.chan}"
+        return model
+
+    def check_grant_sweep(self) -> None:
+        rels = sorted({h["rel"] for h in self.grant_hits})
+        self.report(f"acq race grant: handover START checked at offsets {rels} from the first "
+                    f"grant offer of its channel ({len(self.grant_hits)} jobs)")
+        missing = sorted(set(range(GRANT_FIRST, GRANT_LAST + 1)) - set(rels))
+        assert not missing, f"offsets {missing} from the first grant not swept"
 
     async def wait_stopped(self) -> None:
         """A stopped run gives at most one more record (an epoch already closed) after its
