@@ -23,12 +23,16 @@ OP_START = 1
 OP_STOP = 2
 OP_HANDOVER = 5
 
-# A command's fixed waits at the scheduler, in core cycles (scheduler page, "Channel
-# commands"): in its check a slot end in the slot-end path (S0 to S3), a START's pointer word
-# not yet written (a few cycles), the key pipeline (five stages) and the grant check (W to G);
-# the channel RAM's read (a cycle without a slot load, the answer in the next); the registered
-# transfer and answer.
-CMD_FIXED_WAIT = 4 + 4 + 5 + 4 + 3 + 2
+OP_READ = 4
+
+# A command's waits at the scheduler, in core cycles (scheduler page, "Channel commands"): it
+# leaves CmdCheck within 4 M + 6 cycles, M the lane's channels in flight in its first cycle, at
+# most four (the slot the lane runs, the one it holds, the grant register's, one whose slot end
+# has just arrived); the channel RAM reads in a cycle without a slot load and answers in the
+# next (channel state RAM page, "ChanRamRead"); the answer is registered.
+CMD_CHECK_MAX = 4 * 4 + 6
+CHAN_RAM_READ = 2 + 1
+CMD_ANSWER = 1
 
 
 def lane_slot_cycles(groups: int) -> int:
@@ -39,12 +43,16 @@ def lane_slot_cycles(groups: int) -> int:
     return groups + 7 + 4 + 4 * (-(-groups // 40)) + 8 + 8
 
 
-def command_bound(groups: int, slots: int = 1) -> int:
-    """Cycles from a command's check to its answer at most: the fixed waits and `slots` slots
-    of `groups` groups (one for the grant check waiting in G for the grant register, which
-    empties at the end of the slot the lane runs; four for a STOP that meets a slot in flight,
-    which may stand in the grant register behind the slot the lane runs and the one it holds)."""
-    return CMD_FIXED_WAIT + slots * lane_slot_cycles(groups)
+def command_bound(op: int, groups: int) -> int:
+    """Cycles from a command's check to its answer at most, for a READ, a STOP, or a START or
+    HANDOVER refused in its check, on a lane whose slots have at most `groups` groups. A STOP
+    that meets a slot in flight is answered at that slot's end, after the slot the lane runs and
+    the one it holds (the slot may stand in the grant register): three slots."""
+    if op == OP_READ:
+        return CMD_CHECK_MAX + CHAN_RAM_READ + CMD_ANSWER
+    if op == OP_STOP:
+        return CMD_CHECK_MAX + 3 * lane_slot_cycles(groups) + 2 * CMD_ANSWER
+    return CMD_CHECK_MAX + CMD_ANSWER
 
 
 @dataclasses.dataclass

@@ -1,7 +1,7 @@
 """acg_sched: channel commands checked while their own channel is in the grant check
 (doc/units/sched.rst, "Channel commands": READ always accepted, STOP always accepted and
-answered in the next cycle or at the slot end, START refused unless the channel is stopped;
-every command waits in its check while its channel is in the key pipeline or the grant check;
+answered in the next cycle or at the slot end, START refused unless the channel is stopped,
+no command waiting for the grant check, a command and a grant check of the same channel;
 "Selection and grant pipeline": W, R, A, G, the grant register loaded after G).
 
 The target channel (local 0) is started far behind its writer, so that it is ready again as
@@ -23,14 +23,14 @@ run: every other channel's slot ends follow each other within its epoch plus tha
 lane goes on), and the sweep covered the grant check (every offset from seven cycles before
 the predicted offer to four after). Every grant, state and event against the reference model.
 
-Bound of a command's wait, from the page: in its check, a slot end of the lane in the slot-end
-path (S0 to S3), a START's pointer word not yet written, the channel in the key pipeline (five
-stages) or in the grant check (W to G, and G waiting for the grant register, which empties
-when the lane takes its grant, at the latest at the end of the slot the lane runs: one slot);
-then the channel RAM handshake and readback (the model answers a read two cycles after its
-handshake) and the registered answer. A STOP that meets a slot in flight is answered at that
-slot's end; the slot may stand in the grant register behind the slot the lane runs and the one
-it holds ("Grant register and lane prefetch"): four slots with the wait in G.
+Bound of a command's wait, from the page: it leaves CmdCheck within 4 M + 6 cycles, M the
+channels in flight in its first cycle: at most four (the slot the lane runs, the one it holds,
+the grant register's, and one whose slot end has just arrived, in flight until the next
+cycle). A READ then takes the channel RAM handshake (the model has no back-pressure here) and
+its readback (two cycles after the handshake); the answer is registered, one cycle later. A
+STOP that meets a slot in flight is answered at that slot's end, and the slot may stand in the
+grant register behind the slot the lane runs and the one it holds ("Grant register and lane
+prefetch"): three slots.
 """
 
 import collections
@@ -51,16 +51,11 @@ OTHER_GROUPS = 96            # epochs of the other channels
 # The writers run at D = 1 and five core cycles per port sample, the sample period the unit
 # assumes before its first measurement: one word every 40 cycles.
 WORD_CYCLES = 40
-# Fixed waits of a command (cycles): slot-end path, START word, key pipeline, grant check, the
-# channel RAM handshake and readback, the registered transfer and answer.
-SLOT_END_PATH = 4
-START_WORD = 4
-KEY_PIPELINE = 5
-GRANT_CHECK = 4
+# Waits of a command in cycles (see the bound above).
+IN_FLIGHT_MAX = 4
+CHECK_MAX = 4 * IN_FLIGHT_MAX + 6
 RAM_READ = 1 + 2
-TRANSFER_AND_ANSWER = 2
-FIXED_WAIT = SLOT_END_PATH + START_WORD + KEY_PIPELINE + GRANT_CHECK + RAM_READ \
-    + TRANSFER_AND_ANSWER
+ANSWER = 1
 SWEEP_BEFORE = 7             # offsets covered before the predicted grant offer ...
 SWEEP_AFTER = 4              # ... and after it
 OPS = {CMD_READ: "READ", CMD_STOP: "STOP", CMD_START: "START"}
@@ -84,9 +79,9 @@ class SchedCmdGrantTest(SchedTestBase):
         await self.load_lane_model(gap_cycles=0)
         # Longest slot: one epoch (slots are cut at the boundaries), one group per cycle.
         self.slot_max = max(TARGET_GROUPS, OTHER_GROUPS) + 2
-        self.bound = {CMD_READ: self.slot_max + FIXED_WAIT,
-                      CMD_START: self.slot_max + FIXED_WAIT,
-                      CMD_STOP: 4 * self.slot_max + FIXED_WAIT}
+        self.bound = {CMD_READ: CHECK_MAX + RAM_READ + ANSWER,
+                      CMD_START: CHECK_MAX + ANSWER,
+                      CMD_STOP: CHECK_MAX + 3 * self.slot_max + 2 * ANSWER}
         # The other channels start half an epoch behind their writer: after one short slot each
         # they wait for their epochs' samples and take one slot per epoch.
         for k in OTHERS:

@@ -24,7 +24,7 @@ the cycles from a host START to its channel's first grant offer): a host START o
 that the handover START to c reaches the scheduler in the cycles around c's first grant check
 (its check cycle GRANT_FIRST .. GRANT_LAST cycles from that offer, one offset per job): the host
 START is done, the handover START to c is refused within the scheduler's bound (command_bound:
-the fixed waits of a command's check plus one slot) and c2 is taken; every offset
+the scheduler page's bound on a command's check and the answer) and c2 is taken; every offset
 swept, the first grants seen by a passive probe of the lanes' slot ports (TopGrantProbe).
 
 Checked every time: the job-done record against the model with the outcome the observed order
@@ -398,7 +398,7 @@ class TopAcqRaceTest(TopAcqTestBase):
         predicted = host_ev.cycle + med["first"]
         rel = ho.cycle + 1 - int(predicted)
         wait_ho = ho.answer_cycle - (ho.cycle + 1)
-        bound = command_bound(self.epoch_samples // self.cfg["lane_samples"] + 1)
+        bound = command_bound(OP_HANDOVER, self.epoch_samples // self.cfg["lane_samples"] + 1)
         self.report(f"acq race grant: handover START to {c} checked in cycle {ho.cycle + 1}, "
                     f"{rel:+d} from the predicted first grant offer (offered in cycle "
                     f"{first[0].offer}), {ho.answer} after {wait_ho} cycles")

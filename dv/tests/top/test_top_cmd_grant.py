@@ -23,9 +23,9 @@ again, up to TRIES times each on average. Checked per command: the answer
 by the page's rule (READ done, READBACK state running, next read index that of the target's
 last slot end before the answer or its start, late-update count 0; STOP done, the target idle,
 no grant of it after the answer and no slot end without a grant; START refused, the target
-still running); the scheduler's answer within the bound of command_bound (TopCmdProbe: the
-fixed waits of the check plus one slot, four for a STOP) and CHAN_CMD_STATUS busy clear within
-that bound plus the write's and two reads' latency. At the end: every offset swept for each operation;
+still running); the scheduler's answer within command_bound (the scheduler page's bound on
+CmdCheck, the channel RAM's read and the registered answer; three slots more for a STOP) and
+CHAN_CMD_STATUS busy clear within that bound plus the write's and two reads' latency. At the end: every offset swept for each operation;
 every epoch record of every run of the three channels equal to the model's, with the records
 of every epoch the lane closed (the slot ends with epoch_closed) present; the two channels at
 the writer closed epochs after the last command and read ChanRunning.
@@ -43,6 +43,7 @@ from cocotb.triggers import Timer
 from acg_model import acq as macq
 
 from env.regs import regmap as rm
+from env.regs.reg_access_error import RegAccessError
 from env.top.top_acq_base import TopAcqTestBase
 from env.top.top_cmd_probe import TopCmdProbe, command_bound
 from env.top.top_grant_probe import TopGrantProbe
@@ -80,8 +81,7 @@ class TopCmdGrantTest(TopAcqTestBase):
         self.idle_chan = 5 * nl
         self.POOL = (self.target, *self.others)
         groups = self.epoch_samples // self.cfg["lane_samples"] + 1
-        self.bound = {op: command_bound(groups) for op in OPS}
-        self.bound[rm.CHAN_OP_STOP] = command_bound(groups, slots=4)
+        self.bound = {op: command_bound(op, groups) for op in OPS}
         await self.set_up_acq(macq.HoTemplate(epoch_periods=1, loop_closed=0), irq=False)
         await self.set_pool(())
         # No job runs: the map ring's poll would only share the register bus.
@@ -220,9 +220,17 @@ class TopCmdGrantTest(TopAcqTestBase):
         t0 = self.cycle()
         await self.env.regs.write(rm.CHAN_CMD, rm.chan_cmd(self.target, op))
         limit = self.d_write + self.bound[op] + 2 * self.d_read + 16
-        status = await self.env.regs.poll(rm.CHAN_CMD_STATUS, rm.CMD_ST_BUSY, 0,
-                                          timeout_ns=limit * self.tb_cfg.core_ps / 1000,
-                                          interval_ns=20)
+        try:
+            status = await self.env.regs.poll(rm.CHAN_CMD_STATUS, rm.CMD_ST_BUSY, 0,
+                                              timeout_ns=limit * self.tb_cfg.core_ps / 1000,
+                                              interval_ns=20)
+        except RegAccessError as err:
+            ev = [e for e in self.probe.commands(self.target, t0) if e.op == op]
+            raise AssertionError(
+                f"{OPS[op]} of the target aimed at {rel:+d} cycles from the grant offer after a "
+                f"slot end: CHAN_CMD_STATUS busy {limit} core cycles after the write (at the "
+                f"scheduler in cycle {ev[0].cycle if ev else None}, answer "
+                f"{ev[0].answer if ev else None}): {err}") from err
         cleared = self.cycle() - t0
         self.ring_host.polling = True
         ev = [e for e in self.probe.commands(self.target, t0) if e.op == op]
