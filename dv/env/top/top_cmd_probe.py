@@ -6,6 +6,8 @@ core-clock edge, so that an event is stamped with the cycle it took place in. It
 nothing; tests use it to learn which of two racing commands the scheduler took first.
 
 events: CmdEvent(cycle, lane, op, chan, answer, answer_cycle) in transfer order per lane;
+ho_offers: (cycle, lane) of every handover command the acquisition unit offers to an arbiter
+(it waits there while a host command is in flight);
 pool: (cycle, pool bits with bit l * NLoc + k = channel k NL + l)."""
 
 from __future__ import annotations
@@ -77,6 +79,7 @@ class TopCmdProbe(pyuvm.uvm_component):
         self.nloc = cfg["num_channels"] // self.nl
         self.cmd_type = CoreTypes(cfg).host_cmd
         self.events: list[CmdEvent] = []
+        self.ho_offers: list[tuple[int, int]] = []
         self.pool: list[tuple[int, int]] = []
 
     def cycle(self) -> int:
@@ -92,6 +95,7 @@ class TopCmdProbe(pyuvm.uvm_component):
         clk = self.dut.clk_core_o
         open_events: list[CmdEvent] = []
         cocotb.start_soon(self._answers(lane, arb, open_events))
+        cocotb.start_soon(self._ho_offers(lane, arb))
         while True:
             await RisingEdge(arb.cmd_valid_o)
             while True:
@@ -118,6 +122,12 @@ class TopCmdProbe(pyuvm.uvm_component):
                 event = open_events.pop(0)
                 event.answer = "done" if done else "refused"
                 event.answer_cycle = self.cycle()
+
+    async def _ho_offers(self, lane: int, arb) -> None:
+        while True:
+            await RisingEdge(arb.ho_cmd_valid_i)
+            await FallingEdge(self.dut.clk_core_o)
+            self.ho_offers.append((self.cycle(), lane))
 
     async def _pool(self) -> None:
         pool = self.dut.u_dut.ho_pool

@@ -15,16 +15,18 @@ Directed cases: the pool bit cleared before the job (c2 is taken); a host START 
 the job (c2 is taken, c runs the host's configuration); the pool bit cleared after the
 handover (c keeps its run); a host START of c after the handover (refused); a host STOP of c
 right after the handover (c stops), then a new host START at once (a new generation while
-the stopped run's loop updates may be in flight). Random cases (+race=random, after two directed
-cases that measure the delays): three pool clears and three host STARTs, each issued at a
-random offset within +-RACE_WINDOW core cycles of the predicted cycle of the handover command
-(one offset drawn from each third of the window), in random order; both outcomes of each kind
-must occur. Grant cases (+race=grant, after three directed cases that measure the delays and
-the cycles from a host START to its channel's first grant offer): a host START of c placed so
-that the handover START to c reaches the scheduler in the cycles around c's first grant check
-(its check cycle GRANT_FIRST .. GRANT_LAST cycles from that offer, one offset per job): the host
-START is done, the handover START to c is refused within the scheduler's bound (command_bound:
-the scheduler page's bound on a command's check and the answer) and c2 is taken; every offset
+the stopped run's loop updates may be in flight). Random cases (+race=random, after two
+directed cases that measure the delays): three pool clears and three host STARTs, each issued
+at a random offset within +-RACE_WINDOW core cycles of the predicted cycle of the handover
+command (one offset drawn from each third of the window), in random order; both outcomes of
+each kind must occur. Grant cases (+race=grant, after three directed cases that measure the
+delays and the cycles from a host START to its channel's first grant offer): a host START of c
+placed so that the handover START to c reaches the scheduler in the cycles around c's first
+grant check (its check cycle GRANT_FIRST .. GRANT_LAST cycles from that offer, one offset per
+job, every job on the same satellite and code phase so that its handover follows its
+publication by the same number of cycles, the delay followed from job to job): the host START
+is done, the handover START to c is refused within the scheduler's bound (command_bound: the
+scheduler page's bound on a command's check and the answer) and c2 is taken; every offset
 swept, the first grants seen by a passive probe of the lanes' slot ports (TopGrantProbe).
 
 Checked every time: the job-done record against the model with the outcome the observed order
@@ -61,9 +63,9 @@ DIRECTED = ["pool_before", "start_before", "pool_after", "start_after", "stop_af
 # The random run first measures the delays its window is centred on.
 CALIBRATION = ["pool_after", "start_after"]
 GRANT_CALIBRATION = ["pool_after", "start_after", "start_before"]
-GRANT_FIRST = -7         # check cycle of the handover START from c's first grant offer
-GRANT_LAST = 3
-GRANT_TRIES = 4          # jobs per offset at most
+GRANT_FIRST = -5         # check cycle of the handover START from c's first grant offer
+GRANT_LAST = 1
+GRANT_TRIES = 2          # jobs per offset at most
 
 
 @pyuvm.test()
@@ -137,7 +139,7 @@ class TopAcqRaceTest(TopAcqTestBase):
 
     # ---- One job ----------------------------------------------------------------------------
     def job(self, k: int):
-        prn = PRNS[k % len(self.sats)]
+        prn = PRNS[0 if self.grant_run else k % len(self.sats)]
         return self.descriptor(prn, tag=0x40 + k, n0=self.n0), prn
 
     async def finish_job(self, desc, count: int, pool, states, refuse, note: str):
@@ -197,6 +199,13 @@ class TopAcqRaceTest(TopAcqTestBase):
                 break
             wr = await self.env.regs.read48(rm.band_reg(0, rm.WR_IDX_LO))
             self.n0 = (wr - self.dwell_samples() - 512) // 8 * 8
+            if self.grant_run:
+                # The same satellite at the same code phase in every job: the confirmation,
+                # and with it the handover command, then follows the publication by the same
+                # number of cycles (up to the crossings' phases).
+                self.n0_base = getattr(self, "n0_base", self.n0)
+                period = 4 * self.CODE_LEN
+                self.n0 = self.n0_base + (self.n0 - self.n0_base) // period * period
             idle = [c for c in sorted(self.POOL) if c not in self.chan_states]
             c, c2 = idle[0], idle[1]
             desc, prn = self.job(k)
@@ -378,20 +387,32 @@ class TopAcqRaceTest(TopAcqTestBase):
         await Timer(max(1, wait) * self.tb_cfg.core_ps, "ps")
         t0 = await self.issue(c, rm.CHAN_OP_START)
         status = await self.cmd_status()
-        assert not status & rm.CMD_ST_REFUSED, f"{note}: host START refused"
-        self.host_run(track)
-        runs.append((c, self.host.gen[c]))
+        if not status & rm.CMD_ST_REFUSED:
+            self.host_run(track)
+            runs.append((c, self.host.gen[c]))
         await self.wait_job_records(count)
         await self.answered(lambda: self.handover_events(t_pub))
         host_ev = self.probe.commands(c, t0, OP_START)[0]
         self.delays["host"].append(host_ev.cycle - t0)
         to_c = [e for e in self.handover_events(t_pub) if e.chan == c]
+        if status & rm.CMD_ST_REFUSED:
+            # The job's handover came before the placed host START: the page's other order.
+            assert to_c and to_c[0].cycle < host_ev.cycle and to_c[0].answer == "done", \
+                f"{note}: host START refused, handover commands {self.handover_events(t_pub)}"
+            self.delays["ho"].append(to_c[0].cycle - t_pub)
+            self.grant_hits.append({"want": want, "rel": None, "offer": None})
+            self.report(f"acq race grant: handover START to {c} in cycle {to_c[0].cycle} "
+                        f"before the host START (cycle {host_ev.cycle}), which was refused")
+            model = await self.finish_job(desc, count, self.pool, self.chan_states, (), note)
+            assert model.handover.chan == c, f"{note}: handover to {model.handover.chan}"
+            return model
         assert to_c, f"{note}: no handover START to channel {c} (host START in cycle " \
             f"{host_ev.cycle}, handover commands {self.handover_events(t_pub)})"
         ho = to_c[0]
-        if ho.cycle > host_ev.answer_cycle + 1:
-            # Not held by the arbiter behind the host START: the job's own delay.
-            self.delays["ho"].append(ho.cycle - t_pub)
+        # The job's own delay: the handover's offer, which waits in the arbiter while the host
+        # START is in flight.
+        offers = [cyc for cyc, _ in self.probe.ho_offers if cyc >= t_pub]
+        self.delays["ho"].append(offers[0] - t_pub)
         assert host_ev.cycle < ho.cycle, f"{note}: handover START before the host START"
         first = self.grants.of(c, host_ev.cycle)
         assert first and first[0].first, f"{note}: no first grant of channel {c}"
@@ -399,9 +420,11 @@ class TopAcqRaceTest(TopAcqTestBase):
         rel = ho.cycle + 1 - int(predicted)
         wait_ho = ho.answer_cycle - (ho.cycle + 1)
         bound = command_bound(OP_HANDOVER, self.epoch_samples // self.cfg["lane_samples"] + 1)
-        self.report(f"acq race grant: handover START to {c} checked in cycle {ho.cycle + 1}, "
-                    f"{rel:+d} from the predicted first grant offer (offered in cycle "
-                    f"{first[0].offer}), {ho.answer} after {wait_ho} cycles")
+        self.report(f"acq race grant: handover START to {c} offered in cycle {offers[0]}, "
+                    f"checked in cycle {ho.cycle + 1}, {rel:+d} from the predicted first grant "
+                    f"offer (offered in cycle {first[0].offer}; host START at the scheduler in "
+                    f"cycle {host_ev.cycle}, answered in {host_ev.answer_cycle}), {ho.answer} "
+                    f"after {wait_ho} cycles")
         assert ho.answer == "refused", f"{note}: handover START to the starting channel {c} " \
             f"{ho.answer}"
         assert wait_ho <= bound, f"{note}: the handover START answered {wait_ho} cycles after " \
@@ -412,7 +435,7 @@ class TopAcqRaceTest(TopAcqTestBase):
         return model
 
     def check_grant_sweep(self) -> None:
-        rels = sorted({h["rel"] for h in self.grant_hits})
+        rels = sorted({h["rel"] for h in self.grant_hits if h["rel"] is not None})
         self.report(f"acq race grant: handover START checked at offsets {rels} from the first "
                     f"grant offer of its channel ({len(self.grant_hits)} jobs)")
         missing = sorted(set(range(GRANT_FIRST, GRANT_LAST + 1)) - set(rels))

@@ -2,34 +2,33 @@
 cycles of that channel's grant check (registers page, "Channel commands": CHAN_CMD_STATUS busy
 from the write until the command has taken effect; scheduler page, "Channel commands": READ
 always accepted, STOP answered in the next cycle or at the slot end, START of a starting or
-running channel refused, every command waiting in its check while its channel is in the key
-pipeline or the grant check).
+running channel refused, no command waiting for the grant check).
 
 The stream of TopAcqTestBase (GPS L1 C/A satellites with 126-chip codes on port 0, epochs of
 504 band samples: whole lane groups in both configurations) at the tracking tests' clocks, no
-acquisition job. Three channels of lane 0 track open loop on host-set words: the target, started
-LAG epochs behind the writer, so that its slots follow each other (one epoch each) and each
-slot end is followed by its next grant check after a fixed number of cycles (measured: the
-most frequent), and two channels at the writer that take one slot per epoch. A passive probe of lane 0's slot
-ports (TopGrantProbe) gives every grant offer and slot end, a probe of the command arbiters
-(TopCmdProbe) the cycle each command reaches the scheduler and its answer.
+acquisition job. Three channels of lane 0 track open loop on host-set words: the target,
+started LAG epochs behind the writer, so that its slots follow each other (one epoch each) and
+each slot end is followed by its next grant check after a fixed number of cycles (measured: the
+most frequent), and two channels at the writer that take one slot per epoch. A passive probe of
+lane 0's slot ports (TopGrantProbe) gives every grant offer and slot end, a probe of the
+command arbiters (TopCmdProbe) the cycle each command reaches the scheduler and its answer.
 
 For each operation the host writes CHAN_CMD aimed so that the command's check cycle (the cycle
 after it reaches the scheduler) falls at each offset from SWEEP_FIRST to SWEEP_LAST cycles from
 the target's grant offer that follows a slot end (the slot ends predicted from the last ones,
-the write's latency measured before and followed as it goes); the offset reached is measured
+the write's latency measured before and followed as it goes, the bias of the last misses taken
+off the aim); the offset reached is measured
 from the target's last slot end before the check, and offsets not yet reached are aimed at
-again, up to TRIES times each on average. Checked per command: the answer
-by the page's rule (READ done, READBACK state running, next read index that of the target's
-last slot end before the answer or its start, late-update count 0; STOP done, the target idle,
-no grant of it after the answer and no slot end without a grant; START refused, the target
-still running); the scheduler's answer within command_bound (the scheduler page's bound on
-CmdCheck, the channel RAM's read and the registered answer; three slots more for a STOP) and
-CHAN_CMD_STATUS busy clear within that bound plus the write's and two reads' latency. At the end: every offset swept for each operation;
-every epoch record of every run of the three channels equal to the model's, with the records
-of every epoch the lane closed (the slot ends with epoch_closed) present; the two channels at
-the writer closed epochs after the last command and read ChanRunning.
-"""
+again, up to TRIES times each on average. Checked per command: the answer by the page's rule
+(READ done, READBACK state running, next read index that of the target's last slot end before
+the answer or its start, late-update count 0; STOP done, the target idle, no grant of it after
+the answer and no slot end without a grant; START refused, the target still running); the
+scheduler's answer within command_bound (the scheduler page's bound on CmdCheck, the channel
+RAM's read and the registered answer; three slots more for a STOP) and CHAN_CMD_STATUS busy
+clear within that bound plus the write's and two reads' latency. At the end: every offset swept
+for each operation; every epoch record of every run of the three channels equal to the model's,
+with the records of every epoch the lane closed (the slot ends with epoch_closed) present; the
+two channels at the writer closed epochs after the last command and read ChanRunning."""
 
 from __future__ import annotations
 
@@ -215,7 +214,7 @@ class TopCmdGrantTest(TopAcqTestBase):
         m = 1
         while ends[-1] + m * period + lat + rel - 1 - self.d_write < now + LEAD:
             m += 1
-        issue = int(round(ends[-1] + m * period + lat + rel - 1 - self.d_write))
+        issue = int(round(ends[-1] + m * period + lat + rel - 1 - self.d_write - self.aim_bias()))
         await Timer(max(1, issue - self.cycle()) * self.tb_cfg.core_ps, "ps")
         t0 = self.cycle()
         await self.env.regs.write(rm.CHAN_CMD, rm.chan_cmd(self.target, op))
@@ -256,7 +255,14 @@ class TopCmdGrantTest(TopAcqTestBase):
                     f"{status:#x} {cleared} cycles after the write")
         await self.check_answer(op, status, ev, head)
         self.trials.append({"op": op, "rel": offset, "wait": wait, "check": check,
-                            "answer": ev.answer_cycle})
+                            "answer": ev.answer_cycle, "aim": rel})
+
+    def aim_bias(self) -> int:
+        """Median of the last misses (offset reached minus offset aimed at) within a few cycles:
+        the prediction's bias, taken off the next aim (a miss by a whole slot is a slot of
+        another channel in between, no bias)."""
+        misses = [t["rel"] - t["aim"] for t in self.trials if abs(t["rel"] - t["aim"]) <= 6]
+        return int(round(statistics.median(misses[-5:]))) if misses else 0
 
     async def check_answer(self, op: int, status: int, ev, head: str) -> None:
         if op == rm.CHAN_OP_READ:
