@@ -3,8 +3,8 @@
 //
 // Function: generates the core clock; a write-index generator per band feeding band_status_i;
 // the lane model acg_tb_lane_stub and the channel state RAM model acg_tb_chanram_stub around
-// the scheduler; host commands, loop updates and the power hooks (drain_i, park_stop_i) come
-// from the test. Every transfer the test checks (grant, slot done, RAM command, command answer,
+// the scheduler; host commands (HANDOVER among them), the handover pool bits, loop updates and
+// the power hooks (drain_i, park_stop_i) come from the test. Every transfer the test checks (grant, slot done, RAM command, command answer,
 // event) increments a counter next to a copy of its payload and its cycle number, so that a
 // monitor wakes once per transfer. A grant also reports the cycle its payload was first offered
 // (the scheduler's decision) and the write indices then; parked_o is passed through.
@@ -26,6 +26,7 @@ module acg_tb_sched
   input logic host_cmd_valid_i,
   output logic host_cmd_ready_o,
   input host_cmd_t host_cmd_i,
+  input logic [Cfg.num_channels/Cfg.num_lanes-1:0] ho_pool_i,  // handover pool bit per channel
   output logic [31:0] cmd_taken_o,  // commands taken
   output logic [31:0] cmd_done_o,  // done pulses
   output logic [31:0] cmd_refused_o,  // refused pulses
@@ -148,8 +149,7 @@ module acg_tb_sched
     .band_status_i     (band_status),
     .band_decim_i      (band_decim_i),
     .mcode_loaded_i    (mcode_loaded_i),
-    // The harness sends no handover command: the handover pool is empty.
-    .ho_pool_i         ('0),
+    .ho_pool_i         (ho_pool_i),
     .chan_state_o      (chan_state_o),
     .evt_overrun_o     (evt_overrun),
     .evt_cfg_error_o   (evt_cfg_error),

@@ -108,6 +108,7 @@ class SchedTestBase(uvm_test):
         dut.watchdog_cycles_i.value = self.MAX_CYCLES
         dut.host_cmd_valid_i.value = 0
         dut.host_cmd_i.value = 0
+        dut.ho_pool_i.value = 0
         dut.band_running_i.value = 0
         dut.wr_load_i.value = 0
         dut.wr_load_idx_i.value = 0

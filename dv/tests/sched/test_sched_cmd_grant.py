@@ -8,20 +8,23 @@ The target channel (local 0) is started far behind its writer, so that it is rea
 soon as each slot has ended: its next grant check follows each slot end, and its first grant
 check follows its START, by a fixed number of cycles (measured first: the cycles from a slot
 end, or from a START's answer, to the offer of the channel's next grant). Three more channels
-run at the writer on the same band and lane. For READ, STOP and START, the command's check
-cycle is swept one cycle at a time from the earliest the host port allows after the anchor
-(the slot end for a running channel, the START's answer for a starting one) to four cycles
-after the grant register would be loaded, so that each command is checked before, in every
-cycle of, and after its channel's grant check, and in the key pipeline before it.
+run at the writer on the same band and lane, every channel in the handover pool. For READ,
+STOP, START and HANDOVER (the acquisition handover's START, "the START above in every
+respect"), the command's check cycle is swept one cycle at a time from the earliest the host
+port allows after the anchor (the slot end for a running channel, the START's answer for a
+starting one) to four cycles after the grant register would be loaded, so that each command is
+checked before, in every cycle of, and after its channel's grant check, and in the key pipeline
+before it.
 
-Checks per command: exactly one answer by the page's rule (READ done with one readback of
-the state and next read index the reference model gives the channel between the check and the
+Checks per command: exactly one answer by the page's rule (READ done with one readback of the
+state and next read index the reference model gives the channel between the check and the
 answer, the late-update count 0 and the channel RAM model's context; STOP done, the channel
-idle, no grant of it offered after the answer, as many slot ends as grants; START refused, the
-channel still starting or running); the answer within the bound the page gives (below). Per
-run: every other channel's slot ends follow each other within its epoch plus that bound (the
-lane goes on), and the sweep covered the grant check (every offset from seven cycles before
-the predicted offer to four after). Every grant, state and event against the reference model.
+idle, no grant of it offered after the answer, as many slot ends as grants; START and HANDOVER
+refused, the channel still starting or running); the answer within the bound the page gives
+(below). Per run: every other channel's slot ends follow each other within its epoch plus that
+bound (the lane goes on), and the sweep covered the grant check (every offset from seven cycles
+before the predicted offer to four after). Every grant, state and event against the reference
+model.
 
 Bound of a command's wait, from the page: it leaves CmdCheck within 4 M + 6 cycles, M the
 channels in flight in its first cycle: at most four (the slot the lane runs, the one it holds,
@@ -58,7 +61,8 @@ RAM_READ = 1 + 2
 ANSWER = 1
 SWEEP_BEFORE = 7             # offsets covered before the predicted grant offer ...
 SWEEP_AFTER = 4              # ... and after it
-OPS = {CMD_READ: "READ", CMD_STOP: "STOP", CMD_START: "START"}
+CMD_HANDOVER = 5             # ChanCmdHandover, the acquisition handover's START
+OPS = {CMD_READ: "READ", CMD_STOP: "STOP", CMD_START: "START", CMD_HANDOVER: "HANDOVER"}
 
 
 @pyuvm.test()
@@ -77,10 +81,13 @@ class SchedCmdGrantTest(SchedTestBase):
         for k in OTHERS:
             self.epoch_len[k] = OTHER_GROUPS * lane
         await self.load_lane_model(gap_cycles=0)
+        # Every channel in the handover pool: a HANDOVER is then refused only by its state.
+        self.dut.ho_pool_i.value = (1 << self.num_local) - 1
         # Longest slot: one epoch (slots are cut at the boundaries), one group per cycle.
         self.slot_max = max(TARGET_GROUPS, OTHER_GROUPS) + 2
         self.bound = {CMD_READ: CHECK_MAX + RAM_READ + ANSWER,
                       CMD_START: CHECK_MAX + ANSWER,
+                      CMD_HANDOVER: CHECK_MAX + ANSWER,
                       CMD_STOP: CHECK_MAX + 3 * self.slot_max + 2 * ANSWER}
         # The other channels start half an epoch behind their writer: after one short slot each
         # they wait for their epochs' samples and take one slot per epoch.
@@ -128,7 +135,7 @@ class SchedCmdGrantTest(SchedTestBase):
         while self.now() < check - ISSUE_LEAD:
             await FallingEdge(self.dut.clk)
         fields = {}
-        if op == CMD_START:
+        if op in (CMD_START, CMD_HANDOVER):
             fields = {"cfg": legal_cfg(), "start": {"start_idx": self.wr_idx(0) - self.lag},
                       "shadow": {"code_rate": 0x4000_0000, "carr_rate": 0, "profile": 0,
                                  "tap_spacing": 0}}
@@ -259,10 +266,10 @@ class SchedCmdGrantTest(SchedTestBase):
             self.reads.append((item, head))
             assert self.state(TARGET) in (CHAN_STARTING, CHAN_RUNNING), \
                 f"{head}: state {self.state(TARGET)} after the READ"
-        elif op == CMD_START:
+        elif op in (CMD_START, CMD_HANDOVER):
             assert item.answer == "refused", f"{head}: {item.answer}"
             assert self.state(TARGET) in (CHAN_STARTING, CHAN_RUNNING), \
-                f"{head}: state {self.state(TARGET)} after the refused START"
+                f"{head}: state {self.state(TARGET)} after the refused {OPS[op]}"
         else:
             assert item.answer == "done", f"{head}: {item.answer}"
             await self.cycles(2 * self.slot_max)
