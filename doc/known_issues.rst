@@ -107,6 +107,24 @@ Failing tests
   ports not yet connected; with them connected it gets past the answer and fails on ``drain:
   IRQ_RAW 0x0: no threshold event for the flushed records`` (entry above; not analysed).
   test: top_pwr_drain_wearable
+- ``top_acq_race_grant`` (handset, a host START placed so that the handover START to the same
+  pool channel meets that channel's first grant check), on the merge of the mended scheduler
+  (commit ``2f07f9c``): the three calibration jobs pass, then ``start_grant (tag 0x44, PRN 3,
+  channel 0): no handover START to channel 0 (host START in cycle 101388, handover commands
+  [CmdEvent(cycle=101404, lane=1, op=5, chan=1, ...)])``. A reading of the two grant jobs, not
+  analysed on waveforms: the channel's first grant is offered 20 cycles after the host START
+  reaches the scheduler; a host START that far ahead of the handover (16 cycles here) has made
+  the channel ChanStarting before the acquisition unit picks its candidate, which is then c2
+  with no command to c, and a later one (4 cycles, the first job) holds the handover's offer in
+  the arbiter until the host START's answer, so that the handover START is checked 12 cycles
+  before the grant offer; the offsets -5 .. +1 lie between the two.
+  The handover's offer also moves by about 30 cycles from job to job (4,691 to 4,723 cycles
+  after the publication on one satellite and code phase). In both jobs the host START was done,
+  c2 was taken, the refused handover was answered one cycle after its check and every record
+  equals the model's. The scheduler side of the collision (HANDOVER in every cycle of the grant
+  check of a starting and a running channel) is covered by ``sched_cmd_grant``. The test needs
+  a placement that the acquisition unit's candidate choice allows (for instance a longer code
+  seek or another clock ratio), not yet found. test: top_acq_race_grant
 - ``top_loop_latency`` (handset, epoch close to NCO write-back with all 128 channels ending
   their epochs on the same sample): passed on ``2c43503`` (121 cycles), fails in CI on
   ``d5fe8dc`` at its scenario check, before the figure: ``epoch 2: only 24 of 128 channels
@@ -504,9 +522,10 @@ Verification gaps
   slot of every other channel of the lane, not the timing contract's deadlines; the run state is
   compared with ``chan_state_o`` within six cycles, ``parked_o`` within six cycles sampled every 32.
 - Scheduler tests, not exercised: the ageing sweep (a key more than ``KeyAgeMax`` behind), four
-  band edges between a START's check and its handshake (the two-bit run count aliases), the
-  handover command (the harness ties ``ho_pool_i`` to 0), a band sample period other than the
-  writer's constant rate, ``LANE_LOAD`` (a register of ``acg_regs_perf``, outside the unit
+  band edges between a START's check and its handshake (the two-bit run count aliases), a
+  HANDOVER that is done or refused for its pool bit (``sched_cmd_grant`` sends only HANDOVERs
+  refused for their channel's state), a band sample period other than the writer's constant
+  rate, ``LANE_LOAD`` (a register of ``acg_regs_perf``, outside the unit
   harness; read at ``acg_top`` by ``top_capacity_*``).
 
 Targets not yet measured

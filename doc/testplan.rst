@@ -216,13 +216,14 @@ Channel scheduler (``acg_sched``)
 one slot waiting, epoch boundaries every programmed number of samples, ``SbufOverrun`` by the
 specification's rule, an error on any group read at or beyond the write index, index arithmetic
 modulo 2^48) and a channel state RAM model with random back-pressure; band writers of
-programmable rate; the power hooks ``drain_i``, ``park_stop_i`` and ``parked_o`` driven and read
-by the test.
+programmable rate; the power hooks ``drain_i``, ``park_stop_i`` and ``parked_o`` and the
+handover pool bits ``ho_pool_i`` driven and read by the test.
 
 Every test replays its run in the scheduler's reference model (``SchedRefModel``,
 ``dv/env/sched/sched_ref_model.py``), written from the unit page and independent of the design's
 state: the run state of each channel from the commands (START at its channel RAM handshake, a
-START answered done without one refused for its configuration, STOP at its check), slot ends,
+START answered done without one refused for its configuration, STOP at its check or, when a
+grant of its channel was offered while it waited there, the cycle after that offer), slot ends,
 band runs (seen one cycle later), drain and park stops; the read index, the epoch-length
 measurement (``ep_acc``, ``ep_len``, ``bnd_seen``, ``len_known``) and ``need``; the loop gate and
 the late-update count; the band sample period measured as the page measures it; the epoch deadline
@@ -284,6 +285,17 @@ overrun pulses are the model's. No test switches the check off.
   40.0 % of the lane) for three epochs: no overrun, one slot per epoch (two where the epoch
   exceeds ``NeedMax``), the lane's busy share within the page's load plus the slot overhead and
   at most 50 %. ``LANE_LOAD`` is read at ``acg_top`` (``top_capacity_unbalanced``).
+* ``sched_cmd_grant``: a target channel started half the buffer behind its writer (ready again at
+  every slot end) and three channels at the writer on the same lane, all in the handover pool; READ,
+  STOP, START and HANDOVER of the running target with the check cycle swept one cycle at a time from
+  the earliest the host port reaches after a slot end to four cycles after the next grant offer (the
+  key pipeline, every cycle of W to G, after), and the same from a START's answer (starting target).
+  Each answer by the page's rule (READ done, readback state and next index the model's, late count
+  0, the RAM model's context; STOP done, idle, no grant after the answer, one slot end per grant;
+  START and HANDOVER refused), within the page's bound (``CmdCheck`` left within 4 M + 6 cycles, at
+  most four channels in flight, then the RAM read and the answer: 26 cycles for a READ, 23 for a
+  START or HANDOVER; three slots more for a STOP); the other channels' slot ends at most one epoch
+  plus that bound apart.
 * ``sched_edf_fires``: the last recorded grant handed to the checker as a grant of a channel
   that never ran; the checker must report it: the model check can fail.
 
@@ -306,6 +318,21 @@ unchanged RTL:
   epochs while draining.
 * ``sched_unbalanced_w``: ``acg_sched``, the remaining-epoch term of ``need`` forced to 0 (slots of
   ``SlotGroupsMin``): 1,832 slots for 8 channels in one epoch.
+
+``sched_cmd_grant`` and ``sched_cmd_grant_w`` on main (commit ``a363a05``, without HANDOVER): both
+fail at their first READ of a running channel checked in its grant check, never answered (``cmd op=4
+chan=0 answer=None: no done or refused pulse within 208 cycles of its transfer in cycle 2261``; the
+handset at cycle 2337). On the merge of the mended scheduler, with the bounds of its page, both pass
+(commit ``9b3ad5b``: READ answered 4 to 7 cycles after its check, START 1, STOP 1 to 138; 203 and
+180 grants against the model; commit ``b53d87d``: HANDOVER also, answered 1 cycle after its check at
+every offset), with ``sched_cmd_rules`` and ``sched_stop_slot_end`` in both configurations; the
+other ``sched_*`` tests passed on main with the changed base (a STOP's decision cycle) and driver
+and were not rerun on the merge. One-line fault on a copy of the merge (test of ``9b3ad5b``):
+``acg_sched_cmd``, ``block_grant_o`` tied to 0 (grants load while a command is in ``CmdCheck``):
+``sched_cmd_grant_w`` fails on the design's ``effect_no_grant`` assertion at 18.0 us;
+``sched_cmd_rules_w`` and ``sched_stop_slot_end_w`` pass with it. A second one, every command held
+while its channel is in the key pipeline, is caught by none of the three (at most five cycles more,
+within the bounds).
 
 Results DMA (``acg_dma``)
 -------------------------
@@ -725,6 +752,30 @@ windows (its build did not finish in the time available).
   record of every run (four per run, so that an update of the run stopped before would show)
   carries its run's generation and equals the model's records of that run; no record of an
   older run follows one of the newer run; a stopped run gives at most one more record.
+* ``top_acq_race_grant`` (handset, as the other race tests): after ``pool_after``, ``start_after``
+  and ``start_before`` (the handover's delay from the publication, the host START's delay from its
+  write, the cycles from the host START to c's first grant offer), one job per offset (the same
+  satellite and code phase in every job, so that the handover follows the publication by the same
+  number of cycles): a host START of c written so that the handover START to c is checked -5 to +1
+  cycles from c's first grant offer (through its grant check), each offset aimed at up to twice. The
+  host START is done, the handover START to c is refused within ``command_bound`` (23 cycles:
+  ``CmdCheck`` and the answer) and c2 is taken (a host START that comes after the handover is
+  refused and the job counts for no offset); job-done record and every run's records as in the other
+  race cases; every offset reached (``TopGrantProbe``: a passive probe of the lanes' grant and
+  slot-end ports).
+* ``top_cmd_grant_{wearable,handset}``: 126-chip codes (epochs of whole lane groups), three
+  open-loop channels of lane 0: the target started 16 epochs behind the writer (its grant follows
+  each slot end by a fixed number of cycles), two at the writer. READ, STOP and START of the target
+  written through the register bus so that each is checked -8 to +4 cycles from the grant offer
+  after a slot end (slot ends predicted from the last ones, the write's latency and the aim's bias
+  measured and followed, the offset reached measured from the slot end before the check; each offset
+  aimed at up to four times on average). Each answer by the page's rule (READ done, READBACK state
+  running, next index that of the last slot end, late count 0; STOP done, idle, no grant after the
+  answer; START refused, still running), the scheduler's answer within ``command_bound`` (as the
+  unit test, the channel RAM's read for a READ, a slot's cycles from the sample buffer and lane
+  pages for a STOP), CHAN_CMD_STATUS busy clear within that plus the write's and two reads' latency;
+  every offset reached; every record of every run equal to the model's, one for each epoch the lane
+  closed; the two other channels closing epochs after the last command.
 * ``top_acq_busy``: four satellites with whole 1,023-chip codes played fast (3 ns per sample,
   nominal core and bus clocks) and then silent; four jobs of about 5 ms of samples each at the
   three rates, one and two codes, published at once on samples already written. Job-done
@@ -835,6 +886,22 @@ sample periods after the band's first word, the wearable tests that use it were 
 passed: ``top_band_words_wearable``, ``top_regs_irq_wearable``, ``top_regs_irq_dma_wearable``,
 ``top_reset_traffic_wearable``, ``top_port_reset_wearable`` and ``top_acq_irq_wearable``; their
 handset variants and the other top-level tests were not run for this change.
+
+Run for the command-grant tests: ``top_cmd_grant_wearable`` (as at commit ``1efd817``) on main
+(commit ``a363a05``) fails at its fifth READ (four answered, at -5, -7, -4 and +0 cycles from the grant offer), whose
+CHAN_CMD_STATUS busy never clears (``poll 0x03004: 0x00000001 & 0x1 never became 0x0 within
+5024.864 ns``). On the merge of the mended scheduler (commit ``2f07f9c``) it passes (454 s;
+every offset reached in 37 READ, 26 STOP and 23 START trials, READ answered 3 to 4 cycles after
+its check, START 1, STOP 1 to 229; 454 records of the target over 39 runs and 17 of each other
+channel equal to the model's), and so does ``top_cmd_grant_handset`` (1,014 s; 27 READ, 30 STOP
+and 19 START trials, READ 3 to 5 cycles, START 1, STOP 1 to 123; 570 records of the target over
+46 runs and 14 of each other channel). ``top_acq_race_grant`` fails there at its second grant
+job (:doc:`known_issues`): in the first, the handover START to c was held in the arbiter behind
+the host START and checked 12 cycles before c's first grant offer, refused one cycle later; in
+the second, the handover took c2 with no command to c. The handset entries were run on the
+merge only (one handset build), not on main; ``top_acq_race_directed`` and
+``top_acq_race_random``, whose staging helper moved to ``TopAcqTestBase``, and the other
+top-level tests were not rerun.
 
 Power control and snapshot capture at the top level
 ----------------------------------------------------
