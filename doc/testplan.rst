@@ -888,20 +888,20 @@ passed: ``top_band_words_wearable``, ``top_regs_irq_wearable``, ``top_regs_irq_d
 handset variants and the other top-level tests were not run for this change.
 
 Run for the command-grant tests: ``top_cmd_grant_wearable`` (as at commit ``1efd817``) on main
-(commit ``a363a05``) fails at its fifth READ (four answered, at -5, -7, -4 and +0 cycles from the grant offer), whose
-CHAN_CMD_STATUS busy never clears (``poll 0x03004: 0x00000001 & 0x1 never became 0x0 within
-5024.864 ns``). On the merge of the mended scheduler (commit ``2f07f9c``) it passes (454 s;
-every offset reached in 37 READ, 26 STOP and 23 START trials, READ answered 3 to 4 cycles after
-its check, START 1, STOP 1 to 229; 454 records of the target over 39 runs and 17 of each other
-channel equal to the model's), and so does ``top_cmd_grant_handset`` (1,014 s; 27 READ, 30 STOP
-and 19 START trials, READ 3 to 5 cycles, START 1, STOP 1 to 123; 570 records of the target over
-46 runs and 14 of each other channel). ``top_acq_race_grant`` fails there at its second grant
-job (:doc:`known_issues`): in the first, the handover START to c was held in the arbiter behind
-the host START and checked 12 cycles before c's first grant offer, refused one cycle later; in
-the second, the handover took c2 with no command to c. The handset entries were run on the
-merge only (one handset build), not on main; ``top_acq_race_directed`` and
-``top_acq_race_random``, whose staging helper moved to ``TopAcqTestBase``, and the other
-top-level tests were not rerun.
+(commit ``a363a05``) fails at its fifth READ (four answered, at -5, -7, -4 and +0 cycles from
+the grant offer), whose CHAN_CMD_STATUS busy never clears (``poll 0x03004: 0x00000001 & 0x1
+never became 0x0 within 5024.864 ns``). On the merge of the mended scheduler (commit
+``2f07f9c``) it passes (454 s; every offset reached in 37 READ, 26 STOP and 23 START trials,
+READ answered 3 to 4 cycles after its check, START 1, STOP 1 to 229; 454 records of the target
+over 39 runs and 17 of each other channel equal to the model's), and so does
+``top_cmd_grant_handset`` (1,014 s; 27 READ, 30 STOP and 19 START trials, READ 3 to 5 cycles,
+START 1, STOP 1 to 123; 570 records of the target over 46 runs and 14 of each other channel).
+``top_acq_race_grant`` fails there at its second grant job (:doc:`known_issues`): in the first,
+the handover START to c was held in the arbiter behind the host START and checked 12 cycles
+before c's first grant offer, refused one cycle later; in the second, the handover took c2 with
+no command to c. The handset entries were run on the merge only (one handset build), not on
+main; ``top_acq_race_directed`` and ``top_acq_race_random``, whose staging helper moved to
+``TopAcqTestBase``, and the other top-level tests were not rerun.
 
 Power control and snapshot capture at the top level
 ----------------------------------------------------
