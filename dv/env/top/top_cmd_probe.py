@@ -6,6 +6,8 @@ core-clock edge, so that an event is stamped with the cycle it took place in. It
 nothing; tests use it to learn which of two racing commands the scheduler took first.
 
 events: CmdEvent(cycle, lane, op, chan, answer, answer_cycle) in transfer order per lane;
+ho_offers: (cycle, lane) of every handover command the acquisition unit offers to an arbiter
+(it waits there while a host command is in flight);
 pool: (cycle, pool bits with bit l * NLoc + k = channel k NL + l)."""
 
 from __future__ import annotations
@@ -22,6 +24,37 @@ from env.common.core_types import CoreTypes
 OP_START = 1
 OP_STOP = 2
 OP_HANDOVER = 5
+
+OP_READ = 4
+
+# A command's waits at the scheduler, in core cycles (scheduler page, "Channel commands"): it
+# leaves CmdCheck within 4 M + 6 cycles, M the lane's channels in flight in its first cycle, at
+# most four (the slot the lane runs, the one it holds, the grant register's, one whose slot end
+# has just arrived); the channel RAM reads in a cycle without a slot load and answers in the
+# next (channel state RAM page, "ChanRamRead"); the answer is registered.
+CMD_CHECK_MAX = 4 * 4 + 6
+CHAN_RAM_READ = 2 + 1
+CMD_ANSWER = 1
+
+
+def lane_slot_cycles(groups: int) -> int:
+    """Longest time a lane runs a slot of `groups` lane groups: one group per cycle, plus the
+    first group's read latency (4 to 7 cycles and a row's slot, sample buffer page, "Read
+    engine"), four cycles per read slot lost to the writer (at most one in 40 cycles), slot_done
+    eight cycles after the last group entered stage F (lane page), and the slot's load."""
+    return groups + 7 + 4 + 4 * (-(-groups // 40)) + 8 + 8
+
+
+def command_bound(op: int, groups: int) -> int:
+    """Cycles from a command's check to its answer at most, for a READ, a STOP, or a START or
+    HANDOVER refused in its check, on a lane whose slots have at most `groups` groups. A STOP
+    that meets a slot in flight is answered at that slot's end, after the slot the lane runs and
+    the one it holds (the slot may stand in the grant register): three slots."""
+    if op == OP_READ:
+        return CMD_CHECK_MAX + CHAN_RAM_READ + CMD_ANSWER
+    if op == OP_STOP:
+        return CMD_CHECK_MAX + 3 * lane_slot_cycles(groups) + 2 * CMD_ANSWER
+    return CMD_CHECK_MAX + CMD_ANSWER
 
 
 @dataclasses.dataclass
@@ -46,6 +79,7 @@ class TopCmdProbe(pyuvm.uvm_component):
         self.nloc = cfg["num_channels"] // self.nl
         self.cmd_type = CoreTypes(cfg).host_cmd
         self.events: list[CmdEvent] = []
+        self.ho_offers: list[tuple[int, int]] = []
         self.pool: list[tuple[int, int]] = []
 
     def cycle(self) -> int:
@@ -61,6 +95,7 @@ class TopCmdProbe(pyuvm.uvm_component):
         clk = self.dut.clk_core_o
         open_events: list[CmdEvent] = []
         cocotb.start_soon(self._answers(lane, arb, open_events))
+        cocotb.start_soon(self._ho_offers(lane, arb))
         while True:
             await RisingEdge(arb.cmd_valid_o)
             while True:
@@ -87,6 +122,12 @@ class TopCmdProbe(pyuvm.uvm_component):
                 event = open_events.pop(0)
                 event.answer = "done" if done else "refused"
                 event.answer_cycle = self.cycle()
+
+    async def _ho_offers(self, lane: int, arb) -> None:
+        while True:
+            await RisingEdge(arb.ho_cmd_valid_i)
+            await FallingEdge(self.dut.clk_core_o)
+            self.ho_offers.append((self.cycle(), lane))
 
     async def _pool(self) -> None:
         pool = self.dut.u_dut.ho_pool
