@@ -9,15 +9,15 @@
 // Reset: each side's flops are reset by that side's reset only (dst_data_o to '0). A reset of
 // the other side reaches this side through the clear handshake (acg_cdc_clear) and clears it
 // synchronously: the source drops its request, the destination returns dst_data_o to '0
-// without a pulse. A word in flight is lost; none is created, duplicated or torn, and no output
-// changes between the edges of its own clock. test_mode_i (static) bypasses the handshake.
+// without a pulse; src_clear_o / dst_clear_o show that clear (flops of their side). No word is
+// created, duplicated or torn, and no output changes between the edges of its own clock.
+// test_mode_i (static) bypasses the handshake (both clears low).
 // Asynchronous nets (from flops, no logic in front of the crossing):
 //   req_async   src -> dst  max delay of one dst_clk_i period
 //   ack_async   dst -> src  max delay of one src_clk_i period
 //   data_async  src -> dst  max delay of one dst_clk_i period (launched with req_async and
 //               sampled at least Stages + 1 dst_clk_i periods later)
 //   clr_*_async clear handshake, max delay of one period of the receiving clock
-// Handshakes: valid/ready on the source side, a valid pulse on the destination side.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -31,11 +31,13 @@ module acg_cdc_bundle #(
   input  logic  src_valid_i,        // word to send is valid
   output logic  src_ready_o,        // crossing is idle and takes the word
   input  data_t src_data_i,         // word to send
+  output logic  src_clear_o,        // destination reset seen: crossing held cleared, no transfer
   // Destination domain
   input  logic  dst_clk_i,          // destination clock
   input  logic  dst_rst_ni,         // destination reset, asynchronous, active low
   output logic  dst_valid_o,        // one-cycle pulse: dst_data_o has a new word
   output data_t dst_data_o,         // last word received
+  output logic  dst_clear_o,        // source reset seen: crossing held cleared, no transfer
   // Test
   input  logic  test_mode_i = 1'b0  // scan: clear handshake bypassed (static)
 );
@@ -110,8 +112,9 @@ module acg_cdc_bundle #(
   `ACG_FF(src_req_q, src_req_d, 1'b0, src_clk_i, src_rst_ni)
   `ACG_FFLNR(src_data_q, src_data_i, src_accept, src_clk_i)
 
-  assign req_async  = src_req_q;
-  assign data_async = src_data_q;
+  assign req_async   = src_req_q;
+  assign data_async  = src_data_q;
+  assign src_clear_o = src_clear;
 
   // ---------------------------------------------------------------------------------------------
   // Destination side: capture on the rising request while linked, acknowledge follows it
@@ -161,6 +164,7 @@ module acg_cdc_bundle #(
   assign ack_async   = dst_ack_q;
   assign dst_valid_o = dst_valid_q;
   assign dst_data_o  = dst_data_q;
+  assign dst_clear_o = dst_clear;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
@@ -172,15 +176,20 @@ module acg_cdc_bundle #(
   // ---------------------------------------------------------------------------------------------
 `ifdef ACG_ASSERTIONS_ENABLED
   `ACG_ASSERT(src_valid_known, !$isunknown(src_valid_i), src_clk_i, src_rst_ni)
-  `ACG_ASSUME(src_valid_held, src_valid_i && !src_ready_o |=> src_valid_i, src_clk_i, src_rst_ni)
-  `ACG_ASSUME(src_data_stable, src_valid_i && !src_ready_o |=> $stable(src_data_i), src_clk_i,
+  // Valid/ready on the source input; while the crossing clears (src_clear_o) it takes nothing,
+  // and the source may withdraw its word.
+  `ACG_ASSUME(src_valid_held, src_valid_i && !src_ready_o && !src_clear |=> src_valid_i, src_clk_i,
               src_rst_ni)
+  `ACG_ASSUME(src_data_stable, src_valid_i && !src_ready_o && !src_clear |=> $stable(src_data_i),
+              src_clk_i, src_rst_ni)
   // The word on the crossing is stable while the request is up or being acknowledged.
   `ACG_ASSERT(src_data_held, src_req_q || src_ack |=> $stable(src_data_q), src_clk_i, src_rst_ni)
   // Four-phase order: the request drops only after the acknowledge or with a clear, the next
   // word waits for the acknowledge to drop.
   `ACG_ASSERT(src_req_until_ack, src_req_q && !src_ack && !src_clear |=> src_req_q, src_clk_i,
               src_rst_ni)
+  // No word is taken while the destination's reset is being cleared.
+  `ACG_ASSERT(src_no_ready_in_clear, src_clear_o |-> !src_ready_o, src_clk_i, src_rst_ni)
   `ACG_ASSERT(src_no_accept_in_flight, src_accept |-> !src_req_q && !src_ack, src_clk_i, src_rst_ni)
   `ACG_ASSERT(dst_valid_single, dst_valid_o |=> !dst_valid_o, dst_clk_i, dst_rst_ni)
   `ACG_ASSERT(dst_data_held, !dst_valid_o && !$past(dst_clear) |-> $stable(dst_data_o), dst_clk_i,

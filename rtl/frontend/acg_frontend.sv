@@ -96,6 +96,13 @@ module acg_frontend #(
     logic                      unused_rst_rf_clear;
     logic                      unused_rst_rf_link;
     logic                      unused_rst_core_link;
+    // Clears of the three bundles, not used: the core learns of a port reset from the pair below.
+    logic                      unused_msg_src_clear;
+    logic                      unused_msg_dst_clear;
+    logic                      unused_snap_src_clear;
+    logic                      unused_snap_dst_clear;
+    logic                      unused_hist_src_clear;
+    logic                      unused_hist_dst_clear;
 
     acg_cdc_bundle #(
       .data_t(acg_fe_pkg::fe_port_msg_t),
@@ -106,10 +113,12 @@ module acg_frontend #(
       .src_valid_i(msg_valid[p]),
       .src_ready_o(msg_ready[p]),
       .src_data_i (msg[p]),
+      .src_clear_o(unused_msg_src_clear),
       .dst_clk_i  (rf_clk_i[p]),
       .dst_rst_ni (rf_rst_ni[p]),
       .dst_valid_o(msg_valid_rf),
       .dst_data_o (msg_rf),
+      .dst_clear_o(unused_msg_dst_clear),
       .test_mode_i(test_mode_i)
     );
 
@@ -165,10 +174,12 @@ module acg_frontend #(
       .src_valid_i(snap_valid_rf),
       .src_ready_o(snap_ready_rf),
       .src_data_i (snap_rf),
+      .src_clear_o(unused_snap_src_clear),
       .dst_clk_i  (clk_core_i),
       .dst_rst_ni (rst_core_ni),
       .dst_valid_o(snap_valid_core[p]),
       .dst_data_o (snap_core[p]),
+      .dst_clear_o(unused_snap_dst_clear),
       .test_mode_i(test_mode_i)
     );
 
@@ -181,10 +192,12 @@ module acg_frontend #(
       .src_valid_i(hist_valid_rf),
       .src_ready_o(hist_ready_rf),
       .src_data_i (hist_rf),
+      .src_clear_o(unused_hist_src_clear),
       .dst_clk_i  (clk_core_i),
       .dst_rst_ni (rst_core_ni),
       .dst_valid_o(hist_valid_core),
       .dst_data_o (hist_core[p]),
+      .dst_clear_o(unused_hist_dst_clear),
       .test_mode_i(test_mode_i)
     );
 

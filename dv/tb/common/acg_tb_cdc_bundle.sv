@@ -17,6 +17,9 @@ module acg_tb_cdc_bundle #(
 
   logic src_clk;
   logic dst_clk;
+  // The clear outputs are not brought out: a test sees a clear in src_ready_o and dst_valid_o.
+  logic unused_src_clear;
+  logic unused_dst_clear;
 
   acg_tb_clk_gen #(.Name("src_clk")) u_src_clk_gen (.clk_o(src_clk));
   acg_tb_clk_gen #(.Name("dst_clk")) u_dst_clk_gen (.clk_o(dst_clk));
@@ -30,10 +33,12 @@ module acg_tb_cdc_bundle #(
     .src_valid_i(src_valid_i),
     .src_ready_o(src_ready_o),
     .src_data_i (src_data_i),
+    .src_clear_o(unused_src_clear),
     .dst_clk_i  (dst_clk),
     .dst_rst_ni (dst_rst_ni),
     .dst_valid_o(dst_valid_o),
-    .dst_data_o (dst_data_o)
+    .dst_data_o (dst_data_o),
+    .dst_clear_o(unused_dst_clear)
   );
 
 endmodule
