@@ -4,18 +4,18 @@
 // between them when both wait, and sends it as reg_req_t through acg_cdc_bundle; the core side
 // offers it to the register file as a one-cycle pulse and returns the reg_rsp_t through a
 // second acg_cdc_bundle. rsp.error becomes SLVERR, otherwise OKAY.
-// Resets: a core reset while an access waits for its answer completes it with SLVERR; an access
-// offered while the core is held in reset waits for the core. A bus reset makes the core side
-// drop the answer of the access it had in flight, so an answer never reaches a later access.
-// Each side sees the other's reset only as an asynchronous reset of a few of its flops, through
-// acg_rst_sync; the crossings clear through their own handshake, which delivers nothing before
-// those flops are released. test_mode_i (scan) bypasses the synchronizers and handshakes.
+// Resets: every flop is reset by its own side's reset only; the other side's reset reaches it as
+// data, the clear of the crossings' handshakes (flops of its own clock). A core reset seen while
+// an access waits completes it with SLVERR; an access offered while the core is held in reset
+// waits for the core. A bus reset makes the core side drop the access it has not yet offered and
+// the answer of the one it has, so an answer never reaches a later access. test_mode_i (scan)
+// bypasses the handshakes: each side then sees its own reset only.
 // Latency: an access is answered about 2 * (Stages + 1) cycles of each clock plus the register
 // file's latency after its address handshake. AWREADY, WREADY and ARREADY are low while an access
 // is in flight. Handshakes: AXI4-Lite on the bus side; reg_req_valid_o and reg_rsp_valid_i are
 // one-cycle pulses, one access outstanding.
-// Asynchronous nets: inside the two acg_cdc_bundle instances and the reset sensing chains
-// (constraints in their headers); no other signal crosses.
+// Asynchronous nets: inside the two acg_cdc_bundle instances (constraints in their header); no
+// other signal crosses.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
 
@@ -64,15 +64,15 @@ module acg_axil_sub #(
   logic              bus_req_ready;
   logic              bus_rsp_valid;
   reg_rsp_t          bus_rsp;
-  logic              bus_core_rst_n;  // core reset, release synchronized to the bus clock
-  logic              bus_lost_rst_n;  // either reset, for bus_lost_q
-  logic              bus_lost_d;  // a core reset since the access was sent: answer lost
+  logic              bus_core_clear;  // core reset seen by the request crossing (bus flop)
+  logic              bus_lost_d;  // a core reset seen since the access was sent: answer lost
   logic              bus_lost_q;
   logic       [31:0] bus_rdata_d;
   logic       [31:0] bus_rdata_q;
   logic       [ 1:0] bus_resp_d;
   logic       [ 1:0] bus_resp_q;
   logic              bus_rsp_load;
+  logic              unused_bus_rsp_clear;  // a core reset is seen through the request crossing
 
   // ---- Core side ---------------------------------------------------------------------------
   logic              core_req_valid;  // pulse from the request crossing
@@ -88,24 +88,13 @@ module acg_axil_sub #(
   logic              core_rsp_hold_q;
   reg_rsp_t          core_rsp_q;
   logic              core_rsp_ready;
-  logic              core_bus_rst_n;  // bus reset, release synchronized to the core clock
-  logic              core_side_rst_n;  // either reset, for the flops that serve the bus side
+  logic              core_bus_clear;  // bus reset seen by the request crossing (core flop)
+  logic              core_rsp_clear;  // bus reset seen by the response crossing (core flop)
   logic              core_rsp_keep;
 
   // ---------------------------------------------------------------------------------------------
   // Bus side: AXI4-Lite handshakes
   // ---------------------------------------------------------------------------------------------
-  acg_rst_sync #(
-    .Stages(Stages)
-  ) u_bus_core_rst_sync (
-    .clk_i      (clk_bus_i),
-    .rst_ni     (rst_core_ni),
-    .test_mode_i(test_mode_i),
-    .rst_no     (bus_core_rst_n)
-  );
-
-  assign bus_lost_rst_n = rst_bus_ni && bus_core_rst_n;
-
   always_comb begin : bus_accept
     bus_take_write = 1'b0;
     bus_take_read  = 1'b0;
@@ -139,17 +128,19 @@ module acg_axil_sub #(
         end
       end
       BusSend: begin
-        // The crossing takes the access only with both sides out of reset; from here on a core
-        // reset sets bus_lost_q asynchronously.
+        // The crossing takes the access only while linked, never while it clears: a core reset
+        // seen from here on is one the access may not have survived.
         if (bus_req_ready) begin
           bus_lost_d  = 1'b0;
           bus_state_d = BusWait;
         end
       end
       BusWait: begin
-        // An access that met a core reset is answered SLVERR, whatever the response crossing
-        // still delivers: an answer the core sent just before its reset may arrive in the
-        // cycles before the crossing sees the reset (its clear handshake), and is dropped.
+        // An access that met a core reset is answered SLVERR unless its answer came first. An
+        // answer the core sent just before its reset reaches this side, if at all, before the
+        // response crossing sees that reset, within a cycle of bus_lost_q rising, so a late one
+        // arrives while bus_lost_q is still set and no later access waits yet (the next one is
+        // taken only when the request crossing has linked again).
         if (bus_rsp_valid || bus_lost_q) begin
           bus_rsp_load = 1'b1;
           bus_rdata_d = (bus_rsp_valid && !bus_lost_q && !bus_rsp.error) ? bus_rsp.rdata : '0;
@@ -172,11 +163,16 @@ module acg_axil_sub #(
         bus_state_d = BusIdle;
       end
     endcase
+    // The request crossing's clear: the core side has been reset. It is never high in the cycle
+    // the crossing takes an access (it holds the crossing unlinked).
+    if (bus_core_clear) begin
+      bus_lost_d = 1'b1;
+    end
   end
 
   `ACG_FF(bus_state_q, bus_state_d, BusIdle, clk_bus_i, rst_bus_ni)
   `ACG_FF(bus_prefer_read_q, bus_prefer_read_d, 1'b0, clk_bus_i, rst_bus_ni)
-  `ACG_FF(bus_lost_q, bus_lost_d, 1'b1, clk_bus_i, bus_lost_rst_n)
+  `ACG_FF(bus_lost_q, bus_lost_d, 1'b1, clk_bus_i, rst_bus_ni)
   `ACG_FFLNR(bus_req_q, bus_req_d, bus_req_load, clk_bus_i)
   `ACG_FFLNR(bus_rdata_q, bus_rdata_d, bus_rsp_load, clk_bus_i)
   `ACG_FFLNR(bus_resp_q, bus_resp_d, bus_rsp_load, clk_bus_i)
@@ -205,10 +201,12 @@ module acg_axil_sub #(
     .src_valid_i(bus_state_q == BusSend),
     .src_ready_o(bus_req_ready),
     .src_data_i (bus_req_q),
+    .src_clear_o(bus_core_clear),
     .dst_clk_i  (clk_core_i),
     .dst_rst_ni (rst_core_ni),
     .dst_valid_o(core_req_valid),
     .dst_data_o (core_req),
+    .dst_clear_o(core_bus_clear),
     .test_mode_i(test_mode_i)
   );
 
@@ -221,40 +219,37 @@ module acg_axil_sub #(
     .src_valid_i(core_rsp_hold_q),
     .src_ready_o(core_rsp_ready),
     .src_data_i (core_rsp_q),
+    .src_clear_o(core_rsp_clear),
     .dst_clk_i  (clk_bus_i),
     .dst_rst_ni (rst_bus_ni),
     .dst_valid_o(bus_rsp_valid),
     .dst_data_o (bus_rsp),
+    .dst_clear_o(unused_bus_rsp_clear),
     .test_mode_i(test_mode_i)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Core side: offer the access to the register file, hold its answer for the crossing
   // ---------------------------------------------------------------------------------------------
-  acg_rst_sync #(
-    .Stages(Stages)
-  ) u_core_bus_rst_sync (
-    .clk_i      (clk_core_i),
-    .rst_ni     (rst_bus_ni),
-    .test_mode_i(test_mode_i),
-    .rst_no     (core_bus_rst_n)
-  );
-
-  // Released before the request crossing links again after a bus reset (its clear handshake
-  // takes longer than this synchronizer), so a request delivered after it finds these flops
-  // running.
-  assign core_side_rst_n = rst_core_ni && core_bus_rst_n;
-
+  // A bus reset reaches this side as the crossings' clears. The request crossing delivers a word
+  // sent before the bus reset only until its clear rises, and a new access only after it has
+  // linked again, so the pending access, the offer, the orphan mark and the answer kept all
+  // follow its clear. The answer held for the response crossing is withdrawn while that
+  // crossing clears (it takes nothing then): an answer kept before the request crossing's clear
+  // rose is either already in the response crossing, which drops it, or still held when the
+  // response crossing's clear, within a cycle of the other, is seen.
   // The register file answers every access it was given, even one whose bus side has gone
   // through a reset since; that answer is dropped (core_orphan_q), and a newer access waits for
   // it so that the register file never holds two accesses.
   always_comb begin : core_control
-    core_offer      = core_pend_q && !core_busy_q;
-    core_rsp_keep   = reg_rsp_valid_i && !core_orphan_q;
+    core_offer      = core_pend_q && !core_busy_q && !core_bus_clear;
+    core_rsp_keep   = reg_rsp_valid_i && !core_orphan_q && !core_bus_clear;
     core_pend_d     = core_pend_q;
     core_busy_d     = core_busy_q;
     core_rsp_hold_d = core_rsp_hold_q;
-    if (core_req_valid) begin
+    if (core_bus_clear) begin
+      core_pend_d = 1'b0;
+    end else if (core_req_valid) begin
       core_pend_d = 1'b1;
     end else if (core_offer) begin
       core_pend_d = 1'b0;
@@ -264,19 +259,21 @@ module acg_axil_sub #(
     end else if (reg_rsp_valid_i) begin
       core_busy_d = 1'b0;
     end
-    // Set by a reset of either side, kept only while the access of before the reset is owed.
-    core_orphan_d = core_orphan_q && core_busy_q && !reg_rsp_valid_i;
-    if (core_rsp_keep) begin
+    // Set by a bus reset, kept only while the access of before the reset is owed.
+    core_orphan_d = (core_orphan_q || core_bus_clear) && core_busy_q && !reg_rsp_valid_i;
+    if (core_rsp_clear) begin
+      core_rsp_hold_d = 1'b0;
+    end else if (core_rsp_keep) begin
       core_rsp_hold_d = 1'b1;
     end else if (core_rsp_hold_q && core_rsp_ready) begin
       core_rsp_hold_d = 1'b0;
     end
   end
 
-  `ACG_FF(core_pend_q, core_pend_d, 1'b0, clk_core_i, core_side_rst_n)
+  `ACG_FF(core_pend_q, core_pend_d, 1'b0, clk_core_i, rst_core_ni)
   `ACG_FF(core_busy_q, core_busy_d, 1'b0, clk_core_i, rst_core_ni)
-  `ACG_FF(core_orphan_q, core_orphan_d, 1'b1, clk_core_i, core_side_rst_n)
-  `ACG_FF(core_rsp_hold_q, core_rsp_hold_d, 1'b0, clk_core_i, core_side_rst_n)
+  `ACG_FF(core_orphan_q, core_orphan_d, 1'b0, clk_core_i, rst_core_ni)
+  `ACG_FF(core_rsp_hold_q, core_rsp_hold_d, 1'b0, clk_core_i, rst_core_ni)
   `ACG_FFLNR(core_rsp_q, reg_rsp_i, core_rsp_keep, clk_core_i)
 
   `ACG_FF(reg_req_valid_o, core_offer, 1'b0, clk_core_i, rst_core_ni)
@@ -360,15 +357,27 @@ module acg_axil_sub #(
   `ACG_ASSERT(reg_req_payload_known, reg_req_valid_o |-> !$isunknown(reg_req_o), clk_core_i,
               rst_core_ni)
   // Every access delivered by the crossing is offered once: an offer needs a pending access.
-  `ACG_ASSERT(offer_pending, core_offer |-> core_pend_q, clk_core_i, core_side_rst_n)
-  // The answer waits for the response crossing and is handed over once.
-  `ACG_ASSERT(rsp_hold_until_taken, core_rsp_hold_q && !core_rsp_ready |=> core_rsp_hold_q,
-              clk_core_i, core_side_rst_n)
+  `ACG_ASSERT(offer_pending, core_offer |-> core_pend_q, clk_core_i, rst_core_ni)
+  // The answer waits for the response crossing and is handed over once, or withdrawn while that
+  // crossing clears after a bus reset.
+  `ACG_ASSERT(rsp_hold_until_taken,
+              core_rsp_hold_q && !core_rsp_ready && !core_rsp_clear |=> core_rsp_hold_q,
+              clk_core_i, rst_core_ni)
   `ACG_ASSERT(rsp_hold_stable, core_rsp_hold_q && !core_rsp_ready |=> $stable(core_rsp_q),
-              clk_core_i, core_side_rst_n)
-  `ACG_ASSERT(core_one_pending, core_req_valid |-> !core_pend_q, clk_core_i, core_side_rst_n)
-  `ACG_ASSERT(core_rsp_no_overwrite, core_rsp_keep |-> !core_rsp_hold_q, clk_core_i,
-              core_side_rst_n)
+              clk_core_i, rst_core_ni)
+  `ACG_ASSERT(core_one_pending, core_req_valid |-> !core_pend_q, clk_core_i, rst_core_ni)
+  `ACG_ASSERT(core_rsp_no_overwrite, core_rsp_keep |-> !core_rsp_hold_q, clk_core_i, rst_core_ni)
+  // A bus reset seen: nothing is offered, kept or left pending while the request crossing clears.
+  `ACG_ASSERT(no_offer_in_clear, core_bus_clear |-> !core_offer && !core_rsp_keep, clk_core_i,
+              rst_core_ni)
+  `ACG_ASSERT(clear_drops_pending, core_bus_clear |=> !core_pend_q, clk_core_i, rst_core_ni)
+  // A core reset seen: the bus side takes no access while the request crossing clears, and an
+  // access in flight is then answered without waiting for the core.
+  `ACG_ASSERT(no_send_in_clear, bus_core_clear |-> !bus_req_ready, clk_bus_i, rst_bus_ni)
+  `ACG_ASSERT(
+    lost_answered,
+    (bus_state_q == BusWait) && bus_lost_q |=> bus_state_q inside {BusWriteRsp, BusReadRsp},
+    clk_bus_i, rst_bus_ni)
 `endif
 
 endmodule
