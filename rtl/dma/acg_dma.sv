@@ -6,11 +6,12 @@
 // write beats and read beats (acg_fifo_async_ram, RAM storage). Bursts in flight:
 // Cfg.dma_ring_bursts per ring, three times that in all. evt_error_o: one pulse per ring stop on
 // a write error and per failing read burst, simultaneous ones in consecutive cycles.
-// Reset: a bus reset resets the whole unit but the register window (the core side takes it
-// through acg_rst_sync: the bursts in flight are lost with the interconnect). The window is on
-// the core reset only, so an access acg_regs forwards is always answered (with error while the
-// rings are in reset). A core reset alone resets the core side; the bus side finishes the
-// bursts it has started, drops their responses and starts nothing new.
+// Reset: each side is reset by its own reset; the other side's reset reaches it as data, through
+// a reset report (a pair of acg_cdc_clear) and the crossings' clear handshakes. A bus reset seen
+// at the core holds the core side but the register window and the crossings in reset from a
+// core edge (the bursts in flight are lost with the interconnect); the window answers with error
+// meanwhile. A core reset alone resets the core side; the bus side, once it sees it, finishes
+// the bursts it has started, drops their responses and starts nothing new.
 // Latency: a record's first beat reaches WDATA about 12 core cycles after it was taken when the
 // bus is idle; RING_WR moves one core cycle after the last write response of the record leaves
 // its crossing. Handshakes: valid/ready streams; register window and events one-cycle pulses.
@@ -90,12 +91,18 @@ module acg_dma #(
   localparam int unsigned RingBursts = Cfg.dma_ring_bursts;
   localparam int unsigned WrBursts = NR * RingBursts;
 
-  // Resets: each domain's own reset and the other domain's, released synchronously
-  logic                               core_rst_n;
+  // Resets: each domain's own reset, and the other domain's seen through the reset report
+  logic                               core_rst_n;  // ring side: core reset or bus reset seen
   logic                               bus_rst_n;
-  logic                               bus_rst_sync_n;
-  logic                               core_rst_sync_n;
-  logic                               rings_run;  // ring side out of reset (synchronized level)
+  logic                               bus_rst_seen;  // core flop: the bus side was reset
+  logic                               core_rst_seen;  // bus flop: the core side was reset
+  logic                               rings_run;  // ring side out of reset
+  logic                               rpt_core_req_async;
+  logic                               rpt_core_ack_async;
+  logic                               rpt_bus_req_async;
+  logic                               rpt_bus_ack_async;
+  logic                               unused_rpt_core_link;
+  logic                               unused_rpt_bus_link;
   // Record assembly and ring inputs
   logic                               rec_valid;
   logic                               rec_ready;
@@ -181,35 +188,44 @@ module acg_dma #(
   // ---------------------------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------------------------
-  acg_rst_sync u_bus_rst_sync (
+  // Reset report: each half's request is set by its own side's reset and held until the other
+  // side has seen it, so a reset of any length is seen; clear_o (a flop of the receiving clock)
+  // is high from Stages to Stages + 1 edges after the other side's reset asserts until the
+  // handshake completes after its release. In test mode both clears are low.
+  acg_cdc_clear u_rst_report_core (
     .clk_i      (clk_core_i),
-    .rst_ni     (rst_bus_ni),
-    .test_mode_i(test_mode_i),
-    .rst_no     (bus_rst_sync_n)
-  );
-
-  acg_rst_sync u_core_rst_sync (
-    .clk_i      (clk_bus_i),
     .rst_ni     (rst_core_ni),
     .test_mode_i(test_mode_i),
-    .rst_no     (core_rst_sync_n)
+    .req_async_o(rpt_core_req_async),
+    .ack_async_o(rpt_core_ack_async),
+    .req_async_i(rpt_bus_req_async),
+    .ack_async_i(rpt_bus_ack_async),
+    .clear_o    (bus_rst_seen),
+    .link_o     (unused_rpt_core_link)
   );
 
-  assign core_rst_n = rst_core_ni && bus_rst_sync_n;
+  acg_cdc_clear u_rst_report_bus (
+    .clk_i      (clk_bus_i),
+    .rst_ni     (rst_bus_ni),
+    .test_mode_i(test_mode_i),
+    .req_async_o(rpt_bus_req_async),
+    .ack_async_o(rpt_bus_ack_async),
+    .req_async_i(rpt_core_req_async),
+    .ack_async_i(rpt_core_ack_async),
+    .clear_o    (core_rst_seen),
+    .link_o     (unused_rpt_bus_link)
+  );
+
+  // The core side but the register window (record assembly, rings, write issue, read count,
+  // error log and the core halves of the crossings) is held in reset while a bus reset is seen:
+  // bus_rst_seen is a core flop, so that reset asserts and releases just after core edges and
+  // every output it changes changes in step with the core clock. The crossings' core halves are
+  // held with the rest, so that no word they hold from before the bus reset is delivered to a
+  // ring side already held. The window stays on the core reset alone and reads rings_run, the
+  // same flop, so it answers with error exactly while the rings are held.
+  assign core_rst_n = rst_core_ni && !bus_rst_seen;
   assign bus_rst_n  = rst_bus_ni;
-
-  // The register window, on the core reset only, sees the bus-caused reset of the rings as a
-  // level: bus_rst_sync_n asserts asynchronously, so it is synchronized again before use.
-  acg_sync #(
-    .Width     (1),
-    .Stages    (2),
-    .ResetValue(1'b0)
-  ) u_rings_run_sync (
-    .clk_i (clk_core_i),
-    .rst_ni(rst_core_ni),
-    .d_i   (bus_rst_sync_n),
-    .q_o   (rings_run)
-  );
+  assign rings_run  = !bus_rst_seen;
 
   // ---------------------------------------------------------------------------------------------
   // Epoch-record assembly
@@ -458,21 +474,21 @@ module acg_dma #(
     .BufBeats (WBufBeats),
     .BurstsMax(WrBursts)
   ) u_axi_wr (
-    .clk_i      (clk_bus_i),
-    .rst_ni     (bus_rst_n),
-    .core_rst_ni(core_rst_sync_n),
-    .aw_valid_i (aw_dst_valid),
-    .aw_ready_o (aw_dst_ready),
-    .aw_i       (aw_dst),
-    .w_valid_i  (w_dst_valid),
-    .w_ready_o  (w_dst_ready),
-    .w_i        (w_dst),
-    .b_valid_o  (b_src_valid),
-    .b_ready_i  (b_src_ready),
-    .b_o        (b_src),
-    .axi_req_o  (axi_wr_req),
-    .axi_rsp_i  (axi_rsp_i),
-    .idle_o     (wr_engine_idle)
+    .clk_i     (clk_bus_i),
+    .rst_ni    (bus_rst_n),
+    .core_rst_i(core_rst_seen),
+    .aw_valid_i(aw_dst_valid),
+    .aw_ready_o(aw_dst_ready),
+    .aw_i      (aw_dst),
+    .w_valid_i (w_dst_valid),
+    .w_ready_o (w_dst_ready),
+    .w_i       (w_dst),
+    .b_valid_o (b_src_valid),
+    .b_ready_i (b_src_ready),
+    .b_o       (b_src),
+    .axi_req_o (axi_wr_req),
+    .axi_rsp_i (axi_rsp_i),
+    .idle_o    (wr_engine_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -504,7 +520,7 @@ module acg_dma #(
   ) u_axi_rd (
     .clk_i      (clk_bus_i),
     .rst_ni     (bus_rst_n),
-    .core_rst_ni(core_rst_sync_n),
+    .core_rst_i (core_rst_seen),
     .req_valid_i(ar_dst_valid),
     .req_ready_o(ar_dst_ready),
     .req_i      (ar_dst),

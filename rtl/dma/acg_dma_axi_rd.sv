@@ -7,10 +7,10 @@
 // on the final beat of the request. A burst with a beat not OKAY is reported once, at its
 // RLAST, with its ARADDR and its first response not OKAY (err_*). RREADY is the response
 // crossing's ready and the error crossing's room (both from flops).
-// Core reset (core_rst_ni, on the bus clock): the request being split is abandoned, no new AR
-// is issued, and the beats of the bursts already issued are taken and dropped; normal work
-// resumes once the core side is out of reset and no such burst is left; their errors are not
-// reported.
+// Core reset seen (core_rst_i, a flop of this clock): the request being split is abandoned,
+// no new AR is issued, and the beats of the bursts already issued are taken and dropped; normal
+// work resumes once the core reset is no longer seen and no such burst is left; their errors
+// are not reported.
 // Latency: the first AR follows the request by two cycles; each further burst of the request
 // by two cycles (the length is planned in a register stage). Handshakes: valid/ready; valid
 // never waits for ready. idle_o (from flops): no request being split, no burst in flight.
@@ -26,7 +26,7 @@ module acg_dma_axi_rd #(
 ) (
   input  logic                 clk_i,        // bus clock
   input  logic                 rst_ni,       // bus reset
-  input  logic                 core_rst_ni,  // core reset, on the bus clock
+  input  logic                 core_rst_i,   // core reset seen (bus flop of the reset report)
   // Read requests from the core (crossing output)
   input  logic                 req_valid_i,  // a request
   output logic                 req_ready_o,  // taken
@@ -143,10 +143,10 @@ module acg_dma_axi_rd #(
   // Core reset drain: the bursts issued before it (one flag each) return with their beats.
   always_comb begin : core_reset_drain
     stale_d = stale_q;
-    if (stale_q && core_rst_ni && (flag_level == '0) && !ar_valid_q) begin
+    if (stale_q && !core_rst_i && (flag_level == '0) && !ar_valid_q) begin
       stale_d = 1'b0;
     end
-    if (!core_rst_ni) begin
+    if (core_rst_i) begin
       stale_d = 1'b1;
     end
   end

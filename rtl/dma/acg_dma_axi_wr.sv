@@ -7,10 +7,10 @@
 // burst whose AW is still valid. AW: INCR, 16-byte beats, cache 0b0011, prot 0b010
 // (Non-secure), lock and QoS 0, AWID = ring index; WSTRB all ones. B goes to the bus-to-core
 // crossing unchanged: BREADY is the crossing's ready.
-// Core reset (core_rst_ni, on the bus clock) while the bus runs: the loaded bursts (AW valid or
-// accepted) are finished (their beats are buffered), their responses taken and dropped; no new
-// AW is loaded, the rest of the buffer is discarded; normal work resumes once the core side is
-// out of reset and no such burst is left.
+// Core reset seen (core_rst_i, a flop of this clock) while the bus runs: the loaded bursts
+// (AW valid or accepted) are finished (their beats are buffered), their responses taken and
+// dropped; no new AW is loaded, the rest of the buffer is discarded; normal work resumes once the
+// core reset is no longer seen and no such burst is left.
 // Latency: a beat is at WDATA three cycles after it leaves the crossing at the earliest; the AW
 // of a burst follows its last beat into the buffer by one cycle, its first W beat the AW by one.
 // Throughput: one W beat per cycle over consecutive bursts while the buffer holds the next
@@ -25,25 +25,25 @@ module acg_dma_axi_wr #(
   parameter int unsigned BufBeats = acg_dma_pkg::WBufBeats,
   parameter int unsigned BurstsMax = 72  // write bursts in flight, all rings
 ) (
-  input  logic                 clk_i,        // bus clock
-  input  logic                 rst_ni,       // bus reset
-  input  logic                 core_rst_ni,  // core reset, synchronized to the bus clock
+  input  logic                 clk_i,       // bus clock
+  input  logic                 rst_ni,      // bus reset
+  input  logic                 core_rst_i,  // core reset seen (bus flop of the reset report)
   // From the core: burst commands and beats (crossing outputs)
-  input  logic                 aw_valid_i,   // a burst command
-  output logic                 aw_ready_o,   // taken into the AW register
+  input  logic                 aw_valid_i,  // a burst command
+  output logic                 aw_ready_o,  // taken into the AW register
   input  acg_dma_pkg::aw_cmd_t aw_i,
-  input  logic                 w_valid_i,    // a beat
-  output logic                 w_ready_o,    // taken into the write buffer
+  input  logic                 w_valid_i,   // a beat
+  output logic                 w_ready_o,   // taken into the write buffer
   input  acg_dma_pkg::w_beat_t w_i,
   // To the core: write responses (crossing input)
-  output logic                 b_valid_o,    // a write response
-  input  logic                 b_ready_i,    // the crossing has room
+  output logic                 b_valid_o,   // a write response
+  input  logic                 b_ready_i,   // the crossing has room
   output acg_dma_pkg::b_rsp_t  b_o,
   // AXI4 manager
-  output axi_req_t             axi_req_o,    // AW, W and BREADY; AR fields are zero
+  output axi_req_t             axi_req_o,   // AW, W and BREADY; AR fields are zero
   input  axi_rsp_t             axi_rsp_i,
   // Status
-  output logic                 idle_o        // nothing buffered, pending or in flight
+  output logic                 idle_o       // nothing buffered, pending or in flight
 );
 
   import acg_pkg::*;
@@ -157,10 +157,10 @@ module acg_dma_axi_wr #(
     // The buffer is emptied once only beats of no loaded burst are left in it.
     buf_flush     = stale_q && (committed_q == '0);
     stale_d       = stale_q;
-    if (stale_q && core_rst_ni && (committed_q == '0) && !aw_valid_q && (outstanding_q == '0)) begin
+    if (stale_q && !core_rst_i && (committed_q == '0) && !aw_valid_q && (outstanding_q == '0)) begin
       stale_d = 1'b0;
     end
-    if (!core_rst_ni) begin
+    if (core_rst_i) begin
       stale_d = 1'b1;
     end
   end

@@ -7,7 +7,7 @@
 // by reset), so that a pipeline tail the busy terms do not show completes with the clock on.
 // pulse_i[u] lists the unit's pulse-only inputs apart, to check that act_i[u] covers them.
 // The DMA unit's activity also includes the bus reset, synchronized here into the core clock,
-// so that the DMA's core-side reset synchronizer and crossing clear handshakes get their edges.
+// so that the DMA's core-side reset report and crossing clear handshakes get their edges.
 // gated_o[u]: the enable is low this cycle (the unit's next rising edge is suppressed).
 // Latency: the gate latches en_o[u] while clk_i is low, so an activity term launched by one
 // edge opens the gate for the next edge, at which the unit samples it. Handshakes: none.
