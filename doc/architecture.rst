@@ -95,6 +95,10 @@ Every crossing uses a common cell (:doc:`common_cells`):
    * - bus -> core
      - ``acg_sync``
      - the synchronized bus reset level, a clock-gate activity term of the DMA
+   * - sample p -> core, bus <-> core
+     - ``acg_cdc_clear`` pair (reset report)
+     - a reset of one domain, seen by the other as a flop of its own clock: a port reset in the
+       front end, the DMA's bus and core resets (:doc:`units/dma`)
    * - resets
      - ``acg_rst_sync`` per domain
      - asynchronous assert, synchronous deassert; bypassed in ``test_mode_i``

@@ -240,7 +240,11 @@ Function
   is high when this side's request is acknowledged and no request or acknowledge of either side
   was seen in this and the previous cycle. ``test_mode_i = 1``: ``clear_o = 0``,
   ``link_o = 1``. Two instances, one per side, make a reset report between two domains on
-  their own: the front end uses such a pair to tell the core of a port reset.
+  their own: the front end uses such a pair to tell the core of a port reset, the results DMA
+  one to tell each of its sides of the other side's reset (each half's request is held until
+  seen, so the receiving ``clear_o`` is high, as a flop of its own clock, from ``Stages`` to
+  ``Stages + 1`` edges after the reset asserts until the handshake completes after the
+  release, for a reset of any length).
 
 Parameters
   ``Stages`` (>= 2, default 2) for its two synchronizers.
@@ -310,6 +314,10 @@ Function
   follows the synchronized request while linked (a word sent before the destination has linked
   is taken at the link). A clear drops the source request and returns ``dst_data_o`` to ``'0``
   without a pulse. No bit of the word passes a synchronizer.
+  ``src_clear_o`` and ``dst_clear_o`` are each side's clear (the ``clear_o`` of its
+  ``acg_cdc_clear``, a flop of that side's clock): high while the side holds the crossing
+  cleared after a reset of the other side. A user that must react to the other side's reset in
+  step with the crossing reads them (the register interface, :doc:`units/regs`).
 
 Parameters
   ``data_t`` (default ``logic``), ``Stages`` (>= 2, default 2).
@@ -324,7 +332,8 @@ Latency and throughput
 
 Handshake rules
   Source side: valid/ready. ``src_ready_o`` is high when the cell is idle (no request, no
-  acknowledge) and the crossing is linked. Destination side:
+  acknowledge) and the crossing is linked. While ``src_clear_o`` is high the cell takes
+  nothing, and the source may withdraw or change its word. Destination side:
   ``dst_valid_o`` is a one-cycle pulse with no ready; the destination never back-pressures;
   ``dst_data_o`` holds the last word between pulses.
 
@@ -335,7 +344,9 @@ CDC constraints
   period. Clear handshake as for ``acg_pulse_sync``.
 
 Assertions
-  * ``src_valid_known``; assumptions ``src_valid_held``, ``src_data_stable`` on the input.
+  * ``src_valid_known``; assumptions ``src_valid_held``, ``src_data_stable`` on the input
+    (outside ``src_clear_o``).
+  * ``src_no_ready_in_clear``: no word is taken while ``src_clear_o`` is high.
   * ``src_data_held``: the source register is stable while the request or the acknowledge is up.
   * ``src_req_until_ack``: the request drops only after the acknowledge or with a clear.
   * ``src_no_accept_in_flight``: no word is accepted while a transfer is in flight.
@@ -840,6 +851,10 @@ rules; they are part of the cells' behaviour.
   reset it still accepts words (a FIFO or bundle source) or delivers words already in the FIFO
   (a FIFO destination); the clear then drops the words accepted.
 * ``acg_fifo_sync`` holds ``ready_o`` low in a flush cycle; the output word may still be taken.
+* ``acg_cdc_bundle`` shows each side's clear (``src_clear_o``, ``dst_clear_o``), and its source
+  may withdraw a word while the crossing clears: the register interface drops the answer it
+  holds for an access of before a bus reset there, rather than sense the other side's reset
+  through a reset synchronizer as an asynchronous reset of its own flops.
 * The crossing cells have a ``test_mode_i`` input that bypasses the clear handshake in scan; it
   defaults to 0 so that stand-alone instances (the cell harnesses) need not connect it, and
   every instance in the block connects the block's ``test_mode_i``.
@@ -865,6 +880,11 @@ takes the window, all ``fifo_async_reset_*`` tests (eleven) pass; ``pulse_sync_r
 :doc:`known_issues`). ``make lint-cells``, ``make elab`` (cells and both configurations) and
 ``make lint-asap7`` are clean. The latency figures marked as earlier measurements were not
 repeated. Not run: formal proofs, synthesis of the cells.
+
+With the clear outputs of ``acg_cdc_bundle`` (``src_clear_o``, ``dst_clear_o``) and its source
+allowed to withdraw a word during a clear: ``cdc_bundle_*`` (random, jitter, reset and the
+input-assertion test, nine), ``fifo_async_reset*`` (nine) and ``pulse_sync_reset*`` (three)
+pass; ``make lint`` and ``make elab`` are clean.
 
 Earlier status:
 

@@ -59,8 +59,8 @@ bit falling; its FIFO empties; re-enable the band to restart it. The channels of
 
 Test mode
   ``test_mode_i`` is the one test-mode pin of ``acg_top`` (static; 0 in functional mode). In
-  test mode the reset synchronizers of the top, of the DMA and of the register interface pass
-  their reset inputs straight through, every crossing cell bypasses its clear handshake
+  test mode the reset synchronizers of the top pass their reset inputs straight through, every
+  crossing cell and reset report bypasses its clear handshake
   (each side then reset directly by its own reset input), and the clock gates are open. Every
   flop's reset is then controlled from the reset pins. The pin existed before; test mode now
   also reaches the crossing cells (front end, register interface, DMA).

@@ -309,21 +309,19 @@ Limits of the implementation
   a FIFO destination may deliver for those cycles words completed before a source reset, and a
   source may accept words in those cycles after a destination reset that the clear drops
   (:doc:`common_cells`). In the design: the front end (a port reset also stops the band),
-  the register interface and the DMA crossings; the DMA reset tests have not been re-run on the
-  new cells (see :doc:`testplan`).
-- Results DMA and register interface, own reset combinations: ``acg_dma`` resets its core side
-  with ``rst_core_ni`` and the bus reset through ``acg_rst_sync`` (``core_rst_n``), and
-  ``acg_axil_sub`` resets a few flops of each side from the other side's reset the same way:
-  these still reset flops asynchronously from another domain, outside the common cells; they
-  now take ``test_mode_i`` (bypass in scan) but were not changed otherwise.
-- Register interface under a core or bus reset with the new crossings: an answer the core
-  sent just before its reset may still reach the bus side in the reset window; the bus side
-  now answers SLVERR for an access that met a core reset whatever arrives
-  (``acg_axil_sub``, BusWait), as its header states. The mirror case on the core side, a
-  request delivered in the window after a bus reset, is dropped only while the core side's
-  synchronized bus reset is still asserted (it is held at least two core cycles past a bus
-  reset, the window is up to four): not analysed further, no test seen to fail
-  (``top_regs_reset_wearable`` passed after the bus-side change, see :doc:`testplan`).
+  the register interface and the DMA crossings (the ``dma_reset_*`` tests pass on them).
+- Register interface and results DMA, one-sided resets: each side is reset by its own reset
+  only and sees the other side's reset through a clear handshake (the request crossing's clears
+  in ``acg_axil_sub``, a reset report in ``acg_dma``), 2 to 3 of its edges after the
+  assertion. In test mode the handshakes are bypassed, so a one-sided reset in scan leaves an
+  access in flight unanswered and the DMA's other side unaware of it.
+- Results DMA, bus reset: a read request of the read client (the acquisition unit's descriptor
+  and memory-code reads) outstanding at a bus reset is never answered; its beats are lost with
+  the interconnect.
+- Clock gating of the DMA's core side across a bus reset: the gate opens on the bus reset as
+  seen by a two-flop synchronizer in power control (``acg_pwr_cg``), which may miss a bus reset
+  shorter than a core period; the DMA then sees that reset (its reset report holds it) only
+  when its clock next runs.
 - Port reset report: resets of one port that follow each other within one clear handshake
   (about two round trips of the sample and core clocks) give one stop event (``BandStopPortReset``).
 - Sample buffer, row staging: each word rewrites its whole row (four row writes per row), so a
@@ -382,8 +380,6 @@ Limits of the implementation
   not in the register map's configuration words; software cannot read it from the block.
 - Sample buffer: the read-slot schedule serves at most two lanes (both shipped configurations
   are within it).
-- DMA ring registers: an access that reaches the window in the first two core cycles of a bus
-  reset can answer OKAY with a reset value or lose its write; the bus side drops that answer.
 - Results DMA, security: the manager's accesses are always Non-secure (AxPROT 0b010); no
   register lets Secure software choose Secure accesses (that needs the AXI4-Lite AxPROT carried
   from ``acg_axil_sub`` to the DMA window, which ignores it today).
@@ -426,6 +422,13 @@ Limits of the implementation
 
 Verification gaps
 -----------------
+
+- One-sided resets between the other clock's edges: no test yet asserts a bus or core reset
+  alone at a random point between the other clock's edges under register and record traffic
+  and checks, at the consumers, that no output of the reset unit changes between their edges.
+  The DMA unit tests never reset the bus alone, and the core-reset drain of the DMA's bus side
+  is not needed by any of them (a copy that never sets ``stale_q`` passed ``dma_reset_core``,
+  ``_adv``, ``_w`` and ``_w_adv``).
 
 - Register page against the RTL (found by ``top_regs_rdl_wearable``; the description in
   ``rtl/regs/acg_regs.rdl`` states the RTL's behaviour): LOCK_IEN and ACQ_HO_POOL keep only the

@@ -453,46 +453,69 @@ Clocks, resets and crossings
      - ``acg_fifo_async``, 4, never back-pressured at the core side
      - read errors (burst address, response)
    * - bus reset -> core
-     - ``acg_rst_sync``
-     - the core side is reset by either reset: a bus reset resets the interconnect too, so
-       the bursts in flight and their responses are gone; the register window alone is on
-       the core reset (below)
-   * - rings' reset -> register window
-     - ``acg_sync``, 2 stages
-     - the core side's bus-caused reset as a level (``rings_run``) for the register window
+     - reset report: ``acg_cdc_clear`` pair (``u_rst_report_bus``, ``u_rst_report_core``)
+     - the bus reset as a core flop (``bus_rst_seen``); it holds the core side but the register
+       window in reset (below): a bus reset resets the interconnect too, so the bursts in
+       flight and their responses are gone
    * - bus-side idle -> core
      - flop on the bus clock, ``acg_sync``, 2 stages
      - the write and read engines' idle (no beat buffered, no AW or AR pending, no response
        owed, no drain running) into ``idle_o``
    * - core reset -> bus
-     - ``acg_rst_sync``
-     - the bus side sees a core reset as a level and drains (below); it is reset only by the
-       bus reset
+     - the same reset report
+     - the core reset as a bus flop (``core_rst_seen``): the bus side drains (below); it is
+       reset only by the bus reset
+
+No reset crosses between the sides: each side's flops are reset by that side's reset, and the
+other side's reset reaches it as data, the clear of the reset report or of a crossing's clear
+handshake (:doc:`../common_cells`, "Reset scheme of the crossing cells"). Each half's request
+is set by its own side's reset and held until the other side has seen it, so a reset of any
+length is seen; the receiving half's clear rises ``Stages`` to ``Stages + 1`` edges (2 to 3)
+after the reset asserts and falls when the handshake completes after the release (about two
+synchronizer delays of each clock). In test mode the clears are low and each side is reset by
+its own reset pin alone.
 
 ``acg_fifo_async_ram`` (:doc:`../common_cells`) keeps the words in a two-clock RAM and only the
 RAM addresses in an ``acg_fifo_async``; its output is a three-word FIFO on the destination
 clock, so a word reaches the destination two cycles later than through ``acg_fifo_async``.
 
+Bus reset alone
+   The bus side is reset at once. The core side learns of it from the reset report: from the
+   core edge at which ``bus_rst_seen`` rises until the one at which it falls, the record
+   assembly, the rings, the write issue, the read count, the error log and the core halves of
+   the crossings are held in reset (``core_rst_n``, asserted and released just after core
+   edges, so every output of the unit changes in step with the core clock and its consumers,
+   reset by the core reset only, never see an output change between their edges). The records
+   the unit holds when that edge comes (taken and not yet exposed by RING_WR) are lost with the
+   rings' state, as at a core reset; the ring registers read their reset values afterwards and
+   every ring must be enabled again. A word that a crossing's core
+   half delivers from before the bus reset reaches the ring side only while the ring side still
+   runs, never after it is held. A read request of the read client that is outstanding at the
+   bus reset is not answered (its beats are lost with the interconnect).
+
 Core reset alone
-   The AXI4 interconnect is not reset, so the manager port must finish what it started. While
-   the core side is in reset, and until then, the bus side loads no new AW or AR. A burst whose
-   command is in the AW register or accepted has all its beats in the write buffer (the AW
-   waits for them), so its beats go out and its B response is accepted (BREADY high) and
-   dropped; beats of bursts without a loaded command are discarded. A read burst already issued
-   has its R beats accepted and dropped (and its error, if any, is not reported), and the
-   request being split is abandoned. The crossings were reset with the core side, so nothing of
-   the old run reaches the new one; normal work resumes once the core side is out of reset and
-   the last such burst is answered (new commands wait in the crossings).
+   The AXI4 interconnect is not reset, so the manager port must finish what it started. From
+   the bus edge at which it sees the core reset (``core_rst_seen``, 2 to 3 bus edges after the
+   reset asserts) until the report's handshake completes after the release, the bus side loads
+   no new AW or AR; in the cycles before, it may still take commands and beats of the old run
+   that leave the crossings before their clears, which the drain below handles like any
+   other. A burst whose command is in the AW register or accepted has all its beats in the
+   write buffer (the AW waits for them), so its beats go out and its B response is accepted
+   (BREADY high) and dropped; beats of bursts without a loaded command are discarded. A read
+   burst already issued has its R beats accepted and dropped (and its error, if any, is not
+   reported), and the request being split is abandoned. The crossings' core halves were reset
+   with the core side and their bus halves cleared through their handshakes, so nothing of
+   the old run reaches the new one; normal work resumes once the core reset is no longer seen
+   and the last such burst is answered (new commands wait in the crossings).
 
 Register window across resets
    ``acg_dma_regs`` is reset by ``rst_core_ni`` only, so its request/answer pipe is never
    cleared by a bus reset: every access ``acg_regs`` forwards is answered two cycles later,
-   which the register file relies on (it waits with no timeout). While the rings are held in a
-   bus-caused reset, as seen through ``rings_run``, every access answers SLVERR and changes
-   nothing; the rings read their reset values afterwards. The two synchronizer cycles at the
-   start of a bus reset may still answer OKAY with a reset value (or drop a write into a ring
-   that is being reset); that access's answer is dropped by ``acg_axil_sub`` anyway, whose bus
-   side the same reset clears. The read-channel error log is reset with the rings.
+   which the register file relies on (it waits with no timeout). It reads ``rings_run``, the
+   inverse of the same flop that holds the rings: an access executed while the rings are held
+   answers SLVERR and changes nothing, one executed in the cycle before is executed (a write
+   then meets the rings' reset like any earlier write). The rings read their reset values
+   afterwards. The read-channel error log is reset with the rings.
 
 Idle
    ``idle_o`` is high when no record is held or queued, no burst is being sent or in flight, no
@@ -638,3 +661,13 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   (9,004 for 2,000 and 7,004) pass; every other check of the two runs passed as before.
 * Not run: ``make pnr``, formal proofs, coverage and mutation runs; the enable refusal of a
   ring that would pass 2^40 is not yet covered by a unit test.
+* After the reset report (each side on its own reset; a bus reset holds the core side but the
+  register window from a core edge, a core reset reaches the bus side as a flop of the bus
+  clock): ``dv/run_tests.py 'dma_*'``, 87 of 87 pass (the ``dma_reset_*`` eight among them),
+  ``make lint`` and ``make elab`` clean, ``top_reset_traffic_wearable`` passes;
+  ``top_reset_records_handset`` timed out twice at its 900 s limit on the loaded machine (in
+  the first attempt every record of its second run had arrived and matched the model). The
+  unit tests reset either the core alone or both domains, never the bus alone; a copy of the
+  RTL in which the bus side never sees a core reset (``stale_q`` not set) still passed
+  ``dma_reset_core``, ``dma_reset_core_adv``, ``dma_reset_core_w`` and
+  ``dma_reset_core_w_adv``, so the core-reset drain is not yet shown to be needed by a test.

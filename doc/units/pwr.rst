@@ -247,7 +247,7 @@ after a slot.
 The DMA's core side holds the core halves of its crossings. Every transfer from the bus side
 answers a burst or read the core side issued, which keeps ``idle_o`` low until it is back, so
 the core half is clocked while anything can arrive. A bus reset is the one event the bus side
-starts alone: the core side's reset synchronizer and the crossings' clear handshakes need core
+starts alone: the core side's reset report and the crossings' clear handshakes need core
 clock edges, so the bus reset, synchronized into the core clock in power control, is an
 activity term and the hold counter gives the handshakes 32 cycles after it ends.
 

@@ -46,7 +46,7 @@ Bus side
 Crossings
    Two ``acg_cdc_bundle`` instances: ``reg_req_t`` (57 bits) bus to core, ``reg_rsp_t`` (33
    bits) core to bus, with the constraints of that cell (:doc:`../common_cells`). No other
-   signal crosses, apart from each side's reset into the other side through ``acg_rst_sync``.
+   signal crosses; no reset crosses either (below).
 
 Core side
    The request crossing's one-cycle pulse sets ``core_pend``; the access is offered to the
@@ -55,17 +55,37 @@ Core side
    crossing takes it.
 
 Resets
-   Each side sees the other side's reset only as an asynchronous reset of a few flops, through
-   an ``acg_rst_sync`` with the same timing as the crossings' own reset synchronizers:
+   Every flop is reset by its own side's reset only (``rst_bus_ni`` on the bus side,
+   ``rst_core_ni`` on the core side). The other side's reset reaches a side as data: the clear
+   of the request crossing's clear handshake, ``src_clear_o`` on the bus side and
+   ``dst_clear_o`` on the core side (:doc:`../common_cells`, ``acg_cdc_bundle``), flops of that
+   side's clock that rise ``Stages`` to ``Stages + 1`` edges after the other side's reset
+   asserts and fall when the handshake completes after its release. So no output of either side
+   changes between the edges of its own clock.
 
-   * a core reset sets ``bus_lost`` on the bus side; an access in ``BusWait`` then ends with
-     SLVERR (its word or answer was lost in the crossing's reset). An access offered while the
-     core is held in reset waits in ``BusSend`` until the core leaves reset.
-   * a bus reset resets the core side's pending access and holding register and sets
-     ``core_orphan``. The register file still answers the access it holds (it is not reset by
-     the bus); that answer is dropped, and a new access waits for it, so that the register file
-     never holds two accesses and no answer reaches a later access. ``core_busy`` is reset by
-     the core reset only.
+   * A core reset: the clear sets ``bus_lost`` on the bus side, which is cleared when the
+     request crossing takes an access. The crossing takes none while it clears and none again
+     before it has linked, so ``bus_lost`` is set after a take only by a core reset that the
+     access may not have survived (lost in the crossing or in the register file). An access
+     in ``BusWait`` with ``bus_lost`` set ends with SLVERR (read data 0) in the next cycle,
+     unless its answer arrived first (an answer the core sent before its reset can still
+     arrive in the cycles before the response crossing sees the reset; it then completes the
+     access normally, and one that arrives after the SLVERR is dropped: no later access waits
+     for an answer before the request crossing has linked again). An access offered while the
+     core is held in reset waits in ``BusSend`` until the core leaves reset and the request
+     crossing has linked.
+   * A bus reset: the request crossing delivers a word sent before the bus reset only until
+     its clear rises on the core side, and a new access only after it has linked again. While
+     the clear is high the core side drops the access pending (not yet offered), offers none,
+     keeps no answer, and marks an access the register file holds as ``core_orphan``: the
+     register file still answers it (it is not reset by the bus), that answer is dropped, and a
+     new access waits for it, so that the register file never holds two accesses and no answer
+     reaches a later access. An answer already held for the response crossing is withdrawn
+     while the response crossing clears (its ``src_clear_o``, within a cycle of the request
+     crossing's clear; the cell takes nothing then); one that crossing took after the bus reset
+     is dropped by its own clear. ``core_busy`` is reset by the core reset only.
+   * Test mode (``test_mode_i``): the clear handshakes are bypassed, each side sees its own
+     reset only, so a one-sided reset in scan does not answer an access in flight.
 
 Latency
    13 bus cycles from the AR handshake to RVALID for a read that does not stall (two
@@ -291,10 +311,12 @@ transfer hold until taken; answers from the command's own lane only, after it wa
 every finger function in the table legal; a profile write executed only after its check on the
 same request; counters never decrease except on a clear. In ``acg_axil_sub``: no address
 accepted while an access is in flight, AW with W, B and R held until taken, an answer only for
-the access in flight, and the core-side flow (one pending access, no answer overwritten); assumed of the manager: AW, W
-and AR held and stable until taken. In ``acg_regs``, for the windows: one window selected, one
-waited for, a one-cycle request, answers only when owed (assumed of the windows), no local answer
-while a window owes one (the Q-Channel device's assertions are on :doc:`pwr`). In
+the access in flight, and the core-side flow (one pending access, no answer overwritten); for
+the resets: no access taken while the core reset is seen, an access that met it answered in the
+next cycle, and nothing offered, kept or left pending while the bus reset is seen; assumed of the
+manager: AW, W and AR held and stable until taken. In ``acg_regs``, for the windows: one window
+selected, one waited for, a one-cycle request, answers only when owed (assumed of the windows),
+no local answer while a window owes one (the Q-Channel device's assertions are on :doc:`pwr`). In
 ``acg_regs`` also: every forwarded access answered within ``WinAnswerMax`` cycles, and no
 work-starting write executed while quiesced.
 
@@ -331,3 +353,12 @@ configurations), and the top-level tests ``top_*_wearable`` (17 of 17), ``top_re
 
 ``ACQ_HEAD`` writes were then added to the refused list (a HEAD write publishes descriptors to
 an enabled queue). No test writes ``ACQ_HEAD`` while quiesced yet.
+
+With each side on its own reset and the other side's reset taken from the request crossing's
+clears (see "Resets"): ``make lint`` and ``make elab`` clean; ``top_regs_reset_wearable`` (a bus
+reset, then a core reset, under register traffic) and ``top_reset_traffic_wearable`` pass.
+A copy of the RTL in which the request crossing's clear never sets ``bus_lost`` fails
+``top_regs_reset_wearable`` (a core reset one bus cycle into a read of ``IRQ_ENABLE``: no answer
+within 20 us). No test yet asserts a one-sided reset between the other clock's edges and checks
+the outputs at the consumer's edges (written separately). Not run: the handset ``top_regs_*``
+tests, formal proofs.
