@@ -665,8 +665,8 @@ RING_RD range check, the registered end check, RAM storage for the queues and cr
   register window from a core edge, a core reset reaches the bus side as a flop of the bus
   clock): ``dv/run_tests.py 'dma_*'``, 87 of 87 pass (the ``dma_reset_*`` eight among them),
   ``make lint`` and ``make elab`` clean, ``top_reset_traffic_wearable`` passes;
-  ``top_reset_records_handset`` timed out twice at its 900 s limit on the loaded machine (in
-  the first attempt every record of its second run had arrived and matched the model). The
+  ``top_reset_records_handset`` passes (730 s of its 900 s limit; two earlier attempts, with
+  the machine under a load of 20 to 30, timed out at that limit). The
   unit tests reset either the core alone or both domains, never the bus alone; a copy of the
   RTL in which the bus side never sees a core reset (``stale_q`` not set) still passed
   ``dma_reset_core``, ``dma_reset_core_adv``, ``dma_reset_core_w`` and
