@@ -406,6 +406,15 @@ TESTS += [
     top_test("top_regbus_sb_fires_wearable", "test_top_regbus_sb_fires.py", "wearable"),
 ]
 
+# One-sided resets at random instants between the other clock's edges under register traffic
+# (doc/testplan.rst, "Resets of one clock domain"), on fixed seeds.
+TESTS += [
+    *[top_test(f"top_reset_domains_wearable_s{i + 1}", "test_top_reset_domains.py", "wearable",
+               seed=seed, timeout=900) for i, seed in enumerate((4201, 4202, 4203))],
+    top_test("top_reset_domains_handset_s1", "test_top_reset_domains.py", "handset", seed=4211,
+             timeout=900),
+]
+
 # End to end through the record path (dv/env/top/top_track_base.py): port 0 runs at the band rate
 # of 4.092 Msps (D = 1) or twice that (D = 2), so that short epochs of 255-chip codes take
 # about 250 us of simulated time; core and bus clocks run eight times slower than nominal
@@ -431,6 +440,10 @@ TESTS += [
              plusargs=RF_BAND_RATE, timeout=1200),
     top_test("top_reset_records_handset", "test_top_reset_records.py", "handset",
              plusargs=RF_BAND_RATE, timeout=900),
+    # One-sided resets at random instants while records are written (doc/testplan.rst, "Resets
+    # of one clock domain").
+    top_test("top_reset_domains_records_wearable", "test_top_reset_domains_records.py",
+             "wearable", plusargs=RF_BAND_RATE, seed=4301, timeout=1800),
     top_test("top_main_scenario", "test_top_main_scenario.py", "handset",
              plusargs=[*RF_BAND_RATE, "+code_bits=2"], timeout=1200),
 ]
@@ -621,8 +634,8 @@ DMA_MEM_TESTS = (("aw_after_wvalid", {}), ("w_before_aw", {}), ("b_reorder", {})
                  ("random_errors", {"timeout": 1200}))
 
 
-def dma_test(name, test, cfg="handset", mem=None, **extra):
-    plusargs = [f"+acg_cfg={cfg}"] + ([f"+axi_mem={mem}"] if mem else [])
+def dma_test(name, test, cfg="handset", mem=None, plusargs=(), **extra):
+    plusargs = [f"+acg_cfg={cfg}"] + ([f"+axi_mem={mem}"] if mem else []) + list(plusargs)
     extra.setdefault("timeout", 600)
     return dict(name=name, toplevel="acg_tb_dma", sources=DMA_TB, defines=DMA_DEFINES[cfg],
                 test=DMAT + test, plusargs=plusargs, **extra)
@@ -643,6 +656,17 @@ TESTS += [
     # The ordering monitor itself fails on an index that exposes an unacknowledged record.
     dma_test("dma_ordering_fires", "test_dma_ordering_fires.py",
              expect_log=r"exposes record \d+, whose data have not all been acknowledged"),
+]
+
+# One-sided resets at random instants between the other clock's edges (doc/testplan.rst,
+# "Resets of one clock domain"): three fixed seeds per side in the handset, one in the wearable.
+RESET_DOMAIN_SEEDS = {"handset": (4101, 4102, 4103), "wearable": (4111,)}
+TESTS += [
+    dma_test(f"dma_reset_domains_{side}{'' if cfg == 'handset' else '_w'}_s{i + 1}",
+             "test_dma_reset_domains.py", cfg, plusargs=[f"+reset_side={side}"],
+             seed=seed + (0 if side == "bus" else 50))
+    for cfg, seeds in RESET_DOMAIN_SEEDS.items() for side in ("bus", "core")
+    for i, seed in enumerate(seeds)
 ]
 
 LANE_RTL = CODEGEN_RTL[:-1] + ["rtl/codegen/acg_codegen_seek.sv", "rtl/codegen/acg_codegen.sv",

@@ -5,7 +5,8 @@ asynchronous resets never fire and the first clock edge samples random flops (an
 enabled by random synchronizer outputs). Every reset sequence therefore drives the resets high
 and then low 100 ps later; at time 0 this is before the first edge of any harness clock."""
 
-from cocotb.triggers import Timer
+from cocotb.triggers import RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 
 async def assert_resets(handles) -> None:
@@ -31,3 +32,12 @@ async def assert_top_resets(dut, hold_ps: int) -> None:
     await Timer(hold_ps, "ps")
     dut.test_mode_i.value = 0
     await Timer(hold_ps // 4 + 1, "ps")
+
+
+async def between_edges(clk, period_ps: int, rng, margin_ps: int = 150) -> int:
+    """Returns at a random instant between two rising edges of clk, at least margin_ps from
+    either (the instant of a one-sided reset that the other domain must not see between its
+    edges); the time in ps."""
+    await RisingEdge(clk)
+    await Timer(rng.randint(margin_ps, period_ps - margin_ps), "ps")
+    return int(get_sim_time("ps"))

@@ -7,6 +7,7 @@ and a new round of traffic must match the model from its first record."""
 
 from __future__ import annotations
 
+import contextlib
 import random
 
 from cocotb.triggers import ClockCycles, FallingEdge
@@ -29,7 +30,12 @@ async def start_traffic(test, drop_ok: bool) -> None:
         test.send_beat_records(r, 12, 1, min(32, test.slot_beats[r]))
 
 
-async def reset_under_traffic(test, core: bool, bus: bool, delay_cycles: int) -> str:
+async def reset_under_traffic(test, core: bool, bus: bool, delay_cycles: int, instant=None,
+                              hold_cycles: int = 12, quiet_port: bool = True) -> str:
+    """instant: a coroutine function that returns at the moment of the assertion (default: a
+    falling core-clock edge). quiet_port: the test's register accesses are held off across the
+    reset; a test that resets the bus side alone may leave them running (the register window is
+    on the core reset), and then checks their answers itself."""
     rng = random.Random(test.SEED)
     test.mem.set_pause_all(lambda ch: pause_random(random.Random(rng.random()), 0.3))
     await start_traffic(test, drop_ok=True)
@@ -42,9 +48,14 @@ async def reset_under_traffic(test, core: bool, bus: bool, delay_cycles: int) ->
         test.regs.set_poll(r, False)
     dut = test.dut
     handles = ([dut.rst_core_ni] if core else []) + ([dut.rst_bus_ni] if bus else [])
-    async with test.regs.lock:
-        await FallingEdge(dut.clk_core_o)
-        await assert_resets(handles)
+    async with (test.regs.lock if quiet_port else contextlib.nullcontext()):
+        if instant is None:
+            await FallingEdge(dut.clk_core_o)
+            await assert_resets(handles)
+        else:
+            await instant()
+            for handle in handles:
+                handle.value = 0
         test.epoch.flush()
         test.map.flush()
         test.snap.flush()
@@ -52,8 +63,8 @@ async def reset_under_traffic(test, core: bool, bus: bool, delay_cycles: int) ->
             ring.reset()
         if bus:
             test.sb.bus_reset()
-        await ClockCycles(dut.clk_core_o, 12)
-        await FallingEdge(dut.clk_core_o)
+        await ClockCycles(dut.clk_core_o, hold_cycles)
+        await FallingEdge(dut.clk_core_o if core else dut.clk_bus_o)
         for handle in handles:
             handle.value = 1
         await ClockCycles(dut.clk_core_o, 16)

@@ -22,12 +22,20 @@ class RecordScoreboard(pyuvm.uvm_component):
         self.got: dict[int, list[bytes]] = {}
         self.errors: list[str] = []
         self.records = 0
+        self.gap_ok: set[int] = set()
+        self.lost: dict[int, int] = {}
 
     def expect(self, chan: int, records: list[bytes], required: int) -> None:
         """A channel (re)started: its records from its first epoch on."""
         self.expected[chan] = list(records)
         self.required[chan] = required
         self.got[chan] = []
+
+    def allow_gap(self) -> None:
+        """The ring was reset while its channels ran on: each channel's next record may be a
+        later epoch than the one expected next (the records in between were lost with the
+        ring, counted in `lost`), never an earlier one; from then on none is lost again."""
+        self.gap_ok = set(self.expected)
 
     def clear(self) -> None:
         """The design was reset: no channel is expected any more."""
@@ -56,6 +64,17 @@ class RecordScoreboard(pyuvm.uvm_component):
             self.fail(f"record {index}: channel {chan} was never started")
         got = self.got[chan]
         n = len(got)
+        if chan in self.gap_ok:
+            self.gap_ok.discard(chan)
+            if data in got:
+                self.fail(f"record {index}: channel {chan} epoch {fields['epoch_idx']} repeats "
+                          f"a record delivered before the reset")
+            later = self.expected[chan][n:]
+            if data in later:
+                skip = later.index(data)
+                self.lost[chan] = self.lost.get(chan, 0) + skip
+                got.extend([b""] * skip)
+                n += skip
         if n >= len(self.expected[chan]):
             self.fail(f"record {index}: channel {chan} epoch {fields['epoch_idx']} beyond the "
                       f"{len(self.expected[chan])} epochs the model has samples for")

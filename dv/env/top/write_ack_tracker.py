@@ -40,6 +40,15 @@ class WriteAckTracker(pyuvm.uvm_component):
                 if item.resp == 0:
                     self.acked[addr] += 1
 
+    def bus_reset(self) -> None:
+        """The bus domain and the interconnect were reset: the bursts in flight are gone and
+        will never be answered."""
+        for queue in self.open.values():
+            for first, beats in queue:
+                for n in range(beats):
+                    self.pending[first + BEAT * n] -= 1
+            queue.clear()
+
     def snapshot(self, addr: int, length: int) -> list[int]:
         """OKAY counts of the beats of [addr, addr + length), taken when a slot is released."""
         return [self.acked[a] for a in range(addr, addr + length, BEAT)]
