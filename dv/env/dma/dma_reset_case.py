@@ -17,6 +17,10 @@ from env.dma.dma_mem import pause_random
 from env.common.reset_edge import assert_resets
 
 SIZES = {rm.RING_EPOCH: 3, rm.RING_MAP: 2, rm.RING_SNAP: 2}
+# After a core reset alone, bus cycles in which the bus side may still issue a write burst it
+# had loaded (the command in the AW register, or loaded before the bus side saw the reset, two
+# or three bus edges; the memory may hold AWREADY back meanwhile).
+LEFTOVER_BUS_CYCLES = 64
 
 
 async def start_traffic(test, drop_ok: bool) -> None:
@@ -56,18 +60,34 @@ async def reset_under_traffic(test, core: bool, bus: bool, delay_cycles: int, in
             await instant()
             for handle in handles:
                 handle.value = 0
-        test.epoch.flush()
-        test.map.flush()
-        test.snap.flush()
+        drivers = (test.epoch, test.map, test.snap)
+        if core:
+            for driver in drivers:
+                driver.flush()
+        else:
+            # The producers are core-domain units that a bus reset does not reset: a record on
+            # a port stays offered until the DMA takes it (after the reset, a disabled ring
+            # takes and discards it); no new record is offered until the ports are quiet.
+            for driver in drivers:
+                driver.set_hold(True)
         for ring in test.sb.rings:
             ring.reset()
         if bus:
             test.sb.bus_reset()
+        else:
+            test.sb.core_reset(int(dut.bus_cycle_o.value) + LEFTOVER_BUS_CYCLES)
         await ClockCycles(dut.clk_core_o, hold_cycles)
         await FallingEdge(dut.clk_core_o if core else dut.clk_bus_o)
         for handle in handles:
             handle.value = 1
         await ClockCycles(dut.clk_core_o, 16)
+    if not core:
+        await test.wait_for("every record input at a record boundary after the bus reset",
+                            lambda: not test.epoch.offering() and test.map.between_records()
+                            and test.snap.between_records(), 4000, step=1)
+        for driver in drivers:
+            driver.flush()
+            driver.set_hold(False)
     in_flight = sum(len(q) for q in test.sb.outstanding)
     # ---- Reset values ------------------------------------------------------------------------
     for r in range(rm.NUM_RINGS):
@@ -94,5 +114,6 @@ async def reset_under_traffic(test, core: bool, bus: bool, delay_cycles: int, in
     for r in range(rm.NUM_RINGS):
         await test.check_slots(r)
     counts = [test.sb.rings[r].consumed for r in range(rm.NUM_RINGS)]
-    return (f"reset after {aws_before} bursts with {in_flight} still open at the release; "
+    return (f"reset after {aws_before} bursts with {in_flight} still open at the release "
+            f"({test.sb.leftovers} issued after a core reset alone); "
             f"after the restart records per ring {counts}")

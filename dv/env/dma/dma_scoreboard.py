@@ -63,6 +63,8 @@ class DmaScoreboard(pyuvm.uvm_component):
         self.w_beats = 0
         self.w_cycles: list[int] = []     # bus cycle of every W beat
         self.in_flight = [0] * 4          # write bursts per ID between AW and B
+        self.leftover_until = -1          # bus cycle up to which a disabled ring may issue
+        self.leftovers = 0
         self.max_in_flight = [0] * 4
         self.max_in_flight_all = 0
         self.max_reads_open = 0
@@ -122,8 +124,14 @@ class DmaScoreboard(pyuvm.uvm_component):
         if int(self.dut.idle_o.value):
             self.fail(f"idle_o high while the burst at {aw.addr:#012x} is in flight")
         ring = self.rings[aw.id]
-        burst = ring.on_aw(aw, cycle)
-        self._collect(ring)
+        if not ring.enabled and cycle <= self.leftover_until:
+            # A burst the bus side had loaded before it saw a core reset (unit page, "Core
+            # reset alone"): its beats go out and its B is taken; nothing of it is exposed.
+            burst = None
+            self.leftovers += 1
+        else:
+            burst = ring.on_aw(aw, cycle)
+            self._collect(ring)
         self.outstanding[aw.id].append(burst)
         self.in_flight[aw.id] += 1
         self.max_in_flight[aw.id] = max(self.max_in_flight[aw.id], self.in_flight[aw.id])
@@ -262,6 +270,11 @@ class DmaScoreboard(pyuvm.uvm_component):
         for ring in self.rings:
             ring.reset()
         self.bus_reset()
+
+    def core_reset(self, until_cycle: int) -> None:
+        """The core side alone was reset: write bursts the bus side had loaded may still be
+        issued until bus cycle until_cycle (they are counted in `leftovers`)."""
+        self.leftover_until = until_cycle
 
     def bus_reset(self) -> None:
         """The bus domain (and the interconnect) was reset: the bursts in flight are gone."""

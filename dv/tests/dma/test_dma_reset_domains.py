@@ -1,6 +1,7 @@
 """Results DMA, a reset of one clock domain alone (+reset_side=bus or core) asserted at a random
 instant between two edges of the other domain's clock, under record traffic on every ring and,
-for a bus reset, register traffic on the ring window.
+for a bus reset, register traffic on the ring window. A bus reset comes just after an epoch
+record was taken (its beats in assembly), a core reset while a write burst waits for its B.
 
 Rules (integration guide, "Resets"; common cells page, "Reset scheme of the crossing cells"): no
 reset crosses into another domain and no output of a domain changes between its clock edges.
@@ -57,6 +58,16 @@ class DmaResetDomainsTest(DmaTestBase):
         self.assert_ps = None
 
         async def instant():
+            # Bus reset: in the cycle after a randomly chosen epoch record of the stream was
+            # taken (its beats leaving the record assembly); core reset: while a write burst
+            # waits for its B (the bus side must finish it).
+            if side == "bus":
+                target = rng.randint(min(self.epoch.accepted + 1, 50), 50)
+                await self.wait_for(f"epoch record {target} taken (of {self.epoch.offered})",
+                                    lambda: self.epoch.accepted >= target, 4000, step=1)
+            else:
+                await self.wait_for("a write burst without its B", lambda: any(
+                    self.sb.outstanding), 4000, step=1)
             self.assert_ps = await between_edges(clk, period, rng)
 
         reader = None
@@ -65,7 +76,7 @@ class DmaResetDomainsTest(DmaTestBase):
             self.stop_reader = False
             reader = cocotb.start_soon(self.register_traffic(random.Random(rng.random())))
         text = await reset_under_traffic(self, core=side == "core", bus=side == "bus",
-                                         delay_cycles=rng.randint(600, 1800), instant=instant,
+                                         delay_cycles=rng.randint(20, 100), instant=instant,
                                          hold_cycles=rng.randint(4, 40),
                                          quiet_port=side == "core")
         if reader is not None:

@@ -10,15 +10,16 @@ waits for its answer completes it with SLVERR).
 * The outputs of the register interface and of the results DMA are checked against the clock of
   the domain that samples them (env/regs/axil_domain_checks.py, env/dma/dma_domain_checks.py):
   a flop cleared by the other domain's reset changes at the reset's instant, between edges.
-* Every access is answered (or, at a bus reset, flushed with the manager) within 20 us. An
+* Every access is answered (or, at a bus reset, flushed with the manager) within 20 us, and
+  after each reset an access issued after the release is answered within 20 us of it. An
   access clear of every reset answers OKAY with the exact value (ID; RING_BASE_LO of the map
   ring, never written; IRQ_ENABLE as last written, 0 after a core reset). One that overlaps a
   reset may be flushed or answered SLVERR (read data 0).
-* A core reset is asserted while an access waits for its answer: its address handshake at
-  least three bus edges earlier, no answer yet. An answer first seen more than Stages + 3 = 5
-  bus edges after the assertion comes after the bus side has learnt of the reset (two or three
-  edges, common cells page, "Consequences") and must be SLVERR; an earlier one may be the
-  register file's own. Every core reset must meet at least one access waiting.
+* A core reset is asserted while an access waits for its answer (its address handshake at
+  least three bus edges earlier, no answer yet). Unless the register file had answered it
+  (a pulse of the register interface's reg_rsp_valid_i, register-interface unit page, "Core
+  side") before the assertion, the answer must be SLVERR with data 0. Every core reset must meet
+  at least one access that the register file had not answered.
 """
 
 from __future__ import annotations
@@ -27,7 +28,8 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, FallingEdge, SimTimeoutError, with_timeout
+from cocotb.triggers import (ClockCycles, FallingEdge, RisingEdge, SimTimeoutError,
+                             with_timeout)
 from cocotb.utils import get_sim_time
 
 from env.dma.dma_domain_checks import start_dma_sync_checkers
@@ -44,10 +46,6 @@ ROUNDS = 3
 ACCESS_LIMIT_US = 20
 MARGIN_BUS_CYCLES = 40
 BUS_QUIET_CYCLES = 16
-# Bus edges after a core reset's assertion beyond which the answer of an access that waited must
-# be SLVERR (the bus side learns of the reset at the second or third edge, the answer register
-# loads then and the harness pins show it one edge later; one edge of margin).
-LEARN_EDGES = 5
 WAITED_EDGES = 3
 MAP_BASE_LO = dr.reg(1, dr.BASE_LO)
 
@@ -63,6 +61,8 @@ class TopResetDomainsTest(RegsTestBase):
         start_dma_sync_checkers(u.u_dma, u.clk_core_i, u.clk_bus_i)
         start_axil_sync_checkers(u.u_axil_sub, u.clk_core_i, u.clk_bus_i)
         self.timeline = AxilTimeline(dut).start()
+        self.answers_ps: list[int] = []   # rises of the register file's answer pulse
+        cocotb.start_soon(self.watch_answers(u.u_axil_sub.reg_rsp_valid_i))
         irq_en = next(r for r in rs.all_regs(self.cfg) if r.addr == rm.IRQ_ENABLE)
         self.irq_mask = irq_en.write_mask & irq_en.read_mask
         self.irq_value = 0
@@ -70,6 +70,7 @@ class TopResetDomainsTest(RegsTestBase):
         self.core_resets: list[tuple[int, int]] = []  # (last bus edge before it, ps)
         self.quiet = False
         self.stop = False
+        self.completed_starts: list[float] = []
         self.counts = {"clear": 0, "overlap": 0, "flushed": 0, "slverr": 0}
         task = cocotb.start_soon(self.traffic(random.Random(self.rng.getrandbits(32))))
         sides = ["bus", "core"] * ROUNDS
@@ -77,6 +78,7 @@ class TopResetDomainsTest(RegsTestBase):
         for side in sides:
             await ClockCycles(dut.clk_bus_o, self.rng.randint(100, 400))
             await (self.bus_reset() if side == "bus" else self.core_reset())
+            await self.progress(side)
         await ClockCycles(dut.clk_bus_o, 200)
         self.stop = True
         await task
@@ -107,12 +109,14 @@ class TopResetDomainsTest(RegsTestBase):
         self.quiet = False
 
     async def core_reset(self):
-        """Between two bus edges, while an access waits for its answer (up to 2,000 bus cycles
-        for one to come)."""
+        """Between two bus edges, while an access waits for its answer, three to five bus edges
+        after its address handshake (up to 2,000 bus cycles for one to come)."""
         dut = self.dut
         for _ in range(2000):
             acc = self.timeline.open
-            if acc is not None and self.timeline.edge - acc["hs_edge"] >= WAITED_EDGES:
+            # Early in its wait, so that the register file has not answered it yet.
+            if acc is not None and \
+                    WAITED_EDGES <= self.timeline.edge - acc["hs_edge"] <= WAITED_EDGES + 2:
                 break
             await FallingEdge(dut.clk_bus_o)
         t = await between_edges(dut.clk_bus_o, self.tb_cfg.bus_ps, self.rng)
@@ -124,6 +128,19 @@ class TopResetDomainsTest(RegsTestBase):
         await FallingEdge(dut.clk_core_o)
         dut.rst_core_ni.value = 1
         self.windows[-1][1] = get_sim_time("ps")
+
+    async def progress(self, side: str):
+        """The access in flight at the reset ends, and one issued after the release is
+        answered, within ACCESS_LIMIT_US of the release (the next reset would otherwise flush a
+        hung access)."""
+        release = self.windows[-1][1]
+        limit = release + ACCESS_LIMIT_US * 1_000_000
+        while not any(start >= release for start in self.completed_starts):
+            if get_sim_time("ps") > limit:
+                raise AssertionError(f"{side} reset {self.windows[-1]} ps: no access issued "
+                                     f"after its release answered within {ACCESS_LIMIT_US} us "
+                                     f"(the register interface hangs)")
+            await ClockCycles(self.dut.clk_bus_o, 16)
 
     def overlaps(self, start: float, end: float) -> bool:
         margin = MARGIN_BUS_CYCLES * self.tb_cfg.bus_ps
@@ -152,6 +169,7 @@ class TopResetDomainsTest(RegsTestBase):
             except SimTimeoutError:
                 raise AssertionError(f"{what} issued at {start} ps: no answer within "
                                      f"{ACCESS_LIMIT_US} us (resets {self.windows})") from None
+            self.completed_starts.append(start)
             self.judge(what, addr, write, value, res, start, get_sim_time("ps"))
             if rng.random() < 0.5:
                 await ClockCycles(dut.clk_bus_o, rng.randint(1, 20))
@@ -184,22 +202,31 @@ class TopResetDomainsTest(RegsTestBase):
             self.check(res[1] == expect, f"{where}: {res[1]:#x}, expected {expect:#x}")
 
     # ---- Answers of the accesses a core reset met ----------------------------------------------
+    async def watch_answers(self, valid):
+        while True:
+            await RisingEdge(valid)
+            self.answers_ps.append(int(get_sim_time("ps")))
+
     def check_core_reset_answers(self):
         for edge, t in self.core_resets:
-            waiting = 0
+            unanswered = 0
             for acc in self.timeline.done:
                 if not (acc["hs_edge"] <= edge - WAITED_EDGES and acc["rsp_edge"] > edge):
                     continue
-                waiting += 1
-                after = acc["rsp_edge"] - edge
                 kind = "write" if acc["write"] else "read"
                 where = f"{kind} of {acc['addr']:#07x} (address handshake at {acc['hs_ps']} ps) " \
-                        f"waiting at the core reset of {t} ps, answered {after} bus edges later"
-                self.report(f"{where}: response {acc['resp']}")
-                if after > LEARN_EDGES:
-                    self.check(acc["resp"] == SLVERR, f"{where}: response {acc['resp']}, "
-                               f"expected SLVERR")
-                    if not acc["write"]:
-                        self.check(acc["rdata"] == 0, f"{where}: data {acc['rdata']:#x}")
-            self.check(waiting >= 1, f"core reset at {t} ps: no access waited for its answer "
-                       f"across it (the SLVERR rule was not exercised)")
+                        f"waiting at the core reset of {t} ps, answered " \
+                        f"{acc['rsp_edge'] - edge} bus edges later"
+                if any(acc["hs_ps"] <= a < t for a in self.answers_ps):
+                    self.report(f"{where}, the register file's answer before the reset: "
+                                f"response {acc['resp']}")
+                    continue
+                unanswered += 1
+                self.report(f"{where}, not answered by the register file: response "
+                            f"{acc['resp']}")
+                self.check(acc["resp"] == SLVERR, f"{where}: response {acc['resp']}, expected "
+                           f"SLVERR (the register file had not answered it)")
+                if not acc["write"]:
+                    self.check(acc["rdata"] == 0, f"{where}: data {acc['rdata']:#x}")
+            self.check(unanswered >= 1, f"core reset at {t} ps: no access that the register "
+                       f"file had not answered waited across it (the SLVERR rule not exercised)")

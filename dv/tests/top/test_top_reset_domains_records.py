@@ -5,6 +5,9 @@ Open-loop channels write epoch records while the port streams, with the outputs 
 DMA and of the register interface checked against the clocks of the domains that sample them
 (env/dma/dma_domain_checks.py, env/regs/axil_domain_checks.py).
 
+Each reset is asserted while a write burst is open (between its AW and its B) where one comes
+within two epochs.
+
 1. A bus reset alone, asserted at a random instant between two core edges: the DMA's core side
    is reset with it (its rings read their reset values), the channels run on. The host enables
    the ring again: every record it then exposes equals the model's record of its channel and
@@ -13,7 +16,7 @@ DMA and of the register interface checked against the clocks of the domains that
    free slots). Records in flight at the reset and offered while the ring was disabled are the
    only ones lost.
 2. A core reset alone, asserted at a random instant between two bus edges: the AXI4 manager
-   finishes the bursts it had started; then the block is set up again and the new run's
+   finishes the bursts it had started (every AW gets its B); then the block is set up again and the new run's
    records equal the model's from its first epoch, with no record of the first run in the
    ring.
 """
@@ -23,6 +26,7 @@ import random
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from env.common.reset_edge import assert_resets, between_edges
 from env.dma.dma_domain_checks import start_dma_sync_checkers
@@ -54,6 +58,7 @@ class TopResetDomainsRecordsTest(TopTrackTestBase):
         # ---- 1. Bus reset alone between core edges --------------------------------------------
         await self.ring_host.detach()
         before = {c: len(g) for c, g in self.rec_sb.got.items()}
+        open_at_bus = await self.burst_open()
         t = await between_edges(dut.clk_core_o, self.tb_cfg.core_ps, rng)
         dut.rst_bus_ni.value = 0
         self.acks.bus_reset()
@@ -83,17 +88,24 @@ class TopResetDomainsRecordsTest(TopTrackTestBase):
             waited += epoch_ps // 4
         await self.ring_host.poll_once()
         self.rec_sb.final_check()
-        self.report(f"bus reset at {t} ps: records per channel before {before}, lost "
+        self.report(f"bus reset at {t} ps (write burst open: {open_at_bus}): records per "
+                    f"channel before {before}, lost "
                     f"{self.rec_sb.lost}, after {after()}, all equal to the model")
         # ---- 2. Core reset alone between bus edges --------------------------------------------
         await self.ring_host.detach()
-        aws = self.env.mem.summary()
+        open_at_core = await self.burst_open()
         t = await between_edges(dut.clk_bus_o, self.tb_cfg.bus_ps, rng)
         dut.rst_core_ni.value = 0
         await ClockCycles(dut.clk_bus_o, rng.randint(20, 200))
         await FallingEdge(dut.clk_core_o)
         dut.rst_core_ni.value = 1
         await ClockCycles(dut.clk_core_o, 16)
+        for _ in range(20_000):
+            if not any(self.acks.open.values()):
+                break
+            await ClockCycles(dut.clk_bus_o, 1)
+        assert not any(self.acks.open.values()), f"after the core reset at {t} ps: write " \
+            f"bursts without their B response {dict(self.acks.open)}"
         self.rec_sb.clear()
         self.host.gen.clear()
         await first["play"]
@@ -108,6 +120,17 @@ class TopResetDomainsRecordsTest(TopTrackTestBase):
         self.FIRST_RECORDS = None
         second = await self.run_tracking()
         for row in self.summary(second["tracks"]):
-            self.report(f"core reset at {t} ps (memory before it: {aws}): channel "
+            self.report(f"core reset at {t} ps (write burst open: {open_at_core}): channel "
                         f"{row['chan']}: {row['records']} records of the new run equal to the "
                         f"model")
+
+    async def burst_open(self) -> bool:
+        """Waits up to two epochs for a write burst between its AW and its B (the reset then
+        meets it); whether one came."""
+        limit = 2 * self.epoch_samples * self.tb_cfg.rf_ps[0]
+        start = get_sim_time("ps")
+        while get_sim_time("ps") - start < limit:
+            if any(self.acks.open.values()):
+                return True
+            await FallingEdge(self.dut.clk_bus_o)
+        return False
