@@ -183,6 +183,70 @@ likewise (at 905,384 ps, valid 1 to 0, word 0xb846 to 0x0); ``sbuf_boundary_w`` 
 run-generation aliasing faults); ``top_port_reset_wearable`` (port reset) and the pulse
 synchronizer tests were not run there.
 
+Resets of one clock domain
+--------------------------
+
+The integration guide's rule ("Resets": no reset crosses into another domain, no output of a
+domain changes between its clock edges) for the results DMA and the register interface: a bus
+reset alone asserted at a random instant between two core edges, or a core reset alone between
+two bus edges (at least 150 ps from either), on fixed seeds. Every output of ``acg_dma`` and
+``acg_axil_sub`` is checked against the clock of the domain that samples it, only that domain's
+own reset exempt (``dv/sim/sync_output_checker.py`` on the units' ports,
+``dv/env/dma/dma_domain_checks.py``, ``dv/env/regs/axil_domain_checks.py``): zero-delay
+simulation shows a flop cleared by the other domain's reset as a change at the reset's instant.
+
+* ``dma_reset_domains_{bus,core}_s1..s3``, ``dma_reset_domains_{bus,core}_w_s1``
+  (``acg_tb_dma``): under record traffic on every ring, a bus reset just after a randomly chosen
+  epoch record is taken, with reads of ring registers back to back (each answered within the
+  harness's bound, SLVERR with data 0 only from the assertion to 16 core cycles after the
+  release; the record producers, core-domain units, keep their offer until the DMA takes it);
+  or a core reset while a write burst waits for its B. Then ``dma_reset_case``: ring registers
+  at reset, the bursts started on a bus not reset completed with their B (a burst the bus side
+  had loaded may still be issued within 64 bus cycles), no burst until a new enable, a new
+  round equal to the model from its first record.
+* ``top_reset_domains_wearable_s1..s3``, ``top_reset_domains_handset_s1``: three bus and three
+  core resets in random order under register traffic (ID, a ring register, IRQ_ENABLE written
+  and read): every access answered or flushed within 20 us, and one issued after each release
+  answered within 20 us of it; exact values clear of the resets; each core reset asserted three
+  to five bus edges after an access's address handshake, whose answer must be SLVERR with data
+  0 unless the register file had answered it (``reg_rsp_valid_i``) before the assertion.
+* ``top_reset_domains_records_wearable``: two open-loop channels writing records, each reset
+  asserted while a write burst is open. Bus reset: ring registers at reset, the ring enabled
+  again, each channel's next record a later epoch than its last one before the reset (no
+  repeat), equal to the model, then three more with none missing. Core reset: every open burst
+  gets its B, then a new run equal to the model from its first epoch.
+
+Not seen by these checks: a reset edge inside a setup window; a flop that samples the other
+domain's asynchronously asserted reset as data (it changes at its own edges only); a flop put
+on the other domain's reset whose only consumers are inside the unit (``u_rec_epoch`` of
+``acg_dma`` on the bus reset passes, the ring side is held two or three core edges later).
+
+Run on ``a363a05`` (before the reset-domain changes) with the tests of ``7751e80``, in a copy:
+the four DMA bus cases fail (``DMA core side: rd_req_ready_o changed at 789831 ps, between
+edges of clk_core_i (last edge 788190 ps)``), the four core cases pass;
+``top_reset_domains_wearable_s1..s3`` fail (``DMA core side: idle_o changed at 1588930 ps ...
+(last edge 1587378 ps)``), so does ``top_reset_domains_records_wearable`` (``rd_req_ready_o`` at
+the bus reset). With the DMA checkers left out (an earlier version of the tests, scratch copy)
+the rest passed there: the register interface's ports never changed between edges, every
+waiting access met by a core reset was answered SLVERR two bus edges later, no record was lost
+or repeated.
+
+Run on the merge of ``fix-reset-domains`` (``3efc4e3``) with the tests of ``7751e80``:
+``dma_reset_domains_*`` (8 of 8), ``top_reset_domains_wearable_s1..s3``,
+``top_reset_domains_handset_s1`` and ``top_reset_domains_records_wearable`` pass (records:
+the bus reset met an open burst, one record in flight lost on one channel, three per channel
+after it; the new run after the core reset 7 and 6 records equal to the model). Neighbours
+passed there: ``dma_reset_traffic*``, ``dma_reset_core*`` (8), ``top_regs_reset_wearable``,
+``top_open_loop_wearable``.
+
+One-line faults in copies of the merge: the ring side of ``acg_dma`` back on the bus reset
+(``core_rst_n = rst_core_ni && rst_bus_ni``) fails ``dma_reset_domains_bus_s1..s3``
+(``rd_req_ready_o`` changed between core edges);
+``bus_state_q`` of ``acg_axil_sub`` also on the core reset fails
+``top_reset_domains_wearable_s1..s3`` (``read RING_BASE_LO of the map ring issued at 943750.0
+ps: no answer within 20 us``); the rings' instance (``u_ring``) on the bus reset fails the four
+DMA bus cases (``snap_ready_o`` or ``map_ready_o`` changed between core edges).
+
 Sample buffer (``acg_sbuf``)
 ----------------------------
 

@@ -16,9 +16,9 @@ within two epochs.
    free slots). Records in flight at the reset and offered while the ring was disabled are the
    only ones lost.
 2. A core reset alone, asserted at a random instant between two bus edges: the AXI4 manager
-   finishes the bursts it had started (every AW gets its B); then the block is set up again and the new run's
-   records equal the model's from its first epoch, with no record of the first run in the
-   ring.
+   finishes the bursts it had started (every AW gets its B); then the block is set up again
+   and the new run's records equal the model's from its first epoch, with no record of the
+   first run in the ring.
 """
 
 import random
@@ -44,13 +44,12 @@ class TopResetDomainsRecordsTest(TopTrackTestBase):
     CHANNELS = (0, 1)
     EPOCHS = 9               # epochs of samples played in the first run
     FIRST_RECORDS = 2        # records per channel before the bus reset
-    SEED = 71
     WATCHDOG_CYCLES = 16_000_000
 
     async def run_body(self):
         dut = self.dut
         u = dut.u_dut
-        self.SEED = cocotb.RANDOM_SEED
+        self.SEED = cocotb.RANDOM_SEED  # the test list's seed: stimulus and reset instants
         rng = random.Random(self.SEED)
         start_dma_sync_checkers(u.u_dma, u.clk_core_i, u.clk_bus_i)
         start_axil_sync_checkers(u.u_axil_sub, u.clk_core_i, u.clk_bus_i)
