@@ -218,8 +218,10 @@ simulation shows a flop cleared by the other domain's reset as a change at the r
 
 Not seen by these checks: a reset edge inside a setup window; a flop that samples the other
 domain's asynchronously asserted reset as data (it changes at its own edges only); a flop put
-on the other domain's reset whose only consumers are inside the unit (``u_rec_epoch`` of
-``acg_dma`` on the bus reset passes, the ring side is held two or three core edges later).
+on the other domain's reset whose only consumers are inside the unit: in copies of the merge,
+``u_rec_epoch`` of ``acg_dma`` on the bus reset passes the four DMA bus cases (the ring side is
+held two or three core edges later anyway), ``core_rsp_hold_q`` of ``acg_axil_sub`` on the bus
+reset passes ``top_reset_domains_wearable_s1..s3`` (it feeds the response crossing only).
 
 Run on ``a363a05`` (before the reset-domain changes) with the tests of ``7751e80``, in a copy:
 the four DMA bus cases fail (``DMA core side: rd_req_ready_o changed at 789831 ps, between
