@@ -632,9 +632,10 @@ Results are in :doc:`../known_issues` where a test fails.
 On the command check's wait rule of "Channel commands" and its assertions (commits ``45ca485``
 and ``7e0d65d``): ``make lint`` and ``make elab``; the unit tests ``sched_*`` in both
 configurations (27 passed); at the handset top ``top_acq_handover`` (ACQ_HO_LATENCY 27
-cycles), ``top_acq_race_directed`` and ``top_acq_race_random``. None of these tests places a
-command in the cycles of its channel's grant check, the case the rule decides
-(:doc:`../known_issues`). Not run on it: the wearable top tests, synthesis.
+cycles), ``top_acq_race_directed``, ``top_acq_race_random``, ``top_open_loop_handset`` and
+``top_closed_loop_2bit``. None of these tests places a command in the cycles of its channel's
+grant check, the case the rule decides (:doc:`../known_issues`). Not run on it: the wearable
+top tests, synthesis.
 
 Measured in ``sched_full_rate`` (handset lane, 64 channels at the tracking-capacity load,
 three 1 ms epochs, lane model of the unit harness): 9,982 slots in 1,227,600 cycles, the lane
