@@ -896,6 +896,16 @@ tracking tests' clocks; the others at the nominal clocks.
   open-loop tracking: every band word and epoch record equal to the model's; lane 0's clock pin
   shows fewer rising edges than the core clock; PWR_GATED of every lane above 0 and below
   PWR_CYCLES, PWR_CYCLES at least the core edges counted.
+* ``top_pwr_limit_write_wearable``: PWR_DRAIN_LIMIT written during a drain, each drain given a
+  known minimum length (about 400 band samples) by a snapshot window in the future, the channels
+  running: limit 2,000 at the request, 1 then four epochs written in the drain: denied with
+  DenyLimit, PWR_DRAIN_CYCLES 2,000 to 2,002; the next request, four epochs in force, 0 written in
+  its drain: accepted, PWR_DRAIN_CYCLES above 2,000 and within the limit; the next, 0 in force:
+  denied with DenyLimit, PWR_DRAIN_CYCLES at most 2. Run on ``48201de``: passed (denied after 2,004
+  core cycles with PWR_DRAIN_CYCLES 2,000; accepted with 4,823; denied with 0); on ``48201de`` with
+  ``acg_qch.sv`` of its parent (the limit compared live): failed on ``counter_bounded`` in the
+  first drain (the simulation stopped there); built with ``ACG_ASSERT_OFF``, failed on the test's
+  own check: denied with DenyLimit at the write of 1 (PWR_STATUS 0x20f35).
 * ``top_regs_qchannel_{handset,wearable}`` and ``top_regs_qchannel_quiesced_{handset,wearable}``
   follow the draining quiesce: a running band or a starting channel no longer makes the device deny;
   the quiesce stops the band (cause quiesce, enable kept, running again only at the next enable) and

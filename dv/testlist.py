@@ -504,7 +504,8 @@ TESTS += [
 # QREQn level and the wake from the bus clock at the nominal clocks (test_top_pwr_states.py);
 # the draining quiesce with four channels tracking and records pending, its deny cases and the
 # quiesce during an errored burst (directed and three random seeds) at the tracking tests'
-# clocks (test_top_pwr_quiesce.py); tracking with every clock gate allowed (test_top_pwr_cg.py).
+# clocks (test_top_pwr_quiesce.py); tracking with every clock gate allowed (test_top_pwr_cg.py);
+# PWR_DRAIN_LIMIT written during a drain (test_top_pwr_limit_write.py).
 PWR_STATE_CASES = ("idle", "reset_low", "reset_high", "wake")
 PWR_QUIESCE_CASES = ("drain", "deny_limit", "deny_full", "deny_error", "errored")
 TESTS += [
@@ -517,6 +518,8 @@ TESTS += [
       for k in (1, 2, 3)],
     top_test("top_pwr_cg_wearable", "test_top_pwr_cg.py", "wearable", plusargs=RF_BAND_RATE,
              timeout=2400),
+    top_test("top_pwr_limit_write_wearable", "test_top_pwr_limit_write.py", "wearable",
+             plusargs=RF_BAND_RATE, timeout=2400),
 ]
 
 # Snapshot capture through the top (snapshot unit page; test_top_snap.py): port 0 at 3 ns per
