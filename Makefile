@@ -3,7 +3,8 @@
 #   make venv                 Python environment in .venv from dv/requirements.txt
 #   make lint                 Verilator, slang and Verible on each configuration and each cell
 #   make elab                 Yosys elaboration of each configuration: no loop, multiple driver
-#                             or latch (the clock-gate model's latch excepted)
+#                             or latch (the clock-gate model's latch excepted), every
+#                             synchronizer input driven by a flop
 #   make test [TESTS=glob]    cocotb tests of dv/testlist.py (dv/run_tests.py)
 #   make bench [TESTS=glob]   the bench entries of dv/testlist.py: measurements that run for
 #                             hours (tracking capacity at the nominal clocks); not in CI
@@ -171,6 +172,9 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 	@echo "elab $*: yosys read_slang, check, latches"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log \
 	  -p 'read_slang -f rtl/acg_$*.f --top $(TOP); $(call elab_checks,$(TOP))'
+	@echo "elab $*: yosys, every synchronizer input driven by a flop (lint/sync_inputs.ys)"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*_sync.log \
+	  -p 'read_slang -f rtl/acg_$*.f --top $(TOP) --keep-hierarchy; script lint/sync_inputs.ys'
 
 elab-cells:
 	@mkdir -p $(BUILD)/elab
