@@ -502,19 +502,29 @@ TESTS += [
 
 # Power control through the top (power control unit page): the power window, reset with either
 # QREQn level and the wake from the bus clock at the nominal clocks (test_top_pwr_states.py);
-# the draining quiesce with four channels tracking and records pending, its deny cases and the
-# quiesce during an errored burst (directed and three random seeds) at the tracking tests'
-# clocks (test_top_pwr_quiesce.py); tracking with every clock gate allowed (test_top_pwr_cg.py).
+# the draining quiesce with four channels tracking and records pending, its deny cases, the
+# drain limit at 0 and at the drain's length, and the quiesce during an errored burst (a
+# directed sweep and three random seeds) at the tracking tests' clocks (test_top_pwr_quiesce.py);
+# tracking with every clock gate allowed (test_top_pwr_cg.py).
 PWR_STATE_CASES = ("idle", "reset_low", "reset_high", "wake")
-PWR_QUIESCE_CASES = ("drain", "deny_limit", "deny_full", "deny_error", "errored")
+PWR_QUIESCE_CASES = ("drain", "deny_limit", "deny_full", "deny_error")
+# The errored-burst sweep and the drain-limit edges on both tops (the handset entries share the
+# handset top's one build); write responses 150 to 400 bus cycles late for the sweep.
+PWR_ERRORED = [*RF_BAND_RATE, "+case=errored", "+axi_mem=b_late"]
+PWR_LIMIT_CASES = ("limit_zero", "limit_exact")
 TESTS += [
     *[top_test(f"top_pwr_{c}_wearable", "test_top_pwr_states.py", "wearable",
                plusargs=[f"+case={c}"]) for c in PWR_STATE_CASES],
     *[top_test(f"top_pwr_{c}_wearable", "test_top_pwr_quiesce.py", "wearable",
                plusargs=[*RF_BAND_RATE, f"+case={c}"], timeout=2400) for c in PWR_QUIESCE_CASES],
-    *[top_test(f"top_pwr_errored_random{k}_wearable", "test_top_pwr_quiesce.py", "wearable",
-               plusargs=[*RF_BAND_RATE, "+case=errored", "+random", f"+seed={k}"], timeout=2400)
-      for k in (1, 2, 3)],
+    *[top_test(f"top_pwr_errored_{cfg}", "test_top_pwr_quiesce.py", cfg, plusargs=PWR_ERRORED,
+               timeout=3600) for cfg in CONFIG_FILES],
+    *[top_test(f"top_pwr_errored_random{k}_{cfg}", "test_top_pwr_quiesce.py", cfg,
+               plusargs=[*PWR_ERRORED, "+random", f"+seed={k}"], timeout=3600)
+      for cfg in CONFIG_FILES for k in (1, 2, 3)],
+    *[top_test(f"top_pwr_{c}_{cfg}", "test_top_pwr_quiesce.py", cfg,
+               plusargs=[*RF_BAND_RATE, f"+case={c}"], timeout=2400)
+      for cfg in CONFIG_FILES for c in PWR_LIMIT_CASES],
     top_test("top_pwr_cg_wearable", "test_top_pwr_cg.py", "wearable", plusargs=RF_BAND_RATE,
              timeout=2400),
 ]

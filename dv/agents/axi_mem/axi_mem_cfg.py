@@ -106,6 +106,9 @@ PROFILES = {
                                  b_latency=Latency(200, 600), r_latency=Latency(100, 300),
                                  r_gap=Latency(0, 6), r_interleave=True,
                                  busy=(("w", 0.05), ("aw", 0.1))),
+    # Write responses 150 to 400 bus cycles after the burst, in order, nothing else withheld:
+    # a quiesce's flush waits for them (power control tests of an errored burst).
+    "b_late": _ADV.replace(name="b_late", b_latency=Latency(150, 400), r_latency=Latency(1, 4)),
     # The specification's interconnect for the utilization target: a fixed write-response
     # latency of 256 bus cycles, responses in order, AWREADY and WREADY not withheld.
     "latency256": _ADV.replace(name="latency256", b_latency=Latency.fixed(256),

@@ -21,8 +21,8 @@ from env.pwr.qchan_host import QChanHost
 from env.regs import regmap as rm
 from env.top.top_track_base import TopTrackTestBase
 
-CHAN_IDLE = 0
 CHAN_RUNNING = 2
+CHAN_QUIESCED = 5
 SETTLE_CYCLES = 64
 
 
@@ -94,15 +94,17 @@ class PwrTrackBase(TopTrackTestBase):
                     f"equal to the model")
 
     # ---- After an accept -------------------------------------------------------------------
-    async def check_parked(self, before: dict, what: str) -> None:
+    async def check_parked(self, before: dict, what: str, completed: bool = True) -> None:
         """An accepted quiesce: while Q_STOPPED holds, band 0 stopped with cause quiesce (its
         enable kept), PWR_QSTOP naming exactly the running channels, no overrun event, nothing
         written after the accept; then, after the withdrawal (CHAN_CMD is refused while
-        quiesced), each channel's context: ChanIdle, stopped at an epoch boundary after
+        quiesced), each channel's context: ChanQuiesced (power control unit page, "Quiesce
+        sequence": stopped with cause quiesce), stopped at an epoch boundary after
         completing the epoch open at the request (at least one record more than before it),
         every closed epoch's record in memory and exposed (their number equals the epoch index
         the context holds, and the next read index is the model's first sample of that
-        epoch)."""
+        epoch). With completed False the request came with every channel between its slots,
+        at an epoch boundary with no epoch open: no record more than before is required."""
         regs = self.env.regs
         wr = await regs.read(rm.reg(rm.RING_EPOCH, rm.WR))
         qstop = await regs.read(pr.qstop(0))
@@ -125,9 +127,10 @@ class PwrTrackBase(TopTrackTestBase):
         for t in self.tracks:
             ctx = await self.read_context(t.chan)
             n = got[t.chan]
-            assert ctx["state"] == CHAN_IDLE, f"{what}: channel {t.chan} state {ctx['state']}"
-            assert n >= before[t.chan] + 1, f"{what}: channel {t.chan}: {n} records, " \
-                f"{before[t.chan]} before the request: the open epoch was not completed"
+            assert ctx["state"] == CHAN_QUIESCED, f"{what}: channel {t.chan} state " \
+                f"{ctx['state']}, not ChanQuiesced"
+            assert n >= before[t.chan] + int(completed), f"{what}: channel {t.chan}: {n} " \
+                f"records, {before[t.chan]} before the request: the open epoch was not completed"
             assert ctx["epoch_idx"] == n, f"{what}: channel {t.chan} parked with epoch " \
                 f"{ctx['epoch_idx']} open and {n} records in memory"
             want_next = t.epochs[n]["start_idx"] if n < len(t.epochs) else None

@@ -25,6 +25,7 @@ class QChanHost:
         self.dut = dut
         self.regs = regs
         self.core_ps = core_ps
+        self.lowered_ps = None   # simulation time of the last request (QREQn falling)
 
     def pins(self) -> tuple[int, int]:
         return int(self.dut.qaccept_no.value), int(self.dut.qdeny_o.value)
@@ -62,6 +63,7 @@ class QChanHost:
         await FallingEdge(self.dut.clk_core_o)
         assert self.pins() == RUN, f"request from pins {self.pins()}, not Q_RUN"
         self.dut.qreq_ni.value = 0
+        self.lowered_ps = get_sim_time("ps")
         pins, cycles = await self._answer((ACCEPTED, DENIED), max_cycles, "request")
         return ("accepted" if pins == ACCEPTED else "denied"), cycles
 

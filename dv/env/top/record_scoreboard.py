@@ -1,7 +1,10 @@
 """Scoreboard of the epoch records at the top level: reads (ring index, bytes) from
 EpochRingHost through an analysis FIFO and compares each record bit for bit with the
 reference model's record of the same channel and epoch; records of one channel must come in
-epoch order. At the end every expected record must have arrived."""
+epoch order. At the end every expected record must have arrived. With `gaps` set (a test whose
+ring is stopped on an error and enabled again, so that the records of the stopped run are
+dropped and counted in RING_DROPPED) a channel's records may skip epochs: each must equal the
+model's record of the epoch its epoch index names, in increasing epoch order."""
 
 from __future__ import annotations
 
@@ -22,12 +25,19 @@ class RecordScoreboard(pyuvm.uvm_component):
         self.got: dict[int, list[bytes]] = {}
         self.errors: list[str] = []
         self.records = 0
+        self.gaps = False
+        self.positions: dict[int, dict[int, int]] = {}   # chan -> epoch index -> position
+        self.next_pos: dict[int, int] = {}
 
     def expect(self, chan: int, records: list[bytes], required: int) -> None:
         """A channel (re)started: its records from its first epoch on."""
         self.expected[chan] = list(records)
         self.required[chan] = required
         self.got[chan] = []
+        nf = self.cfg["num_fingers"]
+        self.positions[chan] = {acg_model.unpack_epoch_record(r, nf)["epoch_idx"]: n
+                                for n, r in enumerate(records)}
+        self.next_pos[chan] = 0
 
     def clear(self) -> None:
         """The design was reset: no channel is expected any more."""
@@ -55,7 +65,12 @@ class RecordScoreboard(pyuvm.uvm_component):
         if chan not in self.expected:
             self.fail(f"record {index}: channel {chan} was never started")
         got = self.got[chan]
-        n = len(got)
+        n = self.next_pos[chan]
+        if self.gaps:
+            n = self.positions[chan].get(fields["epoch_idx"], len(self.expected[chan]))
+            if n < self.next_pos[chan]:
+                self.fail(f"record {index}: channel {chan} epoch {fields['epoch_idx']} after "
+                          f"epoch position {self.next_pos[chan] - 1}: not in epoch order")
         if n >= len(self.expected[chan]):
             self.fail(f"record {index}: channel {chan} epoch {fields['epoch_idx']} beyond the "
                       f"{len(self.expected[chan])} epochs the model has samples for")
@@ -66,6 +81,7 @@ class RecordScoreboard(pyuvm.uvm_component):
             self.fail(f"record {index}: channel {chan}, epoch {n} of the channel differs from "
                       f"the model: " + ", ".join(diff))
         got.append(data)
+        self.next_pos[chan] = n + 1
 
     def complete(self) -> bool:
         return all(len(self.got[c]) >= self.required[c] for c in self.expected)

@@ -13,13 +13,14 @@ channels started (and nothing that blocks the drain) is quiesced, not denied.
 * after every accept QACTIVE is low until the first register access, which raises it (the
   wake request of an access while quiesced) until Q_EXIT;
 * a channel starting (a legal START on a band that does not run): QACTIVE high; a request is
-  accepted and the channel goes to ChanIdle with its PWR_QSTOP bit (W1C); a channel in
+  accepted and the channel goes to ChanQuiesced with its PWR_QSTOP bit (W1C); a channel in
   configuration error is no activity and is left in ChanCfgError (QACTIVE low, accepted, no
   PWR_QSTOP bit);
 * random activity (bands and a channel switched on and off; a stop of the channel's band while
   it is starting makes it ChanOverrun, which is no activity) and requests at random times: each
   request accepted, with every running band stopped by the quiesce and a starting channel
-  stopped with its PWR_QSTOP bit, the states checked against this model after each answer.
+  stopped (ChanQuiesced) with its PWR_QSTOP bit, the states checked against this model after
+  each answer.
 """
 
 import pyuvm
@@ -44,6 +45,7 @@ CHAN_IDLE = 0
 CHAN_STARTING = 1
 CHAN_OVERRUN = 3
 CHAN_CFG_ERROR = 4
+CHAN_QUIESCED = 5
 
 
 @pyuvm.test()
@@ -194,8 +196,9 @@ class TopQChannelTest(RegsTestBase):
         await self.qstop_check(1 << chan)
         await self.hold(self.rng.randint(2, 30), (0, 0))
         await self.withdraw()
-        assert await self.chan.state(chan) == CHAN_IDLE, "starting channel not idle after the " \
-            "accepted quiesce"
+        got = await self.chan.state(chan)
+        assert got == CHAN_QUIESCED, f"starting channel in state {got} after the accepted " \
+            "quiesce, not ChanQuiesced"
         await self.settle()
         assert not self.qactive(), "QACTIVE high after the quiesce stopped the channel"
         await self.handshake("accepted", self.rng.randint(2, 30))
@@ -217,8 +220,8 @@ class TopQChannelTest(RegsTestBase):
         samples, so it never runs), a stop of its band while it is starting makes it
         ChanOverrun, a STOP makes it idle. Activity: a band running or the channel starting.
         Every request is accepted: running bands stop with cause quiesce (their enable kept,
-        so they run again at their next enable), a starting channel stops with its PWR_QSTOP
-        bit."""
+        so they run again at their next enable), a starting channel stops with cause quiesce
+        (ChanQuiesced, power control unit page, "Quiesce sequence") and its PWR_QSTOP bit."""
         bands = self.cfg["num_bands"]
         chan = 0
         cfg, start, shadow = rc.lfsr_channel()
@@ -250,7 +253,7 @@ class TopQChannelTest(RegsTestBase):
             await self.hold(self.rng.randint(2, 40), (0, 0))
             await self.withdraw()
             if state == CHAN_STARTING:
-                state = CHAN_IDLE
+                state = CHAN_QUIESCED
             got = await self.chan.state(chan)
             assert got == state, f"channel {chan} state {got} after the quiesce, expected {state}"
             for b, on in running.items():
