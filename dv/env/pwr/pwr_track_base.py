@@ -94,17 +94,19 @@ class PwrTrackBase(TopTrackTestBase):
                     f"equal to the model")
 
     # ---- After an accept -------------------------------------------------------------------
-    async def check_parked(self, before: dict, what: str, completed: bool = True) -> None:
+    async def check_parked(self, before: dict, what: str, completing: set) -> None:
         """An accepted quiesce: while Q_STOPPED holds, band 0 stopped with cause quiesce (its
         enable kept), PWR_QSTOP naming exactly the running channels, no overrun event, nothing
         written after the accept; then, after the withdrawal (CHAN_CMD is refused while
         quiesced), each channel's context: ChanQuiesced (power control unit page, "Quiesce
-        sequence": stopped with cause quiesce), stopped at an epoch boundary after
-        completing the epoch open at the request (at least one record more than before it),
+        sequence": stopped with cause quiesce), stopped at an epoch boundary; a channel of
+        `completing` (its slot granted before the request: an epoch in progress) after
+        completing that epoch (at least one record more than before the request), any other
+        with no record lost (a channel between slots is already at its boundary, and no slot
+        that begins a new epoch is granted while draining);
         every closed epoch's record in memory and exposed (their number equals the epoch index
         the context holds, and the next read index is the model's first sample of that
-        epoch). With completed False the request came with every channel between its slots,
-        at an epoch boundary with no epoch open: no record more than before is required."""
+        epoch)."""
         regs = self.env.regs
         wr = await regs.read(rm.reg(rm.RING_EPOCH, rm.WR))
         qstop = await regs.read(pr.qstop(0))
@@ -129,8 +131,10 @@ class PwrTrackBase(TopTrackTestBase):
             n = got[t.chan]
             assert ctx["state"] == CHAN_QUIESCED, f"{what}: channel {t.chan} state " \
                 f"{ctx['state']}, not ChanQuiesced"
-            assert n >= before[t.chan] + int(completed), f"{what}: channel {t.chan}: {n} " \
-                f"records, {before[t.chan]} before the request: the open epoch was not completed"
+            more = int(t.chan in completing)
+            assert n >= before[t.chan] + more, f"{what}: channel {t.chan}: {n} records, " \
+                f"{before[t.chan]} before the request" + \
+                (": the epoch in progress was not completed" if more else "")
             assert ctx["epoch_idx"] == n, f"{what}: channel {t.chan} parked with epoch " \
                 f"{ctx['epoch_idx']} open and {n} records in memory"
             want_next = t.epochs[n]["start_idx"] if n < len(t.epochs) else None

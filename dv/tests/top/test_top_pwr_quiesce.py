@@ -9,12 +9,13 @@ epoch close begins (between slots a channel is already at its epoch boundary and
 are parked, so a request there finds nothing to complete).
 
 * drain: PWR_DRAIN_LIMIT four epochs; a request with the channels running and records pending
-  (at a slot grant): accepted once the drain has completed the open epoch, parked the lanes,
-  flushed the records (with the epoch ring's threshold event, the only one possible: the
-  ring's count is raised out of reach and its timeout cleared before the request) and received
-  every B; then the channels are stopped with cause quiesce (ChanQuiesced, PWR_QSTOP), every
-  closed epoch's record is in memory and exposed, the band is stopped with cause quiesce; after
-  the withdrawal QACTIVE falls, and the band runs again at its next enable;
+  (at a slot grant): accepted once the drain has completed the granted channel's epoch, parked
+  the lanes, flushed the records (with the epoch ring's threshold event, the only one
+  possible: the ring's count is raised out of reach and its timeout cleared before the
+  request) and received every B; then the channels are stopped with cause quiesce
+  (ChanQuiesced, PWR_QSTOP), every closed epoch's record is in memory and exposed, the band is
+  stopped with cause quiesce; after the withdrawal QACTIVE falls, and the band runs again at its
+  next enable;
 * deny_limit: PWR_DRAIN_LIMIT of 200 cycles, shorter than an epoch close from its slot grant
   (measured), the request at such a grant: denied with DenyLimit, PWR_DRAIN_CYCLES the limit,
   and the block runs on: every record of the later epochs equal to the model, every channel
@@ -130,7 +131,7 @@ class TopPwrQuiesceTest(PwrTrackBase):
         await self.ring_host.poll_once()
         # The request as the lanes begin the slots of an epoch's close: those epochs complete
         # in the drain and their records are pending at the flush.
-        await DrainProbe(self.dut, self.cfg).grant(2 * self.epoch_cycles)
+        granted = await DrainProbe(self.dut, self.cfg).grant(2 * self.epoch_cycles)
         before = self.received()
         answer, cycles = await self.qch.request(self.drain_limit + 64)
         if answer != "accepted":
@@ -145,7 +146,7 @@ class TopPwrQuiesceTest(PwrTrackBase):
             "the flushed records"
         self.report(f"drain: accepted {cycles} core cycles after the request, "
                     f"PWR_DRAIN_CYCLES {drained}")
-        await self.check_parked(before, "drain")
+        await self.check_parked(before, "drain", {granted})
         await self.core_cycles(16)
         assert not self.qch.qactive(), "drain: QACTIVE high after Q_EXIT with nothing running"
         await regs.write(rm.band_reg(0, rm.BAND_CTRL), rm.band_ctrl(False, 0))
@@ -271,14 +272,14 @@ class TopPwrQuiesceTest(PwrTrackBase):
                 await FallingEdge(self.dut.clk_core_o)
             before = self.received()
             if await self.limit_request(LIMIT_EXACT, f"limit_exact channel {chan}, edge {n}"):
-                await self.check_parked(before, "limit_exact")
+                await self.check_parked(before, "limit_exact", {chan})
                 return
         for limit in range(1, LIMIT_STEPS):
             await self.env.regs.write(pr.PWR_DRAIN_LIMIT, limit)
             await probe.quiet(QUIET_CYCLES, span)
             before = self.received()
             if await self.limit_request(limit, f"limit_exact quiet, limit {limit}"):
-                await self.check_parked(before, "limit_exact", completed=False)
+                await self.check_parked(before, "limit_exact", set())
                 return
         raise AssertionError(f"limit_exact: no request accepted with limits up to {limit}")
 

@@ -177,10 +177,14 @@ class TopQChannelTest(RegsTestBase):
         await self.handshake("accepted", self.rng.randint(2, 30))
 
     async def qstop_check(self, mask: int) -> None:
-        got = await self.env.regs.read(pr.qstop(0))
-        assert got == mask, f"PWR_QSTOP[0] {got:#x}, expected {mask:#x}"
-        if mask:
-            await self.expect_write(pr.qstop(0), mask, OKAY, "PWR_QSTOP W1C")
+        """PWR_QSTOP against a mask over all channels (bit j of word w: channel 32 w + j);
+        the set bits are cleared (W1C)."""
+        for w in range((self.cfg["num_channels"] + 31) // 32):
+            want = (mask >> (32 * w)) & 0xFFFFFFFF
+            got = await self.env.regs.read(pr.qstop(w))
+            assert got == want, f"PWR_QSTOP[{w}] {got:#x}, expected {want:#x}"
+            if want:
+                await self.expect_write(pr.qstop(w), want, OKAY, f"PWR_QSTOP[{w}] W1C")
 
     async def check_channel_denied(self):
         """A starting channel no longer makes the device deny: the quiesce stops it."""
