@@ -29,13 +29,6 @@ Features not yet built
   the wake from the bus clock, per-unit clock gates at ``acg_top`` with ``PWR_CG_EN``, the
   per-lane gated-cycle counters and the register window 0x07000. Not built: the duty-cycled
   tracking idle of the requirements (no specification or RTL yet).
-- Draining quiesce with channels running: the scheduler's drain ports (``drain_i``,
-  ``parked_o``, ``park_stop_i``) are connected at ``acg_top``; ``top_pwr_drain_wearable`` (four
-  channels tracking) was run once on that wiring: it now gets past the answer and stops on
-  its check that the flush raised the epoch ring's threshold event (``drain: IRQ_RAW 0x0: no
-  threshold event for the flushed records``); not analysed (whether records were pending at
-  the flush, which the page's event needs). The Q-Channel tests and the handset top were not
-  rerun on that wiring.
 - Driver in ``sw/``: SHADOW, aiding, override, loop RESET, the snapshot's strobe mode and
   abort, the lock window's global writes, the drain bound, clock gating and the counters'
   clear are written but no top-level test calls them, and no test runs the driver through a
@@ -93,20 +86,6 @@ Failing tests
   test's 3 Hz limit (loop dynamics of the wearable's settings, not a mismatch with the model;
   the handset variant passes). Not analysed further. test: loop_aiding_w
 
-- ``top_regs_qchannel_wearable``, ``top_regs_qchannel_handset``: the tests follow the draining
-  quiesce (:doc:`units/pwr`, "Quiesce sequence") but expect a channel that was starting when
-  the quiesce was accepted to be ``ChanIdle``; with the rebuilt scheduler's ``park_stop_i``
-  wired (commit ``f527c06``) the page and the scheduler give ``ChanQuiesced`` (``chan_state_e``
-  5, with the channel's ``PWR_QSTOP`` bit). Run in CI on ``d5fe8dc``: ``starting channel not
-  idle after the accepted quiesce``. Test out of date with the page.
-  ``top_regs_qchannel_quiesced_wearable`` and ``_handset`` pass there.
-  test: top_regs_qchannel_wearable, test: top_regs_qchannel_handset
-- ``top_pwr_drain_wearable`` (quiesce with four channels running and records pending): on
-  the RTL of ``cdc1bac`` the request was denied at ``PWR_DRAIN_LIMIT`` (``drain: request
-  denied after 50996 core cycles (PWR_STATUS 0x22d35, deny reason 3)``), the scheduler's drain
-  ports not yet connected; with them connected it gets past the answer and fails on ``drain:
-  IRQ_RAW 0x0: no threshold event for the flushed records`` (entry above; not analysed).
-  test: top_pwr_drain_wearable
 - ``top_loop_latency`` (handset, epoch close to NCO write-back with all 128 channels ending
   their epochs on the same sample): passed on ``2c43503`` (121 cycles), fails in CI on
   ``d5fe8dc`` at its scenario check, before the figure: ``epoch 2: only 24 of 128 channels
@@ -116,30 +95,13 @@ Failing tests
   closing within 1,500 cycles) needs a scenario for the new slots, or the lanes' order of
   closing read into the figure. The latency target at ``acg_top`` is therefore not measured on
   the rebuilt scheduler. test: top_loop_latency
-- ``top_pwr_deny_limit_wearable``, ``top_pwr_deny_full_wearable``, ``top_pwr_errored_wearable``:
-  passed on the power control of ``1504859`` (lanes counted as parked only with no channel
-  running), fail since the rebuilt scheduler's ``drain_i``, ``parked_o`` and ``park_stop_i``
-  were connected (``f527c06``; run in CI on ``d5fe8dc``): each request is accepted where the
-  test expects a deny (``deny_limit: request accepted``, ``deny_full: request accepted``,
-  ``errored: request accepted``). A reading, not analysed on waveforms: the rebuilt scheduler
-  grants whole epochs, so a running channel between slots is already at its epoch boundary and
-  ``parked_o`` rises once no slot is in flight; the drain then completes inside the limit the
-  first test sets and before a record waits at the full ring of the second (both as the page
-  allows, so the tests' expectations are out of date with the scheduler); for the errored
-  burst, where the page denies on the stopped ring, the DMA's ``drained_o`` may be reached
-  before the error stop reaches ``drain_blocked_o`` (the two cross from the bus clock
-  separately), which would be a design fault of the requirements' corner case: not yet known.
-  The random variants ``top_pwr_errored_random1/2/3_wearable`` pass in the same CI run (the
-  request's delay from the seed). test: top_pwr_deny_limit_wearable,
-  test: top_pwr_deny_full_wearable, test: top_pwr_errored_wearable
-- Power control and snapshot verification not done: the handset variants of the new tests (the
-  handset top build did not fit the time; no handset entry is in the test list for them), the
-  random seeds of the errored-burst test (above), and one-line faults for
-  ``top_pwr_reset_high_wearable``, ``top_pwr_wake_wearable``, ``top_pwr_cg_wearable``,
-  ``top_pwr_deny_full_wearable`` and ``top_pwr_errored_wearable`` (:doc:`testplan`, "Power
-  control and snapshot capture at the top level"). The clock-gate test checks lane 0's clock
-  and the lanes' gated-cycle counters; the gating of the other units is seen only through
-  every record matching the model.
+- Power control and snapshot verification not done: handset entries exist only for the
+  errored-burst, drain-limit and Q-Channel tests (the other quiesce, state and snapshot tests
+  are wearable only); one-line faults for ``top_pwr_reset_high_wearable``,
+  ``top_pwr_wake_wearable``, ``top_pwr_cg_wearable`` and ``top_pwr_deny_full_wearable``
+  (:doc:`testplan`, "Power control and snapshot capture at the top level"). The clock-gate
+  test checks lane 0's clock and the lanes' gated-cycle counters; the gating of the other units
+  is seen only through every record matching the model.
 - Register-map tests that probe 0x07000 as an unlisted region: the register page maps it to
   power control (:doc:`registers`, "Power control (0x07000)"), which answers OKAY. Run on the
   wearable top: ``unmapped unlisted read: read 0x07000 answered 0, expected 2``

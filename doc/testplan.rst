@@ -865,33 +865,55 @@ tracking tests' clocks; the others at the nominal clocks.
   BAND_CTRL enable is not answered either; with the core clock running again the read returns ID and
   the enable SLVERR (still Q_STOPPED), QACTIVE stays high until Q_EXIT and falls after it; the
   enable is then accepted.
-* ``top_pwr_drain_wearable``: PWR_DRAIN_LIMIT four epochs; the request with channels running and
-  records pending (the epoch ring's count set out of reach and its timeout cleared just before, IRQ
-  bit 8 cleared): accepted within the limit, PWR_STATUS stopped with the accepted bit,
+Requests that need work in progress are made at a lanes' slot grant (an epoch's close begins;
+``dv/env/pwr/drain_probe.py`` reads the grants and the drain terms at ``acg_pwr``'s inputs to
+time them): between slots every channel is already at its epoch boundary and the lanes are
+parked, so a request there completes its drain at once.
+
+* ``top_pwr_drain_wearable``: PWR_DRAIN_LIMIT four epochs; the request at a slot grant with
+  records pending (the epoch ring's count set out of reach and its timeout cleared just before,
+  IRQ bit 8 cleared): accepted within the limit, PWR_STATUS stopped with the accepted bit,
   PWR_DRAIN_CYCLES below the answer time, IRQ bit 8 raised by the flush; while Q_STOPPED: PWR_QSTOP
   names the four channels, BAND_STATUS stopped by a quiesce (enable kept), no overrun event, no
-  record written for an epoch; after Q_EXIT each channel's context (READ): idle, at least one record
-  more than before the request (the open epoch completed), as many records in memory as the epoch
-  index it holds, its next read index the model's first sample of that epoch; QACTIVE low; the band
-  runs again at its next enable.
-* ``top_pwr_deny_limit_wearable``: PWR_DRAIN_LIMIT 200: denied, DenyLimit, PWR_DRAIN_CYCLES 200 to
-  202; after the withdrawal every record of the 14 epochs equal to the model's, the channels
-  running, the band running, no overrun.
+  record written for an epoch; after Q_EXIT each channel's context (READ): ChanQuiesced, no
+  record lost and, for the granted channel, at least one more than before the request (its epoch
+  in progress completed; the others wait at their boundaries, no new slot granted while
+  draining), as many records in memory as the epoch index it holds, its next read index the
+  model's first sample of that epoch; QACTIVE low; the band runs again at its next enable.
+* ``top_pwr_deny_limit_wearable``: PWR_DRAIN_LIMIT 200, the request at a slot grant of a channel
+  whose epoch close was measured longer than 216 cycles: denied, DenyLimit, PWR_DRAIN_CYCLES 200;
+  after the withdrawal every record of the 14 epochs equal to the model's, the channels running,
+  the band running, no overrun.
 * ``top_pwr_deny_full_wearable``: the epoch ring of 4 slots, the host stops freeing them; full
-  (RING_STATUS bit 3) and half an epoch more: denied with DenyRingFull; the host frees the slots:
-  every record of the 14 epochs arrives equal to the model's, RING_DROPPED 0.
+  (RING_STATUS bit 3), then the request at the next slot grant (that epoch's record offered to the
+  full ring during the drain): denied with DenyRingFull; the host frees the slots: every record of
+  the 14 epochs arrives equal to the model's, RING_DROPPED 0.
 * ``top_pwr_deny_error_wearable``: the snapshot ring stopped on an error (an 8-sample snapshot into
   memory answering SLVERR): denied within 5 core cycles with DenyRingError; every epoch record of
   the 14 epochs arrives equal to the model's.
-* ``top_pwr_errored_wearable`` and ``top_pwr_errored_random{1,2,3}_wearable`` (the requirements'
-  corner case): one burst of the epoch ring, for a slot a few records ahead, answered SLVERR
-  (random: DECERR or SLVERR, the slot, the coalescing count and the delay of the request after the
-  burst's AW handshake from the seed); the request lowered at that handshake (plus the delay):
-  denied with DenyRingError; the ring stopped with the burst's address and response logged and the
-  DMA error event; the channels keep running and closing epochs; once stopped by the host, records
-  exposed (each equal to the model's, in order) plus RING_DROPPED equal the epochs the channels
-  closed (nothing lost unaccounted); with the error cleared a second request is accepted and stops
-  the band with cause quiesce.
+* ``top_pwr_limit_zero_{wearable,handset}``: PWR_DRAIN_LIMIT 0; six requests (three with every
+  drain term drained for 200 cycles, three 0 to 300 cycles after a slot grant): each denied with
+  DenyLimit and PWR_DRAIN_CYCLES 0, no assertion; then every record of the 24 epochs equal to the
+  model's, channels and band running.
+* ``top_pwr_limit_exact_{wearable,handset}``: the cycles from each channel's slot grant to its
+  drain terms drained measured twice; at later grants of the channels with the most common,
+  repeating length, nine requests one core edge apart, from the terms completing four cycles after
+  the counter reaches PWR_DRAIN_LIMIT 8 to four cycles before it (one of them exactly at it); then
+  with every term drained for 200 cycles, limits 1, 2, ... up to 31 until the first accept. Every
+  deny DenyLimit with PWR_DRAIN_CYCLES the limit; the accept's PWR_DRAIN_CYCLES at most the limit,
+  then the parked-channel checks of ``top_pwr_drain``; no assertion.
+* ``top_pwr_errored_{wearable,handset}`` and ``top_pwr_errored_random{1,2,3}_{wearable,handset}``
+  (the requirements' corner case): write responses 150 to 400 bus cycles after the burst (memory
+  profile ``b_late``, responses in order); a sweep of points, each one burst of the epoch ring,
+  for a slot 3 records ahead (random: 2 to 6), answered SLVERR (random: or DECERR), QREQn falling
+  120, 48, 16, 8, 4, 2, 1, 0, -2 and -8 bus cycles before that burst's B is due (random: six
+  points from -8 to 140, and the coalescing count 1 to 8): each request denied with DenyRingError;
+  every channel and the band running, PWR_QSTOP 0; the ring stopped with the burst's address and
+  response logged and the DMA error event; the host clears the error and enables the ring again.
+  Then the channels keep running and closing epochs; once stopped by the host, the records exposed
+  by all the runs (each equal to the model's, in epoch order, gaps allowed) plus RING_DROPPED equal
+  the epochs the channels closed; a last request is accepted and stops the band with cause
+  quiesce.
 * ``top_pwr_cg_wearable``: PWR_CG_EN with every present unit's bit before the band starts, then
   open-loop tracking: every band word and epoch record equal to the model's; lane 0's clock pin
   shows fewer rising edges than the core clock; PWR_GATED of every lane above 0 and below
@@ -899,9 +921,9 @@ tracking tests' clocks; the others at the nominal clocks.
 * ``top_regs_qchannel_{handset,wearable}`` and ``top_regs_qchannel_quiesced_{handset,wearable}``
   follow the draining quiesce: a running band or a starting channel no longer makes the device deny;
   the quiesce stops the band (cause quiesce, enable kept, running again only at the next enable) and
-  the starting channel (ChanIdle, PWR_QSTOP); a channel in configuration error is left alone; the
-  quiesced test also refuses SNAP_CMD ARM and keeps SNAP_STATUS and PWR_STATUS; withdrawals answered
-  2 to 5 cycles after QREQn rises, accepts of an idle block within 64.
+  the starting channel (ChanQuiesced, PWR_QSTOP); a channel in configuration error is left alone;
+  the quiesced test also refuses SNAP_CMD ARM and keeps SNAP_STATUS and PWR_STATUS; withdrawals
+  answered 2 to 5 cycles after QREQn rises, accepts of an idle block within 64.
 * ``top_snap_{absolute,strobe,overtaken,overwritten,future}_wearable``
   (``dv/tests/top/test_top_snap.py``, port 0 at 3 ns per sample; the handset configuration is not in
   the list, its top build did not fit the time of this work): every beat of every record in the
@@ -953,6 +975,42 @@ unit of ``b9d2507`` with the working tree's testbench of that time):
   (``deny reason 2 expected 1``);
 * not run: the three random seeds of the errored-burst test, the handset variants, one-line faults
   for the other power tests (:doc:`known_issues`).
+
+Run for the errored-burst sweep, the drain-limit tests and the tests brought to the pages
+(``dv/run_tests.py``, at most two runs at a time per configuration on a machine loaded by
+other sessions' runs), on ``a363a05``/``3158875`` (main, before the power-control fixes) and on
+the merge of those fixes (``f59dd51``, testbench of ``c5f88a2``):
+
+* main: ``top_pwr_errored_wearable`` failed at its first point, accepted (``PWR_STATUS
+  0x13f04``) with QREQn 119 bus cycles before the errored B, ``top_pwr_errored_random1_wearable``
+  likewise at 25 bus cycles (DECERR); a sweep of points after the B only (-8, -2, -30) passed
+  (denied 3 core cycles after each request, 33 records exposed + 15 dropped = 48 epochs);
+  ``top_pwr_limit_zero_wearable`` stopped on ``acg_qch``'s ``counter_bounded`` at the first
+  request, ``top_pwr_limit_exact_wearable`` at the fifth timed request (channel 3, edge 345;
+  per-channel grant-to-drained 357 or 610 cycles); ``top_pwr_deny_limit_wearable`` (request at a
+  slot grant) passed; ``make elab-wearable`` and ``make elab-handset`` failed on the synchronizer
+  check at ``u_pwr.quiesced_o``.
+* ``f59dd51``: passed ``top_pwr_errored_wearable`` (all ten points denied with DenyRingError,
+  from 128 core cycles after the request at 119 bus cycles before the B down to 3 cycles after
+  it; 54 records exposed + 50 dropped = 104 epochs closed; 874 s), ``top_pwr_errored_handset``
+  (points at 120, 47, 26, 7, 4, 1, 0, -1, 13 and -8 bus cycles before the B, an earlier B
+  holding some back; 55 + 41 = 96), ``top_pwr_errored_random{1,2,3}_wearable`` (six points
+  each; random1 25 to 137 bus cycles before the B, 46 + 18 = 64; 557 to 605 s),
+  ``top_pwr_limit_zero_{wearable,handset}`` (every request denied after 4 core cycles,
+  PWR_DRAIN_CYCLES 0; 545 s and 1,774 s), ``top_pwr_limit_exact_wearable`` (grant to drained
+  357 cycles for channels 1 and 3, nine timed requests denied with PWR_DRAIN_CYCLES 8, then
+  accepted at limit 1 with PWR_DRAIN_CYCLES 1), ``top_pwr_drain_wearable`` (accepted 637 core
+  cycles after the request, PWR_DRAIN_CYCLES 629), ``top_pwr_deny_limit_wearable`` (denied 204
+  cycles after the request, PWR_DRAIN_CYCLES 200), ``top_pwr_deny_full_wearable`` (denied 343
+  cycles after the request), ``top_pwr_deny_error_wearable``, ``top_pwr_idle_wearable``,
+  ``top_pwr_reset_{low,high}_wearable``, ``top_pwr_wake_wearable``,
+  ``top_regs_qchannel_{wearable,handset}``, ``top_regs_qchannel_quiesced_wearable``; ``make
+  elab-wearable`` and ``make elab-handset`` clean.
+* one-line fault on a copy of ``f59dd51``: ``acg_qch``'s flush deny taking ``DenyRingFull``
+  instead of the blocking reason failed ``top_pwr_errored_wearable`` at its first point
+  (``PWR_STATUS 0x23725, deny reason 2 expected 1``).
+* not run to completion here: ``top_pwr_limit_exact_handset``,
+  ``top_pwr_errored_random{1,2,3}_handset``; the lint target and the other tests of the suite.
 
 Code generator (``acg_codegen``)
 --------------------------------
