@@ -420,8 +420,9 @@ class TopPwrQuiesceTest(PwrTrackBase):
         """The host clears the error stop and enables the epoch ring again (indices from 0).
         While the ring stays stopped on the error every record offered is counted in
         RING_DROPPED; one offered between the clear and the enable would be discarded
-        uncounted, so the restart waits until the records of one epoch have been counted (the
-        channels share their epoch boundaries) and none has come for a quarter epoch."""
+        uncounted. The channels' records come at their epoch closes, a few per epoch, so the
+        restart follows a counted record and a quarter epoch without one; a record discarded
+        in the gap all the same fails the final count (exposed + dropped = epochs closed)."""
         regs = self.env.regs
         r = rm.RING_EPOCH
         dropped = await regs.read(rm.reg(r, rm.DROPPED))
