@@ -977,9 +977,9 @@ unit of ``b9d2507`` with the working tree's testbench of that time):
   for the other power tests (:doc:`known_issues`).
 
 Run for the errored-burst sweep, the drain-limit tests and the tests brought to the pages
-(``dv/run_tests.py``, at most two runs at a time per configuration on a machine loaded by
-other sessions' runs), on ``a363a05``/``3158875`` (main, before the power-control fixes) and on
-the merge of those fixes (``f59dd51``, testbench of ``c5f88a2``):
+(``dv/run_tests.py``, up to four runs at a time on a machine loaded by other runs), on
+``a363a05``/``3158875`` (main, before the power-control fixes) and on the merge of those fixes
+(``f59dd51``, testbench of ``c5f88a2``):
 
 * main: ``top_pwr_errored_wearable`` failed at its first point, accepted (``PWR_STATUS
   0x13f04``) with QREQn 119 bus cycles before the errored B, ``top_pwr_errored_random1_wearable``
@@ -987,30 +987,38 @@ the merge of those fixes (``f59dd51``, testbench of ``c5f88a2``):
   (denied 3 core cycles after each request, 33 records exposed + 15 dropped = 48 epochs);
   ``top_pwr_limit_zero_wearable`` stopped on ``acg_qch``'s ``counter_bounded`` at the first
   request, ``top_pwr_limit_exact_wearable`` at the fifth timed request (channel 3, edge 345;
-  per-channel grant-to-drained 357 or 610 cycles); ``top_pwr_deny_limit_wearable`` (request at a
-  slot grant) passed; ``make elab-wearable`` and ``make elab-handset`` failed on the synchronizer
+  grant to drained 357 or 610 cycles); ``top_pwr_deny_limit_wearable`` (request at a slot
+  grant) passed; ``make elab-wearable`` and ``make elab-handset`` failed on the synchronizer
   check at ``u_pwr.quiesced_o``.
-* ``f59dd51``: passed ``top_pwr_errored_wearable`` (all ten points denied with DenyRingError,
-  from 128 core cycles after the request at 119 bus cycles before the B down to 3 cycles after
-  it; 54 records exposed + 50 dropped = 104 epochs closed; 874 s), ``top_pwr_errored_handset``
-  (points at 120, 47, 26, 7, 4, 1, 0, -1, 13 and -8 bus cycles before the B, an earlier B
-  holding some back; 55 + 41 = 96), ``top_pwr_errored_random{1,2,3}_wearable`` (six points
-  each; random1 25 to 137 bus cycles before the B, 46 + 18 = 64; 557 to 605 s),
-  ``top_pwr_limit_zero_{wearable,handset}`` (every request denied after 4 core cycles,
-  PWR_DRAIN_CYCLES 0; 545 s and 1,774 s), ``top_pwr_limit_exact_wearable`` (grant to drained
-  357 cycles for channels 1 and 3, nine timed requests denied with PWR_DRAIN_CYCLES 8, then
-  accepted at limit 1 with PWR_DRAIN_CYCLES 1), ``top_pwr_drain_wearable`` (accepted 637 core
-  cycles after the request, PWR_DRAIN_CYCLES 629), ``top_pwr_deny_limit_wearable`` (denied 204
-  cycles after the request, PWR_DRAIN_CYCLES 200), ``top_pwr_deny_full_wearable`` (denied 343
-  cycles after the request), ``top_pwr_deny_error_wearable``, ``top_pwr_idle_wearable``,
-  ``top_pwr_reset_{low,high}_wearable``, ``top_pwr_wake_wearable``,
-  ``top_regs_qchannel_{wearable,handset}``, ``top_regs_qchannel_quiesced_wearable``; ``make
-  elab-wearable`` and ``make elab-handset`` clean.
-* one-line fault on a copy of ``f59dd51``: ``acg_qch``'s flush deny taking ``DenyRingFull``
+* ``f59dd51``, wearable, passed: ``top_pwr_errored_wearable`` (all ten points denied with
+  DenyRingError, from 128 core cycles after the request at 119 bus cycles before the B down to
+  3 cycles at 8 after it; 54 records exposed + 50 dropped = 104 epochs closed; 874 s),
+  ``top_pwr_errored_random{1,2,3}_wearable`` (six points each; random1 25 to 137 bus cycles
+  before the B, 46 + 18 = 64; 557 to 605 s), ``top_pwr_limit_zero_wearable`` (every request
+  denied 4 core cycles after it, PWR_DRAIN_CYCLES 0), ``top_pwr_limit_exact_wearable`` (grant
+  to drained 357 cycles for channels 1 and 3, nine timed requests denied with
+  PWR_DRAIN_CYCLES 8, then accepted at limit 1 with PWR_DRAIN_CYCLES 1),
+  ``top_pwr_drain_wearable`` (accepted 637 core cycles after the request, PWR_DRAIN_CYCLES 629),
+  ``top_pwr_deny_limit_wearable`` (denied 204 cycles after the request, PWR_DRAIN_CYCLES 200),
+  ``top_pwr_deny_full_wearable`` (denied 343 cycles after the request),
+  ``top_pwr_deny_error_wearable``, ``top_pwr_idle_wearable``,
+  ``top_pwr_reset_{low,high}_wearable``, ``top_pwr_wake_wearable``, ``top_pwr_cg_wearable``,
+  ``top_regs_qchannel_wearable``, ``top_regs_qchannel_quiesced_wearable``.
+* ``f59dd51``, handset, passed: ``top_pwr_errored_handset`` (points at 120, 47, 26, 7, 4, 1, 0,
+  -1, 13 and -8 bus cycles before the B, an earlier late B holding some back; 55 + 41 = 96;
+  2,639 s, read from its results file: its runner was stopped while it ran, to start the other
+  handset runs), ``top_pwr_errored_random{1,2}_handset`` (6 to 137 bus cycles before the B;
+  46 + 18 = 64 and 59 + 13 = 72; about 1,400 s each), ``top_pwr_limit_zero_handset`` (1,774 s),
+  ``top_pwr_limit_exact_handset`` (grant to drained 229 cycles, nine timed requests denied,
+  accepted at limit 1 with PWR_DRAIN_CYCLES 1; 1,447 s), ``top_regs_qchannel_handset``.
+* ``f59dd51``: ``make elab-wearable`` and ``make elab-handset`` clean (handset 8 min 32 s for
+  both Yosys runs, 1.6 GB).
+* one-line faults on a copy of ``f59dd51``: ``acg_qch``'s flush deny taking ``DenyRingFull``
   instead of the blocking reason failed ``top_pwr_errored_wearable`` at its first point
-  (``PWR_STATUS 0x23725, deny reason 2 expected 1``).
-* not run to completion here: ``top_pwr_limit_exact_handset``,
-  ``top_pwr_errored_random{1,2,3}_handset``; the lint target and the other tests of the suite.
+  (``PWR_STATUS 0x23725, deny reason 2 expected 1``); its limit compare ``>=`` made ``>``
+  failed ``top_pwr_limit_zero_wearable`` at the first request on ``counter_bounded``.
+* not run: ``top_pwr_errored_random3_handset`` (running at the time of writing), the lint
+  target, the rest of the suite.
 
 Code generator (``acg_codegen``)
 --------------------------------
