@@ -1007,8 +1007,8 @@ Run for the errored-burst sweep, the drain-limit tests and the tests brought to 
 * ``f59dd51``, handset, passed: ``top_pwr_errored_handset`` (points at 120, 47, 26, 7, 4, 1, 0,
   -1, 13 and -8 bus cycles before the B, an earlier late B holding some back; 55 + 41 = 96;
   2,639 s, read from its results file: its runner was stopped while it ran, to start the other
-  handset runs), ``top_pwr_errored_random{1,2}_handset`` (6 to 137 bus cycles before the B;
-  46 + 18 = 64 and 59 + 13 = 72; about 1,400 s each), ``top_pwr_limit_zero_handset`` (1,774 s),
+  handset runs), ``top_pwr_errored_random{1,2,3}_handset`` (6 to 144 bus cycles before the B;
+  46 + 18 = 64, 59 + 13 = 72 and 52 + 20 = 72; 1,004 to 1,402 s), ``top_pwr_limit_zero_handset`` (1,774 s),
   ``top_pwr_limit_exact_handset`` (grant to drained 229 cycles, nine timed requests denied,
   accepted at limit 1 with PWR_DRAIN_CYCLES 1; 1,447 s), ``top_regs_qchannel_handset``.
 * ``f59dd51``: ``make elab-wearable`` and ``make elab-handset`` clean (handset 8 min 32 s for
@@ -1017,8 +1017,7 @@ Run for the errored-burst sweep, the drain-limit tests and the tests brought to 
   instead of the blocking reason failed ``top_pwr_errored_wearable`` at its first point
   (``PWR_STATUS 0x23725, deny reason 2 expected 1``); its limit compare ``>=`` made ``>``
   failed ``top_pwr_limit_zero_wearable`` at the first request on ``counter_bounded``.
-* not run: ``top_pwr_errored_random3_handset`` (running at the time of writing), the lint
-  target, the rest of the suite.
+* not run: the lint target, the rest of the suite.
 
 Code generator (``acg_codegen``)
 --------------------------------
