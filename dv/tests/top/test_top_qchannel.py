@@ -13,13 +13,14 @@ channels started (and nothing that blocks the drain) is quiesced, not denied.
 * after every accept QACTIVE is low until the first register access, which raises it (the
   wake request of an access while quiesced) until Q_EXIT;
 * a channel starting (a legal START on a band that does not run): QACTIVE high; a request is
-  accepted and the channel goes to ChanIdle with its PWR_QSTOP bit (W1C); a channel in
+  accepted and the channel goes to ChanQuiesced with its PWR_QSTOP bit (W1C); a channel in
   configuration error is no activity and is left in ChanCfgError (QACTIVE low, accepted, no
   PWR_QSTOP bit);
 * random activity (bands and a channel switched on and off; a stop of the channel's band while
   it is starting makes it ChanOverrun, which is no activity) and requests at random times: each
   request accepted, with every running band stopped by the quiesce and a starting channel
-  stopped with its PWR_QSTOP bit, the states checked against this model after each answer.
+  stopped (ChanQuiesced) with its PWR_QSTOP bit, the states checked against this model after
+  each answer.
 """
 
 import pyuvm
@@ -44,6 +45,7 @@ CHAN_IDLE = 0
 CHAN_STARTING = 1
 CHAN_OVERRUN = 3
 CHAN_CFG_ERROR = 4
+CHAN_QUIESCED = 5
 
 
 @pyuvm.test()
@@ -175,10 +177,14 @@ class TopQChannelTest(RegsTestBase):
         await self.handshake("accepted", self.rng.randint(2, 30))
 
     async def qstop_check(self, mask: int) -> None:
-        got = await self.env.regs.read(pr.qstop(0))
-        assert got == mask, f"PWR_QSTOP[0] {got:#x}, expected {mask:#x}"
-        if mask:
-            await self.expect_write(pr.qstop(0), mask, OKAY, "PWR_QSTOP W1C")
+        """PWR_QSTOP against a mask over all channels (bit j of word w: channel 32 w + j);
+        the set bits are cleared (W1C)."""
+        for w in range((self.cfg["num_channels"] + 31) // 32):
+            want = (mask >> (32 * w)) & 0xFFFFFFFF
+            got = await self.env.regs.read(pr.qstop(w))
+            assert got == want, f"PWR_QSTOP[{w}] {got:#x}, expected {want:#x}"
+            if want:
+                await self.expect_write(pr.qstop(w), want, OKAY, f"PWR_QSTOP[{w}] W1C")
 
     async def check_channel_denied(self):
         """A starting channel no longer makes the device deny: the quiesce stops it."""
@@ -194,8 +200,9 @@ class TopQChannelTest(RegsTestBase):
         await self.qstop_check(1 << chan)
         await self.hold(self.rng.randint(2, 30), (0, 0))
         await self.withdraw()
-        assert await self.chan.state(chan) == CHAN_IDLE, "starting channel not idle after the " \
-            "accepted quiesce"
+        got = await self.chan.state(chan)
+        assert got == CHAN_QUIESCED, f"starting channel in state {got} after the accepted " \
+            "quiesce, not ChanQuiesced"
         await self.settle()
         assert not self.qactive(), "QACTIVE high after the quiesce stopped the channel"
         await self.handshake("accepted", self.rng.randint(2, 30))
@@ -217,8 +224,8 @@ class TopQChannelTest(RegsTestBase):
         samples, so it never runs), a stop of its band while it is starting makes it
         ChanOverrun, a STOP makes it idle. Activity: a band running or the channel starting.
         Every request is accepted: running bands stop with cause quiesce (their enable kept,
-        so they run again at their next enable), a starting channel stops with its PWR_QSTOP
-        bit."""
+        so they run again at their next enable), a starting channel stops with cause quiesce
+        (ChanQuiesced, power control unit page, "Quiesce sequence") and its PWR_QSTOP bit."""
         bands = self.cfg["num_bands"]
         chan = 0
         cfg, start, shadow = rc.lfsr_channel()
@@ -250,7 +257,7 @@ class TopQChannelTest(RegsTestBase):
             await self.hold(self.rng.randint(2, 40), (0, 0))
             await self.withdraw()
             if state == CHAN_STARTING:
-                state = CHAN_IDLE
+                state = CHAN_QUIESCED
             got = await self.chan.state(chan)
             assert got == state, f"channel {chan} state {got} after the quiesce, expected {state}"
             for b, on in running.items():
