@@ -395,15 +395,30 @@ Limits of the implementation
   machine loaded by other builds; the same command passed when run again. The cause is not
   known; ``dv/run_tests.py`` now verilates on one thread (the C++ compile stays parallel).
 
+- Quiesce drain terms: a lane's epoch output FIFO is not a drain term of power control; the
+  drain is safe only because the lock unit takes an epoch within its four-cycle frame, before
+  the lanes' parked level reaches ``acg_qch`` (at least six cycles after the slot end): about one
+  cycle of margin, found by reading the RTL, not by a test.
+- Scheduler, command check: grants stay blocked for the whole of a command's check (at most
+  4 M + 6 cycles, M the lane's channels in flight at its start; :doc:`units/sched`, "Channel
+  commands"); the cost to grant throughput under a storm of commands is not measured.
+- A build with ``ACG_ASSERT_OFF`` stops on Verilator ``-Wall`` UNUSEDPARAM warnings for
+  parameters that only assertions read (``acg_regs``, ``acg_acq_ctrl``, ``acg_sched_min_tree``,
+  ``acg_dma_ring_regs`` and the bus and RF-port checkers); the shipped lint runs with assertions
+  compiled in.
+
 Verification gaps
 -----------------
 
-- One-sided resets between the other clock's edges: no test yet asserts a bus or core reset
-  alone at a random point between the other clock's edges under register and record traffic
-  and checks, at the consumers, that no output of the reset unit changes between their edges.
-  The DMA unit tests never reset the bus alone, and the core-reset drain of the DMA's bus side
-  is not needed by any of them (a copy that never sets ``stale_q`` passed ``dma_reset_core``,
-  ``_adv``, ``_w`` and ``_w_adv``).
+- One-sided resets between the other clock's edges (``dma_reset_domains_*``,
+  ``top_reset_domains_*``; :doc:`testplan`, "Resets of one clock domain"): the checks see a
+  reset unit's outputs at its ports only, so a flop put back on the other domain's reset whose
+  consumers are all inside the unit is not caught (``u_rec_epoch`` of ``acg_dma`` on the bus
+  reset, ``core_rsp_hold_q`` of ``acg_axil_sub`` on the bus reset: both passed); the DMA's
+  core-reset drain of its bus side is needed by no test (a copy that never sets ``stale_q`` in
+  ``acg_dma_axi_wr`` passed ``dma_reset_core``, ``_adv``, ``_w`` and ``_w_adv``); a reset edge
+  inside a flop's setup window, and a reset sampled as data without a synchronizer, are not
+  visible in a zero-delay simulation; the records test runs on the wearable top only.
 
 - Register page against the RTL (found by ``top_regs_rdl_wearable``; the description in
   ``rtl/regs/acg_regs.rdl`` states the RTL's behaviour): LOCK_IEN and ACQ_HO_POOL keep only the
@@ -487,6 +502,17 @@ Verification gaps
   refused for their channel's state), a band sample period other than the writer's constant
   rate, ``LANE_LOAD`` (a register of ``acg_regs_perf``, outside the unit
   harness; read at ``acg_top`` by ``top_capacity_*``).
+- Power control, ``accept_after_drain`` (``acg_qch``): sampled at the edge after QACCEPTn falls,
+  so a test that ends on the accept can miss its failure (``no_accept_after_blocked`` is checked
+  at the accept edge itself).
+- Synchronizer-input check (``make elab``, ``lint/sync_inputs.ys``): it requires a flop, another
+  synchronizer, a reset synchronizer, a top-level pin or a constant in front of every
+  synchronizer input, but does not check that the flop runs on the source clock, and it accepts
+  the reset synchronizers' outputs, which pass a test-mode multiplexer (static in functional
+  mode).
+- Scheduler command-grant tests: holding every command while its channel's key is computed (a
+  one-line fault costing at most five cycles) passes ``sched_cmd_grant``, whose bounds allow it;
+  READ and STOP of a starting channel at its grant check are sent in the unit harness only.
 
 Targets not yet measured
 ------------------------
