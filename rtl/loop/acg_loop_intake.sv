@@ -4,11 +4,11 @@
 // fields.
 //
 // Schedule (offsets from the claim, acg_loop_pkg): TWord2Rd context word 0 at the RAM output,
-// registered; TSwitch the switch decision, word 2 at the RAM output (written back switched);
-// TDecide word 3 at the RAM output (written back switched), profile, initialization and period
-// decisions; TAccept the epoch is taken: finger selection, symbol sums, word 0 written back,
-// record entry (epoch, side fields) formed. The epoch input is held by its source from the claim
-// to TAccept (valid without ready).
+// registered; TSwitch the switch decision, word 2 at the RAM output (written back switched),
+// the epoch's sample-index difference registered; TDecide word 3 at the RAM output (written
+// back switched), profile, initialization and period decisions; TAccept the epoch is taken:
+// finger selection, symbol sums, word 0 written back, record entry (epoch, side fields) formed.
+// The epoch input is held by its source from the claim to TAccept (valid without ready).
 // Latency: the period inputs pi_o from TAccept + 1, held 8 cycles.
 // Handshakes: none; the at_*_i enables are one-cycle pulses of the slot schedule.
 `include "acg/registers.svh"
@@ -238,16 +238,21 @@ module acg_loop_intake #(
   endfunction
 
   // TDecide: the epoch's fields the arithmetic of TAccept uses are registered first, so no
-  // input reaches an adder (the epoch is held from the claim on).
-  loop_six_t                 raw_d;
-  word_t                     carr_q;
-  logic      [SampWidth-1:0] n_d;
-  logic      [SampWidth-1:0] n_q;
+  // input reaches an adder (the epoch is held from the claim on). The epoch's sample count is
+  // the difference of two sample indices, registered at TSwitch and saturated to N at TDecide:
+  // the subtraction and the saturation in one cycle after the epoch input did not fit the core
+  // clock.
+  loop_six_t                               raw_d;
+  word_t                                   carr_q;
+  logic      [acg_pkg::SampleIdxWidth-1:0] samples_q;
+  logic      [              SampWidth-1:0] n_d;
+  logic      [              SampWidth-1:0] n_q;
+
+  `ACG_FFLNR(samples_q, epoch_i.epoch.end_idx - epoch_i.epoch.start_idx, at_switch_i, clk_i)
 
   always_comb begin : epoch_fields
     acc_t [acg_pkg::MaxFingers-1:0] acc_i;
     acc_t [acg_pkg::MaxFingers-1:0] acc_q;
-    logic [acg_pkg::SampleIdxWidth-1:0] samples;
     // A finger index at or above NF exists only in never-written parameters: it selects zero.
     acc_i = '0;
     acc_q = '0;
@@ -261,8 +266,7 @@ module acg_loop_intake #(
     raw_d.qp = acc_q[ctrl_q.fp];
     raw_d.il = acc_i[ctrl_q.fl];
     raw_d.ql = acc_q[ctrl_q.fl];
-    samples  = epoch_i.epoch.end_idx - epoch_i.epoch.start_idx;
-    n_d      = (samples >= (1 << SampWidth)) ? '1 : SampWidth'(samples);
+    n_d      = (samples_q >= (1 << SampWidth)) ? '1 : SampWidth'(samples_q);
   end
 
   `ACG_FFLNR(raw, raw_d, at_decide_i, clk_i)
