@@ -16,6 +16,8 @@
 #                             wearable's default), one unit, or every unit (UNIT=all, the
 #                             handset's default); products in $(BUILD)/synth/<name>/<unit>
 #   make synth-units [CONFIG=name]  every unit, two runs at a time
+#   make pnr [PNR_UNITS=units] the release layout flow: the wearable configuration unit by unit
+#                             to routing and sign-off; one PASS/FAIL line per run
 #   make clean
 
 SHELL       := /bin/bash
@@ -56,7 +58,7 @@ elab_checks     = hierarchy -top $(1); proc; check -assert; \
 
 .PHONY: all venv lint lint-cells lint-asap7 lint-format lint-style elab elab-cells test bench \
         scenario clean regs lint-regs sw \
-        synth $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
+        synth pnr $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
 
@@ -205,11 +207,11 @@ CONFIG         ?= wearable
 FLOW_HOME      ?= /opt/orfs/flow
 SYNTH_JOBS     ?= 3
 SYNTH_PARALLEL ?= 2
-# Units under acg_top, largest first so that the parallel runs end together.
-SYNTH_UNITS    := $(if $(wildcard rtl/acq/acg_acq.sv),acg_acq) acg_lane acg_loop acg_dma \
-                  acg_frontend acg_lock acg_sched acg_sbuf acg_regs acg_axil_sub acg_qch
-# Units synthesized as parts (the same lists as syn/config.mk).
-SYNTH_PARTS_acg_acq := front back rest
+# Units of acg_top (ACG_UNITS) and the parts of a unit (ACG_PARTS_<unit>), shared with
+# syn/config.mk; synthesized largest first so that the parallel runs end together.
+include syn/units.mk
+acg_reverse     = $(if $(1),$(call acg_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+SYNTH_UNITS    := $(strip $(call acg_reverse,$(ACG_UNITS)))
 UNIT           ?= $(if $(filter handset,$(CONFIG)),all,acg_top)
 SYNTH_DIR      := $(BUILD)/synth/$(CONFIG)
 # Flow call of unit $(1) in work folder $(2) (part $(3), or none).
@@ -219,14 +221,15 @@ synth_flow      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
 # Recipe of one flow run: unit $(1), work folder $(2), part $(3). The flow's Yosys steps are
 # called one by one: its rule for the netlist and its SDC copy has two targets, and `make synth`
 # alone runs the whole Yosys synthesis once for each.
+flow_yosys      = TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) do-yosys-canonicalize > $(4) 2>&1 \
+                  && TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) do-yosys >> $(4) 2>&1 \
+                  && TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) synth >> $(4) 2>&1
 define synth_run
 @test -f $(FLOW_HOME)/Makefile || { echo "synth: no OpenROAD flow in FLOW_HOME"; exit 1; }
 @mkdir -p $(2)
 @rm -f $(2)/acg_summary.txt
 @date +%s > $(2)/start_time
-TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) do-yosys-canonicalize > $(2)/synth.log 2>&1 \
-  && TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) do-yosys >> $(2)/synth.log 2>&1 \
-  && TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) synth >> $(2)/synth.log 2>&1 \
+$(call flow_yosys,$(1),$(2),$(3),$(2)/synth.log) \
   || { tail -20 $(2)/synth.log; echo "synth $(1) $(3): failed"; exit 1; }
 TMPDIR=/tmp ACG_START_TIME=$$(cat $(2)/start_time) $(call synth_flow,$(1),$(2),$(3)) \
   RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=acg_timing run \
@@ -248,10 +251,9 @@ synth-units:
 	$(MAKE) -k -j$(SYNTH_PARALLEL) CONFIG=$(CONFIG) $(addprefix synth-unit-,$(SYNTH_UNITS))
 	@cat $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/acg_summary.txt) \
 	  | tee $(SYNTH_DIR)/summary.txt
-	@test -f rtl/acq/acg_acq.sv || echo "synth-units: acg_acq not run (rtl/acq/acg_acq.sv absent)"
 
 synth-unit-%:
-	$(if $(SYNTH_PARTS_$*),$(call synth_parts,$*),$(call synth_run,$*,$(SYNTH_DIR)/$*,))
+	$(if $(ACG_PARTS_$*),$(call synth_parts,$*),$(call synth_run,$*,$(SYNTH_DIR)/$*,))
 
 # The parts of unit $(1), then their sum.
 define synth_parts
@@ -259,16 +261,65 @@ define synth_parts
 @rm -f $(SYNTH_DIR)/$(1)/acg_summary.txt
 @date +%s > $(SYNTH_DIR)/$(1)/start_time
 $(MAKE) -k -j$(SYNTH_PARALLEL) CONFIG=$(CONFIG) \
-  $(foreach p,$(SYNTH_PARTS_$(1)),synth-part-$(1)-$(p))
+  $(foreach p,$(ACG_PARTS_$(1)),synth-part-$(1)-$(p))
 tclsh syn/acg_parts.tcl $(CONFIG) $(1) $$(cat $(SYNTH_DIR)/$(1)/start_time) \
   $(SYNTH_DIR)/$(1)/acg_summary.txt \
-  $(foreach p,$(SYNTH_PARTS_$(1)),$(SYNTH_DIR)/$(1)/$(p)/acg_summary.txt)
+  $(foreach p,$(ACG_PARTS_$(1)),$(SYNTH_DIR)/$(1)/$(p)/acg_summary.txt)
 @cat $(SYNTH_DIR)/$(1)/acg_summary.txt
 endef
 
 # One part: the stem is <unit>-<part>.
 synth-part-%:
 	$(call synth_run,$(firstword $(subst -, ,$*)),$(SYNTH_DIR)/$(subst -,/,$*),$(lastword $(subst -, ,$*)))
+
+# ---- Layout and sign-off ------------------------------------------------------------------------
+# The stock OpenROAD flow on the smallest shipped configuration (PNR_CONFIG), with the same
+# syn/config.mk and syn/acg.sdc as synthesis, unit by unit (the wearable acg_top is past the
+# release flow's 40,000 cells): for each unit of PNR_UNITS (syn/units.mk, smallest first), or
+# each part of a unit with parts, one flow run at a time of PNR_JOBS cores in
+# $(BUILD)/pnr/<config>/<unit>[/<part>]/: Yosys synthesis, then the flow's `route` (floorplan
+# with the synchronizers set dont_touch first, syn/dont_touch.tcl; placement; clock tree with
+# setup and hold repair; global route with the incremental repair; detailed route), then
+# syn/signoff.tcl on the routed design (its criteria are in its header). Each run writes one
+# line "PNR <config> <unit>[.<part>] PASS|FAIL ..." (acg_pnr.txt); a run that stops before its
+# sign-off writes FAIL. `make pnr` prints every line (summary.txt) and fails unless all pass.
+PNR_CONFIG := wearable
+PNR_JOBS   ?= 4
+PNR_UNITS  ?= $(ACG_UNITS)
+PNR_DIR    := $(BUILD)/pnr/$(PNR_CONFIG)
+pnr_runs    = $(foreach u,$(PNR_UNITS),$\
+                $(if $(ACG_PARTS_$(u)),$(addprefix $(u)/,$(ACG_PARTS_$(u))),$(u)))
+
+.PHONY: pnr
+pnr:
+	@mkdir -p $(PNR_DIR)
+	-$(MAKE) -k -j1 CONFIG=$(PNR_CONFIG) SYNTH_JOBS=$(PNR_JOBS) \
+	  $(foreach r,$(pnr_runs),pnr-run-$(subst /,-,$(r)))
+	@for r in $(pnr_runs); do \
+	  if [ -f $(PNR_DIR)/$$r/acg_pnr.txt ]; then cat $(PNR_DIR)/$$r/acg_pnr.txt; \
+	  else echo "PNR $(PNR_CONFIG) $${r/\//.} FAIL not run"; fi; \
+	done | tee $(PNR_DIR)/summary.txt
+	@! grep -qv '^PNR [^ ]* [^ ]* PASS ' $(PNR_DIR)/summary.txt
+
+# One run: the stem is <unit> or <unit>-<part>.
+pnr-run-%:
+	$(call pnr_run,$(word 1,$(subst -, ,$*)),$(PNR_DIR)/$(subst -,/,$*),$(word 2,$(subst -, ,$*)))
+
+define pnr_run
+@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD flow in FLOW_HOME"; exit 1; }
+@mkdir -p $(2)
+@date +%s > $(2)/start_time
+@echo "PNR $(CONFIG) $(1)$(if $(3),.$(3)) FAIL stopped before sign-off ($(2)/pnr.log)" \
+  > $(2)/acg_pnr.txt
+$(call flow_yosys,$(1),$(2),$(3),$(2)/pnr.log) \
+  && TMPDIR=/tmp $(call synth_flow,$(1),$(2),$(3)) route >> $(2)/pnr.log 2>&1 \
+  && TMPDIR=/tmp ACG_START_TIME=$$(cat $(2)/start_time) $(call synth_flow,$(1),$(2),$(3)) \
+       RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=acg_signoff run >> $(2)/pnr.log 2>&1 \
+  && cp $(2)/reports/asap7/*/base/acg_pnr.txt $(2)/acg_pnr.txt \
+  || tail -20 $(2)/pnr.log
+@cat $(2)/acg_pnr.txt
+@grep -q '^PNR [^ ]* [^ ]* PASS ' $(2)/acg_pnr.txt
+endef
 
 # ---- Main top-level scenario ------------------------------------------------------------------
 # GPS L1 C/A satellites through the whole block with closed loops

@@ -8,7 +8,13 @@
 # shorter of the two periods to every path between two clocks, which satisfies every row of
 # that table (gray pointers launched by the faster clock included). The clocks are not put in
 # asynchronous clock groups: that exception is a false path, which would override the maximum
-# delays. I/O delays are 30 % of the period of the clock that owns each port.
+# delays.
+#
+# Port delays (integration guide, "Port timing budget"): the pins of acg_top, and the same pins
+# where a unit top has them, take the SoC-side budget of their interface, a maximum and a
+# minimum input and output delay; every other port of a unit top (or of the glue, whose ports
+# <instance>__<port> are those of the units removed from acg_top) faces another unit and takes
+# the unit budget: at most 30 % of the owning clock's period, at least 0 ps.
 #
 # A unit top has the unit's own ports. Its clocks are the clock ports it has (clk_core_i, or
 # clk_i for the core-clock units; clk_bus_i; rf_clk_i[p]); its bus-side ports are on the bus
@@ -20,7 +26,20 @@
 set core_period 2443.8
 set bus_period  2500.0
 set rf_period   12218.9
-set io_share    0.3
+
+# SoC-side budget (integration guide, "Port timing budget"), ps after the clock edge: input
+# delays (max: latest arrival, min: earliest change of the previous value) and output delays
+# (max: the SoC's setup share, min: minus the hold the SoC needs).
+set rf_in_max   4887.6
+set rf_in_min   500.0
+set bus_in_max  1000.0
+set bus_in_min  50.0
+set bus_out_max 1000.0
+set bus_out_min -50.0
+set pin_out_max 1221.9
+set pin_out_min 0.0
+# Unit budget: a port between two units.
+set unit_share  0.3
 
 set design [current_design]
 set is_top [expr {$design eq "acg_top"}]
@@ -47,17 +66,24 @@ proc acg_dir {ports direction} {
   return $result
 }
 
-# Input and output delays of io_share of a clock's period on the inputs and outputs of a list.
-proc acg_io_delay {clock period ports} {
-  set delay [expr {$::io_share * $period}]
+# Input delays max/min and output delays max/min on the inputs and outputs of a list.
+proc acg_io_delay {clock ports in_max in_min out_max out_min} {
   set inputs [acg_dir $ports input]
   set outputs [acg_dir $ports output]
   if {[llength $inputs] > 0} {
-    set_input_delay $delay -clock $clock $inputs
+    set_input_delay -max $in_max -clock $clock $inputs
+    set_input_delay -min $in_min -clock $clock $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay $delay -clock $clock $outputs
+    set_output_delay -max $out_max -clock $clock $outputs
+    set_output_delay -min $out_min -clock $clock $outputs
   }
+}
+
+# The unit budget of a clock's period.
+proc acg_unit_delay {clock period ports} {
+  set delay [expr {$::unit_share * $period}]
+  acg_io_delay $clock $ports $delay 0.0 $delay 0.0
 }
 
 # Bit of a port bus; a one-bit bus is a scalar port in the netlist.
@@ -123,8 +149,8 @@ foreach {from_clock from_period} $clock_periods {
 
 # ---- I/O delays ----------------------------------------------------------------------------
 # Asynchronous inputs. Each goes straight to the first flop of a synchronizer (acg_sync,
-# acg_rst_sync) and has no timing relation to any clock; the input delay only keeps the port
-# constrained in the reports, the false path removes the meaningless check. At acg_top the
+# acg_rst_sync) and has no timing relation to any clock; the input delay (0 ps) only keeps the
+# port constrained in the reports, the false path removes the meaningless check. At acg_top the
 # reset inputs are among them; at a unit top only the capture strobe and the Q-Channel request.
 set async_patterns {time_capture_i qreq_ni}
 if {$is_top} {
@@ -132,45 +158,91 @@ if {$is_top} {
 }
 set async_inputs [acg_ports $async_patterns]
 if {[llength $async_inputs] > 0} {
-  set_input_delay [expr {$io_share * $core_period}] -clock clk_core $async_inputs
+  set_input_delay 0.0 -clock clk_core $async_inputs
   set_false_path -from $async_inputs
 }
 
-# Bus clock: the AXI4-Lite subordinate and AXI4 manager pins (acg_top), the AXI4-Lite
-# request and response (acg_axil_sub), the AXI4 manager request and response (acg_dma), and the
-# bus reset of a unit.
-set bus_ports [acg_ports {s_axil_*_i s_axil_*_o m_axi_*_i m_axi_*_o axil_req_i axil_rsp_o \
+# Bus clock, SoC budget: the AXI4-Lite subordinate and AXI4 manager pins (acg_top), the AXI4-Lite
+# request and response (acg_axil_sub) and the AXI4 manager request and response (acg_dma), which
+# acg_top connects to those pins without logic.
+set bus_pins [acg_ports {s_axil_*_i s_axil_*_o m_axi_*_i m_axi_*_o axil_req_i axil_rsp_o \
   axi_req_o axi_rsp_i}]
+acg_io_delay clk_bus $bus_pins $bus_in_max $bus_in_min $bus_out_max $bus_out_min
+# Bus clock, unit budget: the bus reset of a unit, power control's AXI4-Lite address valids and
+# the same ports of the units at the glue.
+set bus_ports [acg_ports {*__axil_req_i *__axil_rsp_o *__axi_req_o *__axi_rsp_i \
+  *axil_aw_valid_i *axil_ar_valid_i *__rst_bus_ni}]
 if {!$is_top} {
   lappend bus_ports {*}[acg_ports rst_bus_ni]
 }
-acg_io_delay clk_bus $bus_period $bus_ports
+if {[llength $bus_ports] > 0} {
+  acg_unit_delay clk_bus $bus_period $bus_ports
+}
 
-# RF sample ports: port p's valid and its I and Q bits (and at a unit top its synchronized
-# sample reset) on clk_rf_p.
+# RF sample ports: port p's valid and its I and Q bits (SoC budget), and its synchronized sample
+# reset at a unit top and the front end's RF ports at the glue (unit budget), on clk_rf_p.
+# A port is matched by name: [<instance>__]<name>[<bit>], the bit of a sample bus being
+# p * (sample bits) + k.
 set rf_ports {}
 if {$num_ports > 0} {
-  set sample_bits 0
-  while {[llength [acg_port_bit rf_i_i $sample_bits]] > 0} {
-    incr sample_bits
+  set rf_pins [dict create]
+  set rf_unit [dict create]
+  set sample_width 0
+  foreach port [get_ports *] {
+    if {[regexp {^(.*__)?(rf_valid_i|rf_i_i|rf_q_i|rf_rst_ni)(\[([0-9]+)\])?$} \
+      [get_full_name $port] -> prefix name - bit]} {
+      if {$name eq "rf_rst_ni" && $prefix eq "" && $is_top} {
+        continue
+      }
+      if {$bit eq ""} {
+        set bit 0
+      }
+      if {$name eq "rf_i_i" && $prefix eq ""} {
+        set sample_width [expr {max($sample_width, $bit + 1)}]
+      }
+      set list [expr {($prefix eq "" && $name ne "rf_rst_ni") ? "rf_pins" : "rf_unit"}]
+      dict lappend $list "$name $bit" $port
+    }
   }
-  set sample_bits [expr {$sample_bits / $num_ports}]
+  if {$sample_width == 0} {
+    foreach key [dict keys $rf_unit] {
+      lassign $key name bit
+      if {$name eq "rf_i_i"} {
+        set sample_width [expr {max($sample_width, $bit + 1)}]
+      }
+    }
+  }
+  set sample_bits [expr {max(1, $sample_width / $num_ports)}]
   for {set port 0} {$port < $num_ports} {incr port} {
-    set port_pins [acg_port_bit rf_valid_i $port]
-    if {!$is_top} {
-      lappend port_pins [acg_port_bit rf_rst_ni $port]
+    foreach list {rf_pins rf_unit} {
+      set port_pins {}
+      dict for {key pins} [set $list] {
+        lassign $key name bit
+        set owner [expr {$name in {rf_i_i rf_q_i} ? $bit / $sample_bits : $bit}]
+        if {$owner == $port} {
+          lappend port_pins {*}$pins
+        }
+      }
+      if {[llength $port_pins] == 0} {
+        continue
+      }
+      if {$list eq "rf_pins"} {
+        acg_io_delay clk_rf_$port $port_pins $rf_in_max $rf_in_min 0.0 0.0
+      } else {
+        acg_unit_delay clk_rf_$port $rf_period $port_pins
+      }
+      lappend rf_ports {*}$port_pins
     }
-    for {set bit [expr {$port * $sample_bits}]} {$bit < ($port + 1) * $sample_bits} {incr bit} {
-      lappend port_pins [acg_port_bit rf_i_i $bit] [acg_port_bit rf_q_i $bit]
-    }
-    acg_io_delay clk_rf_$port $rf_period $port_pins
-    lappend rf_ports {*}$port_pins
   }
 }
 
-# Core clock: every other port that is not a clock or test_mode_i (at acg_top: the interrupts
-# and the Q-Channel answers, core-clock flops). Ports are compared by name without the bit
-# index, as a bus port may be listed whole or by bit.
+# Core clock, SoC budget: the Q-Channel answers and the interrupts, core-clock flops that the SoC
+# synchronizes in its own clock.
+set pin_outputs [acg_ports {qaccept_no qdeny_o qactive_o irq_*_o}]
+acg_io_delay clk_core $pin_outputs 0.0 0.0 $pin_out_max $pin_out_min
+
+# Core clock, unit budget: every other port that is not a clock or test_mode_i. Ports are
+# compared by name without the bit index, as a bus port may be listed whole or by bit.
 proc acg_base_name {port} {
   regsub {\[[0-9]+\]$} [get_full_name $port] {} name
   return $name
@@ -178,7 +250,7 @@ proc acg_base_name {port} {
 
 set skip [dict create]
 foreach port [concat $core_clock_port $bus_clock_port [acg_ports rf_clk_i*] $test_mode \
-  $async_inputs $bus_ports $rf_ports] {
+  $async_inputs $bus_pins $bus_ports $rf_ports $pin_outputs] {
   dict set skip [acg_base_name $port] 1
 }
 set other_ports {}
@@ -187,4 +259,4 @@ foreach port [get_ports *] {
     lappend other_ports $port
   }
 }
-acg_io_delay clk_core $core_period $other_ports
+acg_unit_delay clk_core $core_period $other_ports

@@ -1,5 +1,6 @@
-# Yosys step of a per-unit synthesis (SYNTH_CANONICALIZE_TCL of syn/config.mk), run after the
-# flow has read the sources with the wrapper syn/wrap/<DESIGN_NAME>.sv as top. The wrapper holds
+# Yosys step of every synthesis run (SYNTH_CANONICALIZE_TCL of syn/config.mk), run after the flow
+# has read the sources: the mapping of asynchronous-load flops (below), then for a unit the
+# choice of its top. A unit run reads the wrapper syn/wrap/<DESIGN_NAME>.sv as top, which holds
 # one instance, u_unit, of the unit with the types of acg_syn_pkg and open ports: the module
 # elaborated for that instance replaces the wrapper and takes its name, so the design top has
 # the unit's ports (struct ports as flat vectors of the same names).
@@ -10,8 +11,11 @@
 # "rest" keeps the unit's own module with those instances removed, their ports becoming ports of
 # the top (Yosys expose -evert, named u_<name>__<port>) except the clock and reset, which the
 # unit's own ports drive. The parts together hold every cell of the unit once.
-
-set wrapper $::env(DESIGN_NAME)
+#
+# Unit "glue" (ACG_UNIT) keeps acg_top with every instance of a unit of ACG_UNITS (syn/units.mk)
+# removed the same way, all their ports becoming ports of the top (<instance>__<port>, the gated
+# clocks and synchronized resets among them): what is left is the logic of acg_top that no unit
+# run holds.
 
 # The module elaborated for one instance path (module/instance).
 proc acg_inst_module {path} {
@@ -22,6 +26,36 @@ proc acg_inst_module {path} {
   return $module
 }
 
+# Every run: ASAP7 has no flop with an asynchronous load (a reset value taken from a signal, as
+# power control's Q-Channel state takes the QREQn level in reset). Flops whose load value is a
+# constant become asynchronous-reset flops (opt_dff); each remaining one becomes a flop with
+# asynchronous set and reset, set while the load is active with a 1 and reset with a 0, which
+# the flow maps to DFFASRHQNx1_ASAP7_75t_R.
+yosys opt_dff -nodffe -nosdff t:\$aldff
+yosys simplemap t:\$aldff
+yosys dfflegalize -cell \$_DFFSR_PNN_ 01 t:\$_ALDFF_*
+yosys select -assert-none t:\$aldff t:\$aldffe t:\$_ALDFF_* t:\$_ALDFFE_*
+
+if {$::env(ACG_UNIT) eq "glue"} {
+  # The module of a unit instance is the unit's, or its elaboration for one instance (unit$path).
+  set units {}
+  foreach unit $::env(ACG_UNITS) {
+    if {$unit ne "glue"} {
+      lappend units acg_top/t:$unit "acg_top/t:$unit\$*"
+    }
+  }
+  yosys select -assert-min 1 {*}$units
+  yosys select -list {*}$units
+  yosys expose -evert -sep __ {*}$units
+  yosys hierarchy -check -top acg_top
+  return
+}
+
+# acg_top, or a unit that is its own top (no wrapper): nothing else to do.
+set wrapper $::env(DESIGN_NAME)
+if {![string match acg_syn_* $wrapper]} {
+  return
+}
 set unit [acg_inst_module $wrapper/u_unit]
 set part ""
 if {[info exists ::env(ACG_PART)]} {

@@ -5,7 +5,7 @@
 # calls
 #   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/syn/config.mk ACG_CONFIG=<config> \
 #     ACG_UNIT=<unit> ...
-# ACG_UNIT is acg_top (the whole design) or one unit module of ACG_UNITS. A unit with a
+# ACG_UNIT is acg_top (the whole design) or one unit of ACG_UNITS (syn/units.mk). A unit with a
 # wrapper syn/wrap/acg_syn_<name>.sv (type parameters) is synthesized under the wrapper's name
 # with the unit's ports (syn/acg_unit.tcl); a unit without type parameters is its own top.
 # Sources are the entries of rtl/acg_rtl.f; a file of rtl/tech/asap7/ replaces the behavioural
@@ -23,19 +23,18 @@ ifeq ($(filter $(ACG_CONFIG),handset wearable),)
   $(error ACG_CONFIG must be handset or wearable, not '$(ACG_CONFIG)')
 endif
 
-# Units: the instances under acg_top, a repeated one (band buffer, scheduler, lane) once, and
-# the acquisition engine once its source exists.
-ACG_UNITS := acg_frontend acg_sbuf acg_sched acg_lane acg_loop acg_dma acg_regs acg_axil_sub \
-             acg_qch acg_acq acg_lock
+# Units (syn/units.mk): ACG_UNIT is acg_top (the whole design) or one of them.
+include $(ACG_ROOT)/syn/units.mk
+export ACG_UNITS
 ifeq ($(filter $(ACG_UNIT),acg_top $(ACG_UNITS)),)
   $(error ACG_UNIT must be acg_top or one of $(ACG_UNITS), not '$(ACG_UNIT)')
 endif
 ACG_WRAPPER := $(wildcard $(ACG_ROOT)/syn/wrap/acg_syn_$(patsubst acg_%,%,$(ACG_UNIT)).sv)
 
-# Parts: a unit too large for one flow run on this machine is synthesized as parts, each a run
-# of its own with these sources and SDC (syn/acg_unit.tcl): every part but "rest" is the unit's
-# instance u_<part>, "rest" the unit without them. ACG_PART selects one (empty: the whole unit).
-ACG_PARTS_acg_acq := front back rest
+# Parts (ACG_PARTS_<unit> of syn/units.mk): a unit too large for one flow run on this machine is
+# synthesized as parts, each a run of its own with these sources and SDC (syn/acg_unit.tcl):
+# every part but "rest" is the unit's instance u_<part>, "rest" the unit without them. ACG_PART
+# selects one (empty: the whole unit).
 ACG_PART          ?=
 ACG_PARTS         := $(ACG_PARTS_$(ACG_UNIT))
 export ACG_PART ACG_PARTS
@@ -46,13 +45,17 @@ ifneq ($(ACG_PART),)
 endif
 
 export PLATFORM = asap7
+export SYNTH_CANONICALIZE_TCL = $(ACG_ROOT)/syn/acg_unit.tcl
 ifeq ($(ACG_UNIT),acg_top)
   export DESIGN_NAME     = acg_top
   export DESIGN_NICKNAME = acg_$(ACG_CONFIG)
+else ifeq ($(ACG_UNIT),glue)
+  # acg_top with every unit instance removed, its ports made ports of the top (syn/acg_unit.tcl).
+  export DESIGN_NAME     = acg_top
+  export DESIGN_NICKNAME = acg_glue_$(ACG_CONFIG)
 else ifneq ($(ACG_WRAPPER),)
-  export DESIGN_NAME            = $(basename $(notdir $(ACG_WRAPPER)))
-  export DESIGN_NICKNAME        = $(DESIGN_NAME)_$(ACG_CONFIG)$(if $(ACG_PART),_$(ACG_PART))
-  export SYNTH_CANONICALIZE_TCL = $(ACG_ROOT)/syn/acg_unit.tcl
+  export DESIGN_NAME     = $(basename $(notdir $(ACG_WRAPPER)))
+  export DESIGN_NICKNAME = $(DESIGN_NAME)_$(ACG_CONFIG)$(if $(ACG_PART),_$(ACG_PART))
 else
   export DESIGN_NAME     = $(ACG_UNIT)
   export DESIGN_NICKNAME = $(ACG_UNIT)_$(ACG_CONFIG)
@@ -62,15 +65,6 @@ endif
 # File entries of the project list (comments and +incdir/+define lines dropped), each
 # behavioural technology model replaced by its ASAP7 mapping where one exists.
 ACG_LIST_FILES := $(shell sed -e 's@//.*@@' -e '/^[[:space:]]*[+-]/d' $(ACG_ROOT)/rtl/acg_rtl.f)
-# The acquisition engine's own run adds its sources (rtl/acq/) that the project list does not
-# name yet; slang reads all files at once, in any order.
-ifeq ($(ACG_UNIT),acg_acq)
-  ACG_ACQ_SRCS   := $(patsubst $(ACG_ROOT)/%,%,$(sort $(wildcard $(ACG_ROOT)/rtl/acq/*.sv)))
-  ACG_LIST_FILES += $(filter-out $(ACG_LIST_FILES),$(ACG_ACQ_SRCS))
-  ifeq ($(filter rtl/acq/acg_acq.sv,$(ACG_LIST_FILES)),)
-    $(error ACG_UNIT=acg_acq: rtl/acq/acg_acq.sv does not exist)
-  endif
-endif
 ACG_ASAP7_SRCS := $(notdir $(wildcard $(ACG_ROOT)/rtl/tech/asap7/acg_tech_*.sv))
 acg_map_tech    = $(if $(filter $(notdir $(1)),$(ACG_ASAP7_SRCS)),$\
                     rtl/tech/asap7/$(notdir $(1)),$(1))
@@ -125,7 +119,20 @@ export ADDITIONAL_LIBS = $(foreach m,$(ACG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 # acg_fe_fir, 8 x 1,600 bits), a constant table that synthesis turns into a ROM and then logic.
 export SYNTH_MEMORY_MAX_BITS = 12800
 
-# ---- Floorplan (for the layout steps after synthesis) --------------------------------------
+# ---- Layout (make pnr: the flow's steps after synthesis) ------------------------------------
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+# The glue (syn/units.mk) is some 640 um^2 of cells with about 31,600 port bits in the wearable
+# configuration (the ports of every unit it connects). The pin placer puts at most one pin per
+# two tracks of M4 (horizontal edges) or M5 (vertical edges), 0.048 um each, about 10 pins per um
+# of edge, so its die is sized by its pins (7,900 a side) rather than by CORE_UTILIZATION.
+ifeq ($(ACG_UNIT),glue)
+  export DIE_AREA  = 0 0 800 800
+  export CORE_AREA = 2 2 798 798
+endif
+# The synchronizer chains set dont_touch before the floorplan's repair and placement.
+export PRE_FLOORPLAN_TCL = $(ACG_ROOT)/syn/dont_touch.tcl
+# Hold repair (clock tree and global route steps) aims 10 ps above zero: the repair works on
+# estimated parasitics, the sign-off on those extracted from the routed wires.
+export HOLD_SLACK_MARGIN = 10

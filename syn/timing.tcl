@@ -14,6 +14,7 @@
 # acquisition engine also its figure of merit.
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(ACG_ROOT)/syn/acg_sta.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # Data pins only: the reset nets are not buffered before placement, so recovery and removal
@@ -23,50 +24,10 @@ sta::set_recovery_removal_checks_enabled 0
 set report [open $::env(REPORTS_DIR)/acg_timing.rpt w]
 set setup_corner $::env(CORNER)
 
-proc acg_ps {time} {
-  return [sta::format_time $time 1]
-}
-
-# Worst path ends of one group (capture clock, or "path delay" for the clock-domain crossings)
-# or of all groups (empty group) at one corner.
-proc acg_worst {delay corner count {group ""}} {
-  set args [list -path_delay $delay -scenes $corner -group_path_count $count \
-    -endpoint_path_count 1 -sort_by_slack]
-  if {$group ne ""} {
-    lappend args -path_group [list $group]
-  }
-  return [find_timing_paths {*}$args]
-}
-
-# Start point, end point and logic depth (cells between them) of a path. The pins of a path
-# run from the end back to the clock source; the launch is the last register clock pin.
-proc acg_path_summary {path} {
-  set pins [lreverse [$path pins]]
-  set launch 0
-  for {set index 0} {$index < [llength $pins]} {incr index} {
-    if {[get_property [lindex $pins $index] is_register_clock]} {
-      set launch $index
-    }
-  }
-  set start [lindex $pins $launch]
-  set end [lindex $pins end]
-  set cells {}
-  foreach pin [lrange $pins [expr {$launch + 1}] end-1] {
-    set inst [$pin instance]
-    if {$inst ne "NULL" && $inst ne [$start instance] && [lsearch -exact $cells $inst] < 0} {
-      lappend cells $inst
-    }
-  }
-  return [list [get_full_name $start] [get_full_name $end] [llength $cells]]
-}
-
 puts $report "Post-synthesis timing (units ps), design $::env(DESIGN_NICKNAME)"
 puts $report ""
 
-# Every input and output port has a delay (the SDC's rule); OpenSTA lists those that do not.
-sta::redirect_string_begin
-check_setup -verbose -no_input_delay -no_output_delay
-set io_check [string trim [sta::redirect_string_end]]
+set io_check [acg_io_check]
 if {$io_check eq ""} {
   puts $report "ports without input or output delay: none"
   set io_delays all

@@ -8,8 +8,9 @@
 // between two flops of the chain.
 // The flops are instances of the platform cell with the keep and dont_touch attributes: Yosys
 // keeps them as they are (no merge, retiming or removal), and they carry the instance names
-// i_stage_<k> that the constraints use (doc/integration.rst: the synchronizer flops are set
-// dont_touch in OpenROAD so that placement keeps them unresized and unbuffered between stages).
+// gen_stage[k].i_stage that the layout flow looks for: it sets the net between two stages
+// dont_touch, so no step buffers between them (integration guide, "Synchronizers and clock
+// gates").
 // Handshakes: none.
 `include "acg/registers.svh"
 `include "acg/assertions.svh"
