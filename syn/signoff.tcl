@@ -99,7 +99,7 @@ foreach corner $::env(CORNERS) {
 # Recovery checks (reset release) of the slow corner: their worst slack is within the setup
 # figure above; reported apart to show that they were timed.
 set recovery [find_timing_paths -path_delay max -scenes $::env(CORNER) -group_path_count 1 \
-  -endpoint_path_count 1 -path_group [list async_default]]
+  -endpoint_path_count 1 -path_group [list asynchronous]]
 if {[llength $recovery] == 0} {
   lappend fields recovery_wns none
   lappend failed recovery
