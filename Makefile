@@ -18,6 +18,8 @@
 #   make synth-units [CONFIG=name]  every unit, two runs at a time
 #   make pnr [PNR_UNITS=units] the release layout flow: the wearable configuration unit by unit
 #                             to routing and sign-off; one PASS/FAIL line per run
+#   make gl-reset             the wearable synthesized netlist leaves reset from unknown state
+#                             with every control output known (Icarus)
 #   make clean
 
 SHELL       := /bin/bash
@@ -58,7 +60,7 @@ elab_checks     = hierarchy -top $(1); proc; check -assert; \
 
 .PHONY: all venv lint lint-cells lint-asap7 lint-format lint-style elab elab-cells test bench \
         scenario clean regs lint-regs sw \
-        synth pnr $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
+        synth pnr gl-reset $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
 
@@ -270,7 +272,8 @@ endef
 
 # One part: the stem is <unit>-<part>.
 synth-part-%:
-	$(call synth_run,$(firstword $(subst -, ,$*)),$(SYNTH_DIR)/$(subst -,/,$*),$(lastword $(subst -, ,$*)))
+	$(call synth_run,$(firstword $(subst -, ,$*)),$(SYNTH_DIR)/$(subst -,/,$*),$\
+	  $(lastword $(subst -, ,$*)))
 
 # ---- Layout and sign-off ------------------------------------------------------------------------
 # The stock OpenROAD flow on the smallest shipped configuration (PNR_CONFIG), with the same
@@ -320,6 +323,28 @@ $(call flow_yosys,$(1),$(2),$(3),$(2)/pnr.log) \
 @cat $(2)/acg_pnr.txt
 @grep -q '^PNR [^ ]* [^ ]* PASS ' $(2)/acg_pnr.txt
 endef
+
+# ---- Gate-level reset check ----------------------------------------------------------------
+# The synthesized netlist of `make synth CONFIG=wearable` (acg_top) in Icarus with the platform's
+# cell models (timing checks off) and the RAM macros' models (rtl/tech/asap7/sim/), every flop
+# starting unknown: dv/tb/gl/acg_tb_gl_reset.sv asserts and releases the resets and checks that
+# every control output is then known. Fails when the netlist is missing.
+IVERILOG     ?= iverilog
+VVP          ?= vvp
+GL_NETLIST   ?= $(BUILD)/synth/wearable/acg_top/results/asap7/acg_wearable/base/1_2_yosys.v
+ASAP7_CELL_V := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gl-reset
+gl-reset:
+	@test -f $(GL_NETLIST) || { echo "gl-reset: no netlist $(GL_NETLIST)"; exit 1; }
+	@mkdir -p $(BUILD)/gl
+	$(IVERILOG) -g2012 -gno-specify -o $(BUILD)/gl/reset.vvp -s acg_tb_gl_reset $(ASAP7_CELL_V) \
+	  $(wildcard rtl/tech/asap7/sim/*.sv) $(GL_NETLIST) dv/tb/gl/acg_tb_gl_reset.sv \
+	  > $(BUILD)/gl/compile.log 2>&1 || { tail -20 $(BUILD)/gl/compile.log; exit 1; }
+	$(VVP) -n $(BUILD)/gl/reset.vvp 2>&1 | head -200 > $(BUILD)/gl/reset.log
+	@grep GL-RESET $(BUILD)/gl/reset.log
+	@grep -q '^GL-RESET PASS' $(BUILD)/gl/reset.log
 
 # ---- Main top-level scenario ------------------------------------------------------------------
 # GPS L1 C/A satellites through the whole block with closed loops

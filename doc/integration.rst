@@ -203,22 +203,30 @@ Products of one run go to ``build/synth/<config>/<unit>/``; the figures below ar
 timing; ``acg_summary.txt``: the summary line); ``make synth-units`` also collects the summary
 lines in ``build/synth/<config>/summary.txt``.
 
-Units (``make synth CONFIG=<config> UNIT=<unit>``)
+Units (``syn/units.mk``; ``make synth CONFIG=<config> UNIT=<unit>``)
   ``acg_frontend`` (``u_frontend``: every port's conditioner on its sample clock, the
   crossings, band control and writers), ``acg_sbuf`` (``gen_band[*].u_sbuf``), ``acg_sched``
   (``gen_lane[*].u_sched``, lane 0's instance), ``acg_lane`` (``gen_lane[*].u_lane``, with its
-  code generator and channel state RAM), ``acg_loop`` (``u_loop``), ``acg_dma`` (``u_dma``),
-  ``acg_regs`` (``u_regs``), ``acg_axil_sub`` (``u_axil_sub``), ``acg_qch`` (``u_qch``) and
-  ``acg_acq`` (the acquisition engine, synthesized as three parts: below). A unit with type
-  parameters is synthesized through a wrapper ``syn/wrap/acg_syn_<name>.sv``: the types of ``acg_top``
-  (``syn/wrap/acg_syn_pkg.sv`` expands the same typedef macros for the configuration of the
-  file list) passed to one instance with open ports; ``syn/acg_unit.tcl``, run by the flow
-  after reading the sources, makes that instance's elaborated module the design top under the
-  wrapper's name, so the netlist has the unit's own ports (structs as flat vectors) and the
-  unit's parameters as ``acg_top`` sets them. ``acg_qch`` has no type parameters and is its own
-  top. Within a unit the flow flattens; timing reports name every end point by its instance
-  path, so figures by sub-block come from the same run. The glue logic of ``acg_top`` itself
-  (the reset synchronizers, the idle AND, pin-to-struct assignments) is in no unit run.
+  code generator and channel state RAM), ``acg_lock`` (``u_lock``), ``acg_loop`` (``u_loop``),
+  ``acg_dma`` (``u_dma``), ``acg_regs`` (``u_regs``), ``acg_axil_sub`` (``u_axil_sub``),
+  ``acg_snap`` (``u_snap``), ``acg_pwr`` (``u_pwr``, with ``acg_qch``), ``acg_acq`` (``u_acq``,
+  synthesized as three parts: below) and ``glue``. The same list (``ACG_UNITS``) drives
+  ``make synth UNIT=all`` and ``make pnr``, and ``syn/config.mk`` accepts only its names or
+  ``acg_top``. A unit with type parameters is synthesized through a wrapper
+  ``syn/wrap/acg_syn_<name>.sv``: the types of ``acg_top`` (``syn/wrap/acg_syn_pkg.sv`` expands
+  the same typedef macros for the configuration of the file list) passed to one instance with
+  open ports; ``syn/acg_unit.tcl``, run by the flow after reading the sources, makes that
+  instance's elaborated module the design top under the wrapper's name, so the netlist has the
+  unit's own ports (structs as flat vectors) and the unit's parameters as ``acg_top`` sets them.
+  ``acg_pwr`` has no type parameter that ``acg_top`` changes and is its own top. ``glue`` is
+  ``acg_top`` with every instance of the other units removed by ``syn/acg_unit.tcl`` (Yosys
+  ``expose -evert``: each removed instance's ports become ports of the top, named
+  ``<instance>__<port>``): the clock gates, the reset synchronizers, the per-lane command
+  arbiters, the handover refusal, the idle and park detection and the pin-to-struct
+  assignments, so that the units and the glue together hold every cell of ``acg_top`` once
+  (the band buffer, scheduler and lane once per instance). Within a unit the flow flattens;
+  timing reports name every end point by its instance path, so figures by sub-block come from
+  the same run.
 
 Settings (``syn/config.mk``)
   Sources are the entries of ``rtl/acg_rtl.f`` with the RAM models of ``rtl/tech/behav``
@@ -228,43 +236,51 @@ Settings (``syn/config.mk``)
   picoseconds.
 
 Constraints (``syn/acg.sdc``)
-  One file for ``acg_top`` and every unit top. Clocks ``clk_core`` 2,443.8 ps (409.2 MHz),
-  ``clk_bus`` 2,500.0 ps (400 MHz) and one ``clk_rf_<p>`` of 12,218.9 ps (81.84 MHz) per RF
-  port, each created on the clock port that the design has (``clk_core_i``, or ``clk_i`` of the
-  core-clock units; ``clk_bus_i``; ``rf_clk_i[p]``). Between every ordered pair of clocks a
-  ``set_max_delay`` of the shorter of the two periods with clock latency ignored, and no hold
-  check: this is the single-value form that :doc:`common_cells` (Constraints for synthesis)
-  allows for every ``*_async`` net, and it also meets the gray-pointer rule (one period of the
-  launching clock) for pointers launched by the faster clock. The clocks are deliberately not
-  put in asynchronous clock groups, since that exception is a false path and would override
-  the maximum delays. Every other port has an input or output delay of 30 % of the period of
-  the clock that owns it: the AXI4-Lite and AXI4 pins (``acg_top``), the AXI4-Lite request and
-  response (``acg_axil_sub``) and the AXI4 request and response (``acg_dma``) on ``clk_bus``;
-  each RF port's valid and I/Q bits on its ``clk_rf_<p>``; every other port on ``clk_core``
-  (at ``acg_top`` the interrupts and Q-Channel outputs). ``test_mode_i`` is held at 0
-  (functional mode, ``set_case_analysis``), so each reset input reaches only the clear pins of
-  its reset synchronizer and every crossing runs its clear handshake. The asynchronous inputs (``time_capture_i``, ``qreq_ni`` and, at
-  ``acg_top``, the reset inputs) are false paths: each feeds a synchronizer's first flop and
-  has no timing relation to any clock. A unit's reset inputs come from a reset synchronizer of
-  the owning clock in ``acg_top`` and have the 30 % delay of that clock (``rst_bus_ni`` and each
-  port's ``rf_rst_ni[p]`` on their clocks). These are the only timing exceptions.
+  One file for ``acg_top``, every unit top and the glue, for synthesis and layout. Clocks
+  ``clk_core`` 2,443.8 ps (409.2 MHz), ``clk_bus`` 2,500.0 ps (400 MHz) and one ``clk_rf_<p>``
+  of 12,218.9 ps (81.84 MHz) per RF port, each created on the clock port that the design has
+  (``clk_core_i``, or ``clk_i`` of the core-clock units; ``clk_bus_i``; ``rf_clk_i[p]``).
+  Between every ordered pair of clocks a ``set_max_delay`` of the shorter of the two periods
+  with clock latency ignored, and no hold check: this is the single-value form that
+  :doc:`common_cells` (Constraints for synthesis) allows for every ``*_async`` net, and it also
+  meets the gray-pointer rule (one period of the launching clock) for pointers launched by the
+  faster clock. The clocks are deliberately not put in asynchronous clock groups, since that
+  exception is a false path and would override the maximum delays. The pins of ``acg_top``,
+  and the same pins where a unit top has them (the front end's RF pins, the DMA's AXI4 request
+  and response, the AXI4-Lite subordinate's request and response, power control's Q-Channel
+  answers, the register file's interrupts), take the SoC-side budget of "Port timing budget"
+  below; every other port of a unit top or of the glue faces another unit and takes the unit
+  budget: a maximum input or output delay of 30 % of the owning clock's period and a minimum of
+  0 ps (the neighbour's flop launches no earlier than the clock edge). Bus-side ports are on
+  ``clk_bus`` (with power control's AXI4-Lite address valids and a unit's ``rst_bus_ni``), each
+  RF port's pins and synchronized sample reset on its ``clk_rf_<p>``, every other port on
+  ``clk_core``. ``test_mode_i`` is held at 0 (functional mode, ``set_case_analysis``), so each
+  reset input reaches only the clear pins of its reset synchronizer and every crossing runs its
+  clear handshake. The asynchronous inputs (``time_capture_i``, ``qreq_ni`` and, at ``acg_top``
+  and the glue, the reset inputs) are false paths: each feeds a synchronizer's first flop and
+  has no timing relation to any clock (their input delay of 0 ps only keeps them listed as
+  constrained). A unit's reset inputs come from a reset synchronizer of the owning clock in
+  ``acg_top`` and take the unit budget of that clock. These are the only timing exceptions.
   ``syn/timing.tcl`` lists every port without a delay (OpenSTA ``check_setup``); the summary
-  line says ``io_delays all`` when there is none.
+  line says ``io_delays all`` when there is none. ``syn/timing.tcl`` switches recovery and
+  removal checks off (before placement the reset nets are unbuffered, and the checks would
+  report that fanout rather than the design); ``make pnr`` times them on the routed design.
 
 Synchronizers and clock gates (``rtl/tech/asap7/``)
-  ``acg_tech_sync`` maps every synchronizer chain to ``DFFASRHQNx1_ASAP7_75t_R`` instances with
-  no logic between the stages, ``acg_tech_clk_gate`` to the integrated clock-gate cell
-  ``ICGx1_ASAP7_75t_R`` (``SE`` = ``test_en_i``). Both carry ``keep`` and ``dont_touch``
-  attributes, which Yosys honours. OpenROAD does not read Verilog attributes: to keep placement
-  and timing repair from resizing the synchronizer flops or buffering between them, the layout
-  flow needs ``set_dont_touch [get_cells -hierarchical *gen_stage*.i_stage]`` after reading the
-  netlist (not yet in ``syn/``; the per-landing synthesis does not place). The cells' port
-  declarations sit beside the macros' and are black boxes in synthesis
-  (``syn/config.mk``: ``ACG_STD_CELLS``). ``make synth CONFIG=wearable UNIT=acg_frontend``
-  with the synchronizer mapping: 17,203 cells, 3,097 flops, worst setup slack +1,346.5 ps
-  (``clk_core``) and +8,485.1 ps (``clk_rf_0``), no design-rule repair; a first run with
-  string-valued attributes (``keep = "true"``) stopped in OpenROAD's ``link_design``, the
-  attributes are now valueless. The clock-gate mapping has no instance in the design yet.
+  ``acg_tech_sync`` maps every synchronizer chain to ``DFFASRHQNx1_ASAP7_75t_R`` instances
+  (``<chain>.gen_stage[k].i_stage``) with no logic between the stages, ``acg_tech_clk_gate`` to
+  the integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` (``SE`` = ``test_en_i``). Both carry
+  ``keep`` and ``dont_touch`` attributes, which Yosys honours. OpenROAD reads the
+  ``dont_touch`` attribute as an instance flag, under which clock-tree synthesis cannot connect
+  the cells' clock pins (ODB-0370) and placement cannot buffer the reset net that reaches a
+  stage (RSZ-3006). ``syn/dont_touch.tcl`` (the flow's ``PRE_FLOORPLAN_TCL``, before the
+  floorplan's repair and placement) therefore clears that flag and sets every net from one
+  stage to the next dont_touch, so that no step buffers between two stages; the platform has one
+  size of the set/reset flop and the flow one threshold voltage, so no step can resize or swap a
+  stage, and the sign-off checks both. The net after the last stage stays free (a reset
+  synchronizer's output has the whole domain as its fanout).
+  The cells' port declarations sit beside the macros' and are black boxes in synthesis
+  (``syn/config.mk``: ``ACG_STD_CELLS``).
 
 RAM mapping (``rtl/tech/asap7/``)
   The flow refuses arrays over 4,096 bits. ``acg_tech_ram_1p`` and ``acg_tech_ram_2p`` for
@@ -322,7 +338,9 @@ RAM mapping (``rtl/tech/asap7/``)
   mismatch; with the mapping's copy removed under a ``ReadHold = 1`` model the comparison
   fails.
 
-  In the wearable configuration the RAMs over 4,096 bits, now macros, are:
+  In the wearable configuration the RAMs over 4,096 bits of the band buffer, the memory codes,
+  the DMA and the loop engine's output map to these macros (the lock unit's state RAMs and the
+  acquisition engine's banks map to macros too and are not listed):
 
   .. list-table::
      :header-rows: 1
@@ -358,411 +376,427 @@ RAM mapping (``rtl/tech/asap7/``)
   8 x 1,600 bits), which synthesis turns into a ROM and then into logic. ``syn/config.mk``
   raises the flow's limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size for it.
 
+Acquisition engine parts (``ACG_PARTS_acg_acq`` of ``syn/units.mk``)
+  The acquisition engine is synthesized as three parts, each a flow run of its own with the
+  same sources, ``syn/config.mk`` and ``syn/acg.sdc`` (``syn/acg_unit.tcl``): the front end
+  (``front``, instance ``u_front``: input stage, code load and code RAM, replica generators,
+  group-correlator core), the integrator (``back``, ``u_back``: mixer bank, coherent RAMs and
+  accumulation, dump, non-coherent RAMs, peak list, map records) and the rest of the unit
+  (``rest``: register window, job queue, DMA read arbiter, job sequencer and contexts, handover,
+  record merge), which is the unit's own module with the two instances removed and their ports
+  made ports of the top (``u_front__<port>``, ``u_back__<port>``, with the unit budget). Every
+  cell of the unit is in exactly one part; ``syn/acg_parts.tcl`` sums the parts into the unit's
+  summary line and its figure of merit (``build/synth/<config>/acg_acq/acg_summary.txt``). The
+  unit maps with the flow's ABC area script (``ABC_AREA = 1`` for ``acg_acq``), which finishes
+  in a fraction of the speed script's time on the integrator; its timing is checked like every
+  unit's. A path from one part into another is timed in each part only up to the port.
+
 Results, wearable (``make synth CONFIG=wearable``, the whole design)
-  Measured before the per-unit flow, with products then in ``build/synth/wearable/`` (now
-  ``build/synth/wearable/acg_top/``). Synthesis completed (Yosys check: 0 problems). 331,826
-  cells, 55,659 um^2 including the macros (8 ``fakeram_256x64``, 16 ``fakeregfile_32x46``, 2
-  ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``); 58,168 flops, of which 24,692 in the loop
-  engine and 10,475 in the channel state RAMs (arrays of at most 4,096 bits are flops by the
-  mapping rule). Worst setup slack at the slow corner, data pins:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - path group
-       - worst slack (ps)
-       - worst path (start -> end), logic depth, arrival
-     * - ``clk_core`` (2,443.8)
-       - +631.2
-       - ``u_dma.gen_ring[1].u_ring.u_regs.size_code_o[0]`` -> ``...u_regs.timer_q[28]``,
-         41 cells, 1,776.6 ps
-     * - ``clk_bus`` (2,500.0)
-       - +708.0
-       - ``m_axi_arready_i`` -> ``u_dma.u_axi_rd.addr_q[39]``, 18 cells, 1,757.8 ps
-         (750 ps of it input delay)
-     * - ``clk_rf_0`` (12,218.9)
-       - +8,485.1
-       - ``rf_valid_i`` -> ``u_frontend.gen_port[0].u_port.pin_i_q[1]`` (input delay
-         3,665.7 ps); deepest internal path ``port_count_q`` 26 cells, 1,647.0 ps
-     * - crossings (``set_max_delay``)
-       - +938.9
-       - ``u_dma.u_b_cdc.i_src.mem_q`` (bus) -> ``u_dma.gen_ring[2].u_ring.u_regs.wr_o[31]``
-         (core), 28 cells, 1,471.0 ps of 2,443.8
-
-  Worst ``clk_core`` setup slack by unit of the end point (ps): DMA ring registers +631.2,
-  front end (core side) +662.8, lane write-back +675.1, lane slot control +690.2, lane
-  multiply-accumulate +695.6, loop discriminators +701.8, loop filters +707.9, scheduler EDF
-  +714.0, sample buffer +717.8, code generator +727.8, channel state RAM +937.6, register file
-  +1,323.7 (every unit: ``acg_timing.rpt``). No setup path fails, so no path needs a pipeline
-  stage at this stage. Worst hold slack: +48.3 ps (slow corner), -1.6 ps (fast corner, ideal
-  clocks: pending-word registers to the ``fakeregfile_32x46`` data pins, 0 cells between),
-  which is left to the hold repair after clock-tree synthesis. The ten worst paths of each
-  group are in ``acg_timing.rpt``.
-  Synthesis took 25 minutes, the timing report 6 minutes, on a shared machine.
-
-Results DMA (``make synth CONFIG=<wearable|handset> UNIT=acg_dma``)
-  After the map and snapshot queues and the W and R crossing storage moved to RAM macros, the
-  burst trackers grew to 24 entries per ring and the enable's end check was registered: 62,618
-  cells, 10,811.2 um^2 of which 2,117.7 in macros (9 ``fakeregfile_32x46``, 6
-  ``fakeregfile_64x64``), 11,013 flops; worst setup slack at the slow corner ``clk_core``
-  +653.5 ps (``reg_req_i`` -> ``u_regs.rd_diff_q``, the RING_RD check's subtract behind the
-  port's input delay; +497.2 ps after the flow's design-rule repair, ``map_valid_i`` ->
-  ``gen_ring[1].u_ring.u_regs.dropped_q``), ``clk_bus`` +1,260.8 ps, crossings +1,127.8 ps.
-  The same run on the RTL before these changes: 107,324 cells, 15,442.8 um^2 (705.9 in
-  macros), 19,380 flops, ``clk_core`` +1,077.1 ps. Handset, same sources: 64,155 cells,
-  11,042.2 um^2 (2,117.7 in macros), 11,316 flops, ``clk_core`` +600.5 ps (``snap_valid_i`` ->
-  ``gen_ring[2].u_ring.u_regs.kept_q``, the kept-record count behind the port's input delay;
-  +591.4 ps after repair), ``clk_bus`` +1,245.9 ps, crossings +1,236.4 ps, against 109,133
-  cells, 19,675 flops and +1,083.1 ps in the table below. Not placed or routed.
-
-Results, correlator lane (``make synth CONFIG=wearable UNIT=acg_lane``)
-  On the RTL of commit ``244c11f`` (pre-integration over windows of 16 samples and one complex
-  mixer shared by the four fingers, :doc:`units/lane`): 96,799 cells, 14,712.0 um^2 of which
-  1,100.8 um^2 are macros (the memory codes), 16,576 flops; worst setup slack at the slow corner
-  ``clk_core`` +401.9 ps (``ram_cmd_i`` -> the START's LFSR seek, ``u_chanram.u_seek``, 31
-  cells; by block: ``u_mac`` +628.3, ``u_wb`` +796.9, ``u_mix`` +804.2, ``u_slot.u_carrier``
-  +819.3, ``u_slot`` +827.7, ``u_codegen.u_nco`` +838.3), worst hold slack +55.4 ps (slow
-  corner) and +1.8 ps (fast corner); no design-rule violation as synthesized; 14.2 minutes on a
-  loaded machine. The same RTL but for the split of ``acg_lane_apply`` and the named widths
-  (commit ``00a603e``) gave 96,584 cells, 14,687.9 um^2, 16,576 flops, +424.8 ps. Before, on the
-  RTL of commit ``68ba7af`` (a mixer per finger and sub-group of four samples): 101,433 cells,
-  15,324.5 um^2 (1,100.8 in macros), 16,877 flops, +615.4 ps (``loop_upd_i`` ->
-  ``loop_upd_stored_o``; the seek path +627.4), 5.8 minutes. The unit stays above the release
-  flow's 40,000-cell limit: most of its flops are the channel contexts and accumulators, which
-  the mapping rule keeps in flops (:doc:`known_issues`). The handset lane was not synthesized.
-
-Results, lock unit (``make synth CONFIG=wearable UNIT=acg_lock``)
-  On the RTL of commit ``0bcf41d`` (per-channel state in one-port RAMs, :doc:`units/lock`,
-  "Microarchitecture"): 24,314 cells, 5,809.2 um^2 of which 2,977.6 in 45 macros (28
-  ``fakeram_32x46``, 16 ``fakeram7_64x21``, 1 ``fakeram7_128x64``), 1,290 flops; worst setup
-  slack at the slow corner ``clk_core`` +501.9 ps (the FRONT RAM's read word through the filter,
-  the counters and the pessimistic lock into the flags, 37 cells; +313.5 ps after the flow's
-  design-rule repair, the CS RAM's read word through the ``E - Es`` difference, 48 cells),
-  worst hold slack +47.8 ps (slow corner) and -1.9 ps (fast corner, ideal
-  clocks: ``W'`` to the FRONT macro's data pins, 0 cells, left to the hold repair after
-  clock-tree synthesis); every port has a delay. Synthesis and timing took 4.8 minutes on a
-  shared machine. The state RAMs of this configuration are given unused words
-  (``acg_lock_pkg::state_words``) so that each has more than 4,096 bits and maps to macros; the
-  unit's share of the 40,000-cell and 6,000-flop target with the loop engine is about 12,000
-  cells and 1,500 flops (:doc:`known_issues`). Before, on the RTL of commit ``229d1b5`` (the
-  first RTL with its pipeline fixes, one RAM per state group, most of them flop arrays): 53,168
-  cells, 9,241.7 um^2 (1,904.3 in 17 macros), 8,399 flops, +742.3 ps; the first RTL (commit
-  ``90adf24``) gave 53,036 cells and 8,412 flops. The handset configuration of the unit was not
-  synthesized.
+  Run on commit ``5b4efe5``, one core: Yosys synthesis completed (Yosys check: 0 problems) in 83
+  minutes on the shared machine, most of it the flow's ABC mapping of the flattened design: 495,897
+  cells, 84,160.2 um^2 including the RAM macros (76 ``fakeram_32x46``, 16 ``fakeram7_64x21``, 1
+  ``fakeram7_128x64``, 6 ``fakeram_256x64``, 33 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``, 4
+  ``fakeregfile_128x64``), 5 clock gates. Flops 79,752 (``DFF*`` cells), macros 15,268.7 um^2. Worst
+  setup slack at the slow corner, data pins, as synthesized: ``clk_core`` +118.8 ps
+  (``u_lock.u_cn0.mb_q[0]`` -> ``u_lock.u_cn0.acc_q[39]``, 46 cells), ``clk_bus`` +283.1 ps
+  (``s_axil_wvalid_i`` -> ``s_axil_wready_o``, input to output with the SoC budget on both ends, 6
+  cells), ``clk_rf_0`` +7,263.2 ps (``rf_valid_i`` -> ``u_frontend.gen_port[0].u_port.pin_i_q[1]``,
+  2 cells after the 4,887.6 ps input delay), crossings +322.2 ps (``u_rst_sync_bus``'s last stage ->
+  the first stage of power control's bus-reset synchronizer, 1 cell); every port has a delay. The
+  netlist has 12,226 design-rule violations as synthesized (12,211 max transition); after
+  ``repair_design -pre_placement`` 114 remain and ``clk_core`` fails: -172.5 ps on
+  ``u_loop.u_filt.ka_q[1]`` -> ``u_loop.u_filt.bkn_q[24]``, 66 cells (the loop filter's coefficient
+  register through the filter arithmetic; ``clk_bus`` +263.0, crossings +928.2). This path is not
+  fixed: it is in no failing state in the handset loop unit run (``u_filt`` +407.8 ps), and the
+  wearable loop engine has not been synthesized on its own. Worst hold slack before the clock tree:
+  0.0 ps (slow corner), -9.0 ps (fast corner). Synthesis and timing together took 95.2 minutes. The
+  netlist (``results/asap7/acg_wearable/base/1_2_yosys.v`` of the run) is the one of the gate-level
+  reset check below.
 
 Results, handset (``make synth CONFIG=handset``, unit by unit)
-  Run on 2026-12-19 with ``make synth CONFIG=handset`` (every unit; one unit:
-  ``make synth CONFIG=handset UNIT=<unit>``), on the sources of commit ``e40b8fe`` with this
-  flow; the acquisition engine did not exist at that commit and is reported apart below. Every
-  unit's synthesis completed (Yosys check: 0 problems) and every port of every unit has a delay
-  (``io_delays all``). Slow corner, data pins, worst setup slack in ps per clock of the unit
-  (``clk_core`` 2,443.8, ``clk_bus`` 2,500.0, ``clk_rf_<p>`` 12,218.9; "crossings": the
-  ``set_max_delay`` group; "none": the unit has no such clock or path). Area includes the RAM
-  macros, whose part is given in brackets; flops are the platform's ``DFF*`` cells (RAM arrays
-  of at most 4,096 bits among them, by the mapping rule).
+  Each unit of ``syn/units.mk`` run on its own with ``make synth CONFIG=handset UNIT=<unit>``
+  (the same runs as ``UNIT=all``, one at a time of one core, ``SYNTH_JOBS=1``; the acquisition
+  engine two parts at a time), on the commit of its row: ``5b4efe5``, or for the acquisition
+  engine ``a363a05``, whose sources and settings give it the same netlist and setup figures
+  (the changes between them touch no source of the unit and change its ports' minimum delays
+  only). Slow corner, data pins, worst setup slack in ps per clock of the unit (``clk_core``
+  2,443.8, ``clk_bus`` 2,500.0, ``clk_rf_<p>`` 12,218.9; "crossings": the ``set_max_delay``
+  group; "none": the unit has no such clock or path); "after repair": the worst slack after
+  ``repair_design -pre_placement``, reported where the netlist as synthesized has max-transition
+  or max-capacitance violations. Area includes the RAM macros, whose part is given in brackets;
+  flops are the platform's ``DFF*`` cells (RAM arrays of at most 4,096 bits among them, by the
+  mapping rule). Minutes are wall-clock on a machine shared with other builds (load average 16
+  to 25 on eight cores). Every unit that completed has a delay on every port (``io_delays
+  all``) and no Yosys check problem.
 
   .. list-table::
      :header-rows: 1
 
      * - unit (instance under ``acg_top``)
+       - commit
        - cells
-       - area (um^2)
+       - area (um^2), macros in brackets
        - flops
        - ``clk_core``
        - ``clk_bus``
        - ``clk_rf_<p>``
        - crossings
-       - Yosys, timing (min)
+       - minutes
      * - ``acg_frontend`` (``u_frontend``)
-       - 117,982
-       - 16,807
-       - 22,466
-       - +966.8
+       - ``5b4efe5``
+       - 115,628
+       - 16,832.7
+       - 22,752
+       - +998.8
        - none
-       - +8,465.2
+       - +7,243.3 (each of the four)
        - +1,680.7
-       - 7.4, 4.1
+       - 17.1
      * - ``acg_sbuf`` (``gen_band[*].u_sbuf``)
-       - 63,770
-       - 51,725 (44,030)
-       - 7,473
-       - -445.6 (+975.4 after repair)
+       - ``5b4efe5``
+       - 62,398
+       - 35,044.1 (27,518.8)
+       - 7,125
+       - +300.9 (+967.9 after repair)
        - none
        - none
        - none
-       - 7.2, 2.8
+       - 7.5
      * - ``acg_sched`` (``gen_lane[*].u_sched``)
-       - 108,104
-       - 14,065
-       - 11,835
-       - +792.5
+       - ``5b4efe5``
+       - 52,908
+       - 7,408.1 (458.6)
+       - 7,180
+       - +467.4
        - none
        - none
        - none
-       - 19.4, 1.5
+       - 15.7
      * - ``acg_lane`` (``gen_lane[*].u_lane``)
-       - 151,459
-       - 29,999 (10,365)
-       - 13,858
-       - +495.2
+       - ``5b4efe5``
+       - 129,242
+       - 27,538.1 (10,365.4)
+       - 13,963
+       - +393.4 (+371.9 after repair)
        - none
        - none
        - none
-       - 14.4, 7.4
+       - 34.8
+     * - ``acg_lock`` (``u_lock``)
+       - ``5b4efe5``
+       - 44,192
+       - 19,287.8 (14,278.1)
+       - 2,647
+       - -1,794.2 (+414.3 after repair)
+       - none
+       - none
+       - none
+       - 7.8
      * - ``acg_loop`` (``u_loop``)
-       - 147,602
-       - 25,045 (3,767)
-       - 25,761
-       - +222.8
+       - ``5b4efe5``
+       - 96,518
+       - 23,099.5 (10,182.0)
+       - 13,239
+       - +119.6 (+67.1 after repair)
        - none
        - none
        - none
-       - 9.7, 3.6
+       - 22.1
      * - ``acg_dma`` (``u_dma``)
-       - 109,133
-       - 15,680 (706)
-       - 19,675
-       - +1,083.1
-       - +1,261.1
+       - ``5b4efe5``
+       - 64,964
+       - 11,144.9 (2,117.7)
+       - 11,435
+       - +581.4 (+593.9 after repair)
+       - +1,034.3 (+1,017.8 after repair)
        - none
-       - +1,313.7
-       - 6.5, 1.9
+       - +1,135.4 (+1,156.6 after repair)
+       - 7.7
      * - ``acg_regs`` (``u_regs``)
-       - 30,215
-       - 3,981
-       - 4,448
-       - +915.6
+       - ``5b4efe5``
+       - 30,432
+       - 4,062.7
+       - 4,550
+       - +915.8
        - none
        - none
        - none
-       - 4.3, 1.7
+       - 4.7
      * - ``acg_axil_sub`` (``u_axil_sub``)
-       - 1,299
-       - 225
-       - 392
+       - ``5b4efe5``
+       - 1,525
+       - 254.8
+       - 418
        - +1,517.8
-       - +853.4
+       - +299.7
        - none
-       - +2,256.9
-       - 0.2, 0.4
-     * - ``acg_qch`` (``u_qch``)
-       - 22
-       - 3.5
-       - 6
-       - +1,565.0
+       - +2,248.1
+       - 0.6
+     * - ``acg_snap`` (``u_snap``)
+       - ``5b4efe5``
+       - 8,095
+       - 1,171.6
+       - 1,402
+       - +789.1
        - none
        - none
        - none
-       - 0.1, 0.3
+       - 1.5
+     * - ``acg_pwr`` (``u_pwr``)
+       - ``5b4efe5``
+       - 3,001
+       - 430.2
+       - 495
+       - +880.5
+       - +1,668.9
+       - none
+       - +1,111.2
+       - 1.0
+     * - ``glue`` (acg_top without the units)
+       - ``5b4efe5``
+       - 23,793
+       - 1,789.3
+       - 26
+       - +448.5
+       - +728.6
+       - +3,644.3 (each of the four)
+       - +1,689.3
+       - 13.6
+     * - ``acg_acq`` (``u_acq``)
+       - ``a363a05``
+       - 474,511
+       - 143,191.5 (89,532.8)
+       - 28,842
+       - -15,338.7 (+626.7 after repair)
+       - none
+       - none
+       - none
+       - 48.8
 
-  ``acg_top`` as a whole holds the units once each except the band buffer, scheduler and lane,
-  which it holds twice; summed that way the units give 1,052,919 cells, 253,320 um^2 and 139,080
-  flops (the top's own glue logic, reset synchronizers and idle detection, is not in any unit
-  run).
+  The units and the glue hold every cell of ``acg_top`` once; ``acg_top`` holds the band buffer,
+  scheduler and lane twice in this configuration (two bands, two lanes).
 
-  Worst path of each unit (start -> end, cells between, from ``acg_timing.rpt``):
+  Worst path of each unit as synthesized (start -> end, cells between, from ``acg_timing.rpt``):
 
-  * ``acg_frontend``: ``clk_core`` ``band_ctrl_i[2]`` -> ``u_ctrl.want_cfg_q[73]``, 18 cells;
-    ``clk_rf_<p>`` ``rf_valid_i[p]`` -> ``gen_port[p].u_port.pin_i_q[0]``, 2 cells after the
-    3,665.7 ps input delay (every port alike; the deepest internal sample-clock end points, the
-    histograms and the filter, +10,780 ps or more); crossings ``fe_clr_i[2]`` -> the first flop
-    of ``gen_port[0].u_port.u_hist_hold_sync``, 0 cells.
-  * ``acg_sbuf``: ``wr_fire_q`` -> ``gen_bank[0].u_ram`` macro ``addr_in[6]``, 11 cells
-    (below); after the buffering, ``band_run_i`` -> ``lo_idx_q[46]``, 15 cells.
-  * ``acg_sched``: ``slot_grant_ready_i`` -> ``gen_chan_gate[52].late_count_q[30]``, 16 cells.
-  * ``acg_lane``: ``ram_cmd_i[149]`` -> ``u_chanram.u_seek.count_a_o[9]`` (the LFSR seek of a
-    START), 29 cells; by sub-block: slot control +688.8, code NCO +702.8, memory codes +721.1,
-    write-back +739.8, multiply-accumulate +859.2, channel context RAM +912.4.
-  * ``acg_loop``: ``epoch_i[831]`` -> ``epoch_ready_o[1]`` (input to output through the lane
-    arbitration, both ends with the 30 % delay), 19 cells; the worst register end point,
-    ``u_issue.inflight_q``, +698.6.
-  * ``acg_dma``: ``clk_core`` ``epoch_valid_i`` -> ``gen_ring[0].u_ring.u_regs.dropped_q[26]``,
-    10 cells; ``clk_bus`` ``axi_rsp_i[140]`` -> ``u_axi_wr.committed_q[5]``, 12 cells; crossings
-    ``u_b_cdc.i_src.mem_q`` -> ``gen_ring[0].u_ring.u_regs.wr_o[31]``, 19 cells.
-  * ``acg_regs``: ``quiesced_i`` -> ``idle_o`` (input to output), 2 cells.
-  * ``acg_axil_sub``: ``clk_core`` ``reg_rsp_valid_i`` -> ``core_rsp_q[23]``, 4 cells;
-    ``clk_bus`` ``axil_req_i[63]`` -> ``axil_rsp_o[39]`` (input to output), 5 cells; crossings
-    ``u_req_cdc.data_async[3]`` -> ``u_req_cdc.dst_data_o[3]``, 2 cells.
-  * ``acg_qch``: ``state_q[1]`` -> ``quiesced_o``, 1 cell.
+  * ``acg_acq``: ``front`` ``u_replica.gen_group[2].wk_q[0]`` -> ``run_wrap_p_o[123]`` (to the
+    port, with its output delay), 31 cells, +626.7; ``back`` the accumulation's command register
+    ``u_coh.cmd_o[102]`` -> the address pins of the coherent bank's macros, 16 cells, -15,338.7
+    (arrival 17,732.5 ps): the address nets reach the bank's 293 ``fakeram7_64x21`` macros
+    unbuffered (124 max-transition and max-capacitance violations); after the buffering the
+    worst path is ``u_peaks.list_q[383]`` -> ``res_valid_o``, 27 cells, +689.0; ``rest``
+    ``u_front__dma_rd_req_valid_o`` -> ``dma_rd_req_o[15]`` (input to output through the DMA
+    read arbiter), 7 cells, +743.9. Figure of merit printed by the run: ``FIGURE acq_ge_per_bin
+    99.91 GE target <21`` (37.44 without the macros), a miss (:doc:`known_issues`).
+  * ``acg_loop``: ``epoch_i[778]`` -> ``u_intake.samples_q[42]`` (the epoch's sample-index
+    difference, behind the port's input delay), 39 cells, +119.6 (+67.1 after the buffering of
+    its 66 violations).
+  * ``acg_lane``: ``loop_upd_i[103]`` -> ``loop_upd_stored_o`` (input to output), 14 cells,
+    +393.4; after the buffering ``ram_cmd_i[150]`` -> the START's LFSR seek
+    ``u_chanram.u_seek.count_a_o[13]``, 34 cells, +371.9.
+  * ``acg_sched``: ``drain_i`` -> a node register of the EDF minimum tree
+    (``u_pick.gen_tree[0]...gen_node[8].gen_reg.data_q[15]``), 28 cells, +467.4.
+  * ``acg_frontend``: ``clk_core`` ``band_ctrl_i[2]`` -> ``u_ctrl.want_cfg_q[63]``, 16 cells,
+    +998.8; ``clk_rf_<p>`` ``rf_valid_i[p]`` -> ``gen_port[p].u_port.pin_i_q[0]``, 2 cells after
+    the 4,887.6 ps input delay, +7,243.3; crossings ``fe_clr_i[2]`` -> the first flop of
+    ``gen_port[0].u_port.u_hist_hold_sync``, 0 cells, +1,680.7.
+  * ``acg_sbuf``: ``wr_fire_q`` -> the address pins of bank 1's ``fakeram_256x64`` macros,
+    13 cells, +300.9 as synthesized (41 violations on the unbuffered address and select nets);
+    after the buffering ``band_run_i`` -> ``lo_idx_q[47]``, 16 cells, +967.9.
+  * ``acg_lock``: ``epoch_i[837]`` -> the address pins of the histogram RAM's macros
+    (``u_front.u_hist_ram``), 18 cells, -1,794.2 as synthesized (305 violations: the address
+    and the macro selects unbuffered); after the buffering ``u_front.u_hist_ram``'s tile
+    register -> ``out_o[47]``, 33 cells, +414.3.
+  * ``acg_dma``: ``clk_core`` ``snap_valid_i`` -> the snapshot ring's kept-record count
+    ``gen_ring[2].u_ring.u_regs.kept_q[28]``, 21 cells, +581.4 (+593.9 after the buffering of
+    2,605 violations); ``clk_bus`` ``axi_rsp_i[140]`` -> ``u_axi_wr.committed_q[5]``, 11 cells,
+    +1,034.3; crossings ``u_b_cdc.i_src.mem_q`` -> ``gen_ring[1].u_ring.u_regs.wr_o[30]``,
+    22 cells, +1,135.4.
+  * ``acg_regs``: ``quiesced_i`` -> ``idle_o`` (input to output), 2 cells, +915.8.
+  * ``acg_axil_sub``: ``clk_core`` ``reg_rsp_valid_i`` -> ``core_rsp_q[23]``, 4 cells,
+    +1,517.8; ``clk_bus`` ``axil_req_i[63]`` -> ``axil_rsp_o[39]`` (input to output, both with
+    the SoC budget's 1,000 ps), 6 cells, +299.7; crossings ``u_rsp_cdc.data_async[0]`` ->
+    ``u_rsp_cdc.dst_data_o[0]``, 2 cells, +2,248.1.
+  * ``acg_snap``: ``rd_rsp_i[88]`` -> ``rd_rsp_ready_o[0]`` (input to output), 5 cells, +789.1.
+  * ``acg_pwr``: ``clk_core`` ``cg_act_i[8]`` -> ``cg_en_o[8]`` (input to output), 2 cells,
+    +880.5; ``clk_bus`` ``axil_ar_valid_i`` -> the wake flop ``u_wake.wake_o``, 2 cells,
+    +1,668.9; crossings the wake flop -> ``qactive_o`` (with the SoC budget's 1,221.9 ps), 1 cell,
+    +1,111.2.
+  * ``glue``: 26 flops (the 12 stages of the six reset synchronizers, the idle and park flags, the
+    command arbiters' state) and 7 clock gates; the rest is buffers of the nets that pass from one
+    unit to another or to a pin. ``clk_core`` ``clk_core_i`` -> ``u_loop__clk_i`` (the gated clock
+    of the loop engine at the port that feeds it, timed as data against the unit budget's output
+    delay), 2 cells, +448.5; the worst data path a unit's output through a buffer to a pin,
+    ``u_regs__irq_error_o`` -> ``irq_error_o`` (30 % input delay, the SoC budget's 50 % output
+    delay), +467.4; ``clk_bus`` ``u_dma__axi_req_o[27]`` -> ``m_axi_araddr_o[0]``, 1 cell, +728.6;
+    ``clk_rf_<p>`` ``rf_i_i[0]`` -> ``u_frontend__rf_i_i[0]``, 1 cell, +3,644.3; crossings
+    ``clk_bus_i`` -> ``u_axil_sub__clk_bus_i``, +1,689.3.
 
-  One path fails as synthesized: in the band sample buffer, ``wr_fire_q`` (the writer's
-  cycle) -> the address pins of the bank RAM macros, -445.6 ps (arrival 2,839.4 ps). Of the
-  arrival, 2,098 ps are two gates that drive nets synthesis leaves unbuffered: a select derived
-  from ``wr_fire_q`` with 40 loads (164 fF) and the bank address that reaches the 32
-  ``fakeram_256x64`` macros of a bank (160 fF), each with a transition near 2,270 ps against the
-  library's 320 ps limit. ABC
-  maps for a fixed small load and does not see the macro pins' load. After
-  ``repair_design -pre_placement`` (the flow's electrical repair, buffering by gain, run by
-  ``syn/timing.tcl`` on every unit with a max-transition or max-capacitance violation; no
-  timing repair) the unit has no design-rule violation and its worst slack is +975.4 ps.
-  This is not a logic-depth problem, so no pipeline stage was added: a register on the bank
-  address would add a cycle to every read and write of the buffer. Units with design-rule
-  violations as synthesized (max transition and capacitance) and their worst ``clk_core``
-  slack after that repair: ``acg_frontend`` 3,744, +902.0; ``acg_sbuf`` 288, +975.4;
-  ``acg_lane`` 31, +480.0; ``acg_loop`` 64, +110.4 (the input-to-output path above);
-  ``acg_dma`` 2,220, +1,047.8 (``clk_bus`` +1,234.6); ``acg_axil_sub`` 68, +1,478.6
-  (``clk_bus`` +840.6); ``acg_sched``, ``acg_regs`` and ``acg_qch`` have none. Each repaired
-  unit has no design-rule violation left.
-  No other path fails, so no RTL was changed for timing.
+  No path fails at the stated clocks once synthesis's unbuffered nets are buffered; the one
+  failing path as synthesized, the acquisition integrator's macro address, is fanout to 293
+  macros, which a pipeline register would not shorten (the register would drive the same nets).
+  The loop engine's intake failed on the previous sources (commit ``a363a05``: -17.9 ps after
+  the buffering, ``epoch_i[778]`` -> ``u_intake.n_q[20]``, 41 cells: subtraction, comparison
+  and saturation in one cycle behind the input delay); the epoch's sample-index difference is
+  now registered one cycle earlier. Hold before the clock tree (ideal clocks) is negative at
+  the unit tops' inputs (-18.9 ps at the slow corner, -10.0 ps at the fast one, from a port with
+  the unit budget's 0 ps minimum to a flop with no cell between) and at pending-word registers
+  to macro data pins (-1.6 ps, fast corner); both are left to the hold repair after clock-tree
+  synthesis (``make pnr``).
 
-Acquisition engine, handset (``make synth CONFIG=handset UNIT=acg_acq``)
-  Run on 2026-12-19 on commit ``2c43503``: 29.9 minutes from start to summary on the shared
-  machine (load average 20 to 35 on its eight cores), three runs at a time of one core each
-  (``SYNTH_PARALLEL=3 SYNTH_JOBS=1``; the defaults, two at a time of three cores, run the same
-  steps). The unit is synthesized as three parts, each a flow run of its own with the same
-  sources, ``syn/config.mk`` and ``syn/acg.sdc`` (``ACG_PARTS_acg_acq`` of ``syn/config.mk``,
-  ``syn/acg_unit.tcl``): the front end (``front``, instance ``u_front``: input stage, code load
-  and code RAM, replica generators, group-correlator core), the integrator (``back``,
-  ``u_back``: mixer bank, coherent RAMs and accumulation, dump, non-coherent RAMs, peak list,
-  map records) and the rest of the unit (``rest``: register window, job queue, DMA read
-  arbiter, job sequencer and contexts, handover, record merge), which is the unit's own module
-  with the two instances removed and their ports made ports of the top (Yosys ``expose
-  -evert``, named ``u_front__<port>`` and ``u_back__<port>``, with the SDC's 30 % core-clock
-  delays). Every cell of the unit is in exactly one part. ``syn/acg_parts.tcl`` sums the parts
-  into the unit's summary line and its figure of merit
-  (``build/synth/handset/acg_acq/acg_summary.txt``; each part's reports in
-  ``build/synth/handset/acg_acq/<part>/reports/``). The unit maps with the flow's ABC area
-  script (``ABC_AREA = 1`` for ``acg_acq``): with the speed script, on commit ``6de3deb``, the
-  integrator's mapping had not finished after 65 minutes, and the front end came out larger
-  (16,930.6 um^2) with less slack (+197.1 ps). Yosys check: 0 problems in every part; every port
-  of every part has a delay (``io_delays all``).
+Not run
+  Synthesis of the handset ``acg_top`` as a whole (past the release flow's 40,000 cells many
+  times over).
+
+Limits of these figures
+  Before placement there are no wire loads and no clock tree, and the reset nets are not
+  buffered: recovery and removal checks are off in ``syn/timing.tcl``, so resets are timed only
+  by ``make pnr``, and the slack margins above will shrink with wire delay. The unit tops'
+  ports carry the unit budget rather than the real timing of the neighbouring unit; a path
+  through the glue between two units is timed in each run only up to the port.
+
+Port timing budget
+------------------
+
+The SoC drives and samples the pins of ``acg_top`` within this budget, in ps from the edge of
+the clock that owns the pin, at the block's boundary. An input delay's maximum is the latest
+time after the edge at which the SoC's value is valid, its minimum the earliest time after the
+edge at which the previous value may change; an output delay's maximum is the part of the
+period that the SoC needs after the pin (its wiring and setup), its minimum minus the hold that
+the SoC needs after the edge (the pin does not change before then). ``syn/acg.sdc`` sets these
+values as ``set_input_delay`` and ``set_output_delay`` with ``-max`` and ``-min``, for
+``acg_top`` and for the unit tops that have the pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface (pins)
+     - clock (period)
+     - input delay, max / min
+     - output delay, max / min
+   * - RF sample ports (``rf_valid_i``, ``rf_i_i``, ``rf_q_i`` of port p)
+     - ``rf_clk_i[p]`` (12,218.9)
+     - 4,887.6 (40 %) / 500.0
+     - none (inputs only)
+   * - AXI4-Lite subordinate (``s_axil_*``)
+     - ``clk_bus_i`` (2,500.0)
+     - 1,000.0 (40 %) / 50.0
+     - 1,000.0 (40 %) / -50.0 (hold of 50)
+   * - AXI4 manager (``m_axi_*``)
+     - ``clk_bus_i`` (2,500.0)
+     - 1,000.0 (40 %) / 50.0
+     - 1,000.0 (40 %) / -50.0 (hold of 50)
+   * - Q-Channel answers (``qaccept_no``, ``qdeny_o``, ``qactive_o``)
+     - ``clk_core_i`` (2,443.8)
+     - none (outputs only)
+     - 1,221.9 (50 %) / 0.0
+   * - interrupts (``irq_job_done_o``, ``irq_ring_o``, ``irq_lock_o``, ``irq_error_o``)
+     - ``clk_core_i`` (2,443.8)
+     - none (outputs only)
+     - 1,221.9 (50 %) / 0.0
+   * - Q-Channel request (``qreq_ni``), time-capture strobe (``time_capture_i``), resets
+       (``rst_core_ni``, ``rst_bus_ni``, ``rf_rst_ni``)
+     - asynchronous
+     - no timing relation (0.0, false path)
+     - none (inputs only)
+
+The Q-Channel answers and interrupts come from core-clock flops (``qactive_o`` also from a
+bus-clock flop) and are synchronized by the SoC in its own clock, so their budget only bounds
+the wiring to the SoC's synchronizer. The asynchronous inputs each go to a synchronizer's first
+flop; their rules are those of "Resets", "Time capture" and "Q-Channel" above (levels and pulses
+held for a number of periods of the receiving clock). ``test_mode_i`` is static.
+
+Layout and sign-off
+-------------------
+
+``make pnr`` runs the stock OpenROAD flow on the smallest shipped configuration, the wearable,
+with the same ``syn/config.mk`` and ``syn/acg.sdc`` as ``make synth``. The wearable ``acg_top``
+is past the release flow's 40,000 cells (above), so the flow runs unit by unit: each unit of
+``syn/units.mk`` (``PNR_UNITS``, smallest first; a repeated unit once; ``glue`` for the logic of
+``acg_top`` itself; each part of the acquisition engine), one run at a time of ``PNR_JOBS`` cores
+in ``build/pnr/wearable/<unit>[/<part>]/``: Yosys synthesis, then the flow's ``route`` target
+(floorplan after ``syn/dont_touch.tcl``; placement; clock-tree synthesis with the flow's setup
+and hold repair; global routing with its incremental repair; detailed routing), then
+``syn/signoff.tcl`` on the routed design. The hold repair aims 10 ps above zero
+(``HOLD_SLACK_MARGIN``), as it works on estimated parasitics. ``syn/signoff.tcl`` extracts the
+parasitics of the routed wires (OpenRCX with the platform's rules), propagates the clocks,
+switches recovery and removal checks on and fails the run unless every net is routed, the
+detailed router's report (``5_route_drc.rpt``) has no violation, the worst setup and hold slack
+(recovery and removal included) is at least zero at both corners (WC and BC), at least one
+recovery check was timed, every port has a delay and every synchronizer flop and stage net is
+still dont_touch and unchanged. Each run prints one line ``PNR wearable <unit>[.<part>]
+PASS|FAIL`` with cells, area, utilization, routed, DRC count, WNS and TNS of setup and hold at
+each corner, the worst recovery slack, ``io_delays`` and the synchronizer count, and the failed
+criteria; a run that stops before its sign-off prints FAIL. ``make pnr`` prints every line
+(``build/pnr/wearable/summary.txt``) and fails unless all pass. The glue's die is sized by its
+pins (``syn/config.mk``), the other units' by ``CORE_UTILIZATION``.
+
+Results (``make pnr``)
+  Run unit by unit in the order of ``syn/units.mk``, one run at a time of one core
+  (``PNR_JOBS=1``) on the shared machine, on commit ``5b4efe5`` (``acg_axil_sub``'s sign-off
+  with the recovery query of ``c15a13e``, ``acg_pwr``'s sign-off repeated with it: the same
+  figures). WNS and TNS in ps, setup and hold, at the slow (WC) and fast (BC) corner, on
+  extracted parasitics with propagated clocks, recovery and removal included; cells without
+  taps and fill, area of the standard cells and macros after the flow's repair.
 
   .. list-table::
      :header-rows: 1
 
-     * - part
-       - cells
-       - area (um^2), macros in brackets
-       - flops
-       - ``clk_core`` slack as synthesized (ps)
-       - after pre-placement buffering (ps)
-       - Yosys, whole run (min)
-     * - ``front``
-       - 119,181
-       - 16,646.7 (1,375.9)
-       - 9,683
-       - +544.9
-       - (no violation)
-       - 17.8, 21.2
-     * - ``back``
-       - 284,833
-       - 116,968.7 (88,156.9)
-       - 7,579
-       - -15,338.7
-       - +689.0
-       - 24.4, 29.9
-     * - ``rest``
-       - 68,294
-       - 9,364.5
-       - 11,572
-       - +721.0
-       - (no violation)
-       - 8.7, 12.2
      * - unit
-       - 472,308
-       - 142,979.9 (89,532.8)
-       - 28,834
-       - -15,338.7
-       - +544.9
-       - 29.9 in all
+       - result
+       - cells, area (um^2), utilization
+       - routed, router DRC
+       - setup WNS / TNS, WC; BC
+       - hold WNS / TNS, WC; BC
+       - worst recovery (WC)
+       - synchronizer flops
+       - minutes
+     * - ``acg_axil_sub``
+       - PASS
+       - 2,035, 303, 48 %
+       - yes, 0
+       - +253.9 / 0.0; +387.5 / 0.0
+       - +18.0 / 0.0; +17.6 / 0.0
+       - +1,455.6
+       - 32, 0 changed
+       - 33.7
+     * - ``acg_pwr``
+       - PASS
+       - 2,550, 321, 51 %
+       - yes, 0
+       - +697.3 / 0.0; +851.4 / 0.0
+       - +29.1 / 0.0; +11.4 / 0.0
+       - +1,398.1
+       - 6, 0 changed
+       - 45.5
 
-  The unit has no other clock than ``clk_core`` and no crossing. The figure of merit printed by
-  the run is ``FIGURE acq_ge_per_bin 99.76 GE target <21`` (37.29 without the macros): the
-  target is missed (:doc:`known_issues`). Worst paths (start -> end, cells between):
+  Worst paths (start -> end, cells between, ``acg_signoff.rpt``): ``acg_axil_sub`` setup
+  ``axil_req_i[26]`` -> ``axil_rsp_o[40]`` (input to output with the SoC budget on both ends),
+  7 cells; hold ``axil_req_i[47]`` -> ``bus_req_q[20]`` (WC) and ``reg_rsp_i[23]`` ->
+  ``core_rsp_q[23]`` (BC); recovery ``rst_bus_ni`` -> ``bus_lost_q``. ``acg_pwr`` setup
+  ``cg_act_i[4]`` -> ``cg_en_o[4]``, 10 cells; hold (removal) ``rst_bus_ni`` -> the reset pins
+  of the wake synchronizer's stages; recovery ``rst_ni`` -> ``u_cg.hold_q[53]``. The clock-tree
+  step's hold repair inserted 427 buffers in ``acg_pwr`` (401 end points below the margin, the
+  worst -104.4 ps, most of them inputs with the unit budget's 0 ps minimum).
 
-  * ``front``: ``u_replica.gen_group[0].wk_q[0]`` -> ``run_wrap_p_o[30]`` (the wrap phase's
-    fraction sum to the port, with its 30 % output delay), 29 cells, arrival 1,165.8 ps; by
-    sub-block the code load +659.6, the input stage +766.4, the replica +1,008.0, the
-    group-correlator core +1,163.2.
-  * ``back``: as synthesized, the accumulation's address register in ``u_coh`` -> the address
-    pins of the 293 macros of a coherent bank, 16 cells, arrival 17,732.5 ps: the address nets
-    reach 293 x 6 macro pins unbuffered (92 max-transition and 32 max-capacitance violations in
-    the part). ``repair_design -pre_placement`` leaves none, and the worst path is then
-    ``u_peaks.list_q[383]`` -> ``res_valid_o``, 27 cells, +689.0 ps. Other end points as
-    synthesized: mixer +886.3, dump +1,329.7, peak list +1,395.6, map records +1,561.1.
-  * ``rest``: ``u_front__dma_rd_req_valid_o`` -> ``dma_rd_req_o[17]`` (input to output through
-    the DMA read arbiter, both with the 30 % delay), 7 cells; the sequencer +1,026.7, the
-    register window +1,050.5.
+  Not run to sign-off: ``glue`` (started last, in its floorplan when these figures were
+  written; its run is in ``build/pnr/wearable/glue/`` and prints its line into
+  ``acg_pnr.txt`` there), and ``acg_snap``, ``acg_frontend``, ``acg_sched``, ``acg_regs``,
+  ``acg_sbuf``, ``acg_lock``, ``acg_dma``, ``acg_loop``, ``acg_lane`` and the three parts of
+  ``acg_acq``: at the one core and the machine's load of this session (the two small units took
+  34 and 46 minutes, most of it in detailed routing) they did not fit. ``make pnr`` as a whole
+  therefore has not passed.
 
-  Worst hold slack before the clock tree: +67.6 ps (slow corner), +7.5 ps (fast corner). No
-  path fails at 409.2 MHz once the macro nets are buffered, so no pipeline stage was added for
-  timing; the failing paths as synthesized are fanout to the macros, which a register would not
-  shorten (the band buffer's case above). A path from one part into another is timed in each
-  part only up to the port, against the 30 % delay.
-
-  Memories (``back``, ``front``): the four coherent banks of 64 x 6,144 bits each take 293
-  ``fakeram7_64x21`` (1,172 macros, 66,141.8 um^2 by Liberty, 72,326.5 um^2 by LEF), the two
-  non-coherent RAMs of 512 x 512 bits four ``fakeram7_256x256`` each (22,015.1 um^2, LEF
-  22,344.0), the two code-RAM buffers of 256 x 64 bits one ``fakeram_256x64`` each (1,375.9,
-  LEF 1,404.5). The handset's integration memory is 256 KiB, 2,097,152 bits, and every one-port
-  fakeram of the platform has 0.04199 um^2 per bit in its Liberty view (``fakeram_256x64``:
-  687.971 um^2 for 16,384 bits; its LEF, 16.72 x 42.0 um, 0.04286 um^2 per bit), so that memory
-  alone is 88,060 um^2 (89,887 by LEF), 1.007 million NAND2 areas, 61.4 gate equivalents per
-  bin (62.7 by LEF) over the 16,384 bins, three times the target of 21 before any logic. The
-  logic, 53,447.1 um^2 or 37.29 per bin, is the front end's 15,270.8 um^2 (10.65 per bin), the
-  integrator's 28,811.8 (20.10) and the rest's 9,364.5 (6.53). Flops by instance: front end,
-  group-correlator core 4,427 (code holding registers 2,048, data and code shift registers
-  1,024, chunk sums and Z), replica generators 2,831, dwell store 1,012, code load 897, input
-  stage 504; integrator, dump 4,542 (its stages and the non-coherent RAMs' held read words,
-  1,024), peak list and floor tree 1,526, accumulation 1,247, map records 264; rest, sequencer
-  with its job contexts 6,011, queue 2,928, handover 1,221, register window 1,126.
-
-  Earlier runs of the same make target: on commit ``9b572aa`` (the rotation still formed as two
-  shifted terms per value and summed with the old value in a five-operand sum) 545,615 cells,
-  150,034.8 um^2, 28,834 flops, 104.68 gate equivalents per bin (42.21 without the macros),
-  +544.9 ps after buffering, 40.6 minutes. Before the RAM mapping chose the macro kind by
-  footprint, the coherent banks took 96 ``fakeram_256x64`` each with three quarters of their
-  rows unused: 418 macros, 287,572 um^2, 200.6 gate equivalents per bin from the macros alone;
-  the integrator also kept a copy of every coherent read word (24,576 flops, the one-port
-  wrapper's held read words) and the read and write words of the accumulation in registers
-  (12,288 flops). With that design the unit, run whole and flat (commit ``bd7d435``), never
-  completed here: Yosys reached ABC mapping with 486,120 generic gates after 33 minutes and the
-  mapping was stopped after another 26; a hierarchical run (``SYNTH_HIERARCHICAL=1``) did not
-  finish either.
-
-Tracking-loop engine (``make synth CONFIG=<config> UNIT=acg_loop``)
-  Wearable, run on commit ``3a9c1bf`` (and on ``9561e36``, before the exact coefficient shifts,
-  with the same figures; the wearable's record buffer has 8 entries either way): 75,964 cells, 12,183.8 um^2 of which 1,977.9 um^2 are 24
-  ``fakeregfile_32x46`` macros (7 for the context RAM of 32 x 295 bits, 17 for the record
-  buffer of 8 entries), 10,073 flops; worst setup slack at the core clock +101.5 ps (+0.8 ps
-  after the pre-placement buffering), 16.1 minutes. Handset, on ``9561e36`` (record buffer of 8
-  entries then; the current one entry per channel is not yet synthesized): 98,714 cells, 20,491.0 um^2 of which 7,316.8 um^2 are macros, 13,473 flops;
-  worst setup slack +36.5 ps (-15.2 ps after the pre-placement buffering, on the epoch's
-  sample count formed in the decision cycle), 87.5 minutes. The wearable's flops are the
-  schedule's working registers (front, filter stages and their two-bank values), the
-  coefficient sets (4 x 222 bits), the staging and read-back registers, the update queue, the
-  one-record output register (a whole ``epoch_rec_in_t``), the field RAM of 8 x 49 bits and
-  the two-port wrappers' pending write word and held read word of each macro RAM. With the
-  lock unit's wearable figure (53,036 cells, 8,412 flops) the two units are far above their
-  common target of 40,000 cells and 6,000 flops (:doc:`known_issues`). An earlier run of the
-  same engine (commit ``a373844``, the residual words formed from the input in the accept
-  cycle) missed the clock by -180.6 ps on the path from the epoch input to the record buffer;
-  the intake now registers the epoch's fields first.
-
-Acquisition engine, wearable (``make synth CONFIG=wearable UNIT=acg_acq``)
-  Run on 2026-12-19 on commit ``9b0a051``, the same three parts as the handset: 3.1 minutes.
-  197,749 cells, 29,042.7 um^2 of which 2,966.9 um^2 are RAM macros (48 ``fakeram_32x46``: 9
-  for each coherent bank of 32 x 384 bits, 6 for each non-coherent RAM of 32 x 256), 27,821
-  flops; front end 81,332 cells, 11,270.0 um^2, 12,742 flops, +597.6 ps; integrator 50,462
-  cells, 8,779.3 um^2, 4,100 flops, +984.4 ps (+922.2 ps after the pre-placement buffering of
-  its 76 max-transition violations); rest 65,955 cells, 8,993.4 um^2, 10,979 flops, +729.6 ps.
-  Worst path of the unit: ``u_replica.gen_group[0].wk_q[0]`` -> ``run_wrap_p_o[30]``, 29 cells,
-  as on the handset. The figure of merit printed by the run is ``FIGURE acq_ge_per_bin 648.42 GE
-  target <21`` (582.18 without the macros): the wearable has 512 search bins, so the unit's
-  fixed parts (job queue and contexts, the code RAMs of 2 x 4,096 bits kept as flops by the
-  mapping rule, replica generators, input stage, register window) dominate. An earlier run on
-  commit ``454d68a`` (the first RAM mapping, held read words, the earlier integrator and
-  control, one flat run with the speed script) gave 169,076 cells, 45,374.1 um^2 of which
-  22,015.1 um^2 were macros, 26,499 flops, +382.7 ps, 1,013.05 gate equivalents per bin (521.53
-  without the macros), 41.5 minutes: the macros shrank from 22,015.1 to 2,966.9 um^2, while the
-  logic grew with the control's later changes.
-
-Limits of these figures
-  Before placement there are no wire loads and no clock tree, and the reset nets are not
-  buffered: recovery and removal checks are switched off in ``syn/timing.tcl`` (they would
-  report the unbuffered reset fanout), so resets are not timed, and the slack margins above
-  will shrink with wire delay. The unit tops' ports carry the 30 % delays of the SDC rather than
-  the real timing of the neighbouring unit; a path through ``acg_top``'s glue between two
-  units is in neither run. The times are wall-clock times on a machine shared with other
-  builds (load average 20 to 35 during these runs). Not run: synthesis of the handset
-  ``acg_top`` as a whole, placement, routing and sign-off (``make pnr``).
+Gate-level reset check (``make gl-reset``)
+  The wearable netlist of ``make synth CONFIG=wearable`` (``GL_NETLIST``) in Icarus with the
+  platform's cell models (``-gno-specify``: no timing checks) and the RAM macros' models of
+  ``rtl/tech/asap7/sim/``; every flop and macro word starts unknown. The testbench
+  (``dv/tb/gl/acg_tb_gl_reset.sv``) runs the three clocks at their nominal periods with idle
+  inputs (no AXI traffic, no RF sample, QREQn high), asserts every reset from time 0 for 20 core
+  cycles, releases them, and from 8 core cycles after the release checks in each of 200 core
+  cycles that the 17 control outputs (the AXI4-Lite ready and valid outputs, the AXI4 valid and
+  ready outputs, the Q-Channel answers and the interrupts) are known. On the netlist of commit
+  ``5b4efe5``: ``GL-RESET PASS``, 2.5 minutes of simulation after 1.3 minutes of compilation.
+  With the resets never asserted (a copy of the testbench, not kept) the macro models report
+  writes and reads with unknown controls from the first edge on and the check does not pass.
+  Not built: the wearable netlist in one of the top-level tests (the cocotb tests run on
+  Verilator builds of the RTL).

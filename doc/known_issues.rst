@@ -290,20 +290,21 @@ Limits of the implementation
   ``top_main_scenario`` 1,019 s of 1,200 s (312 s); the timeouts and the CI time target are at
   risk. ``top_lock_wearable`` took 656 s and ``top_loop_latency`` 711 s (with a handset build of
   about 10 minutes) on a shared machine, each against its 2,400 s limit.
-- RAM mapping on ASAP7 (``rtl/tech/asap7``, :doc:`integration`, "Synthesis"): the eight
-  macros it uses have gate-level simulation models (``rtl/tech/asap7/sim/``), compiled in
-  Icarus but not yet run on a netlist. They drive the read word unknown after any edge without
-  a read, as the Liberty times the output; the one-port mapping with ``ReadHold = 0`` assumes
-  the output holds until the next write of the lane, so a ``ReadHold = 0`` user that takes the
-  word later than the cycle after the read (not checked for the acquisition's coherent copies;
-  the sample buffer takes it in that cycle) reads unknown in a gate-level simulation.
+- RAM mapping on ASAP7 (``rtl/tech/asap7``, :doc:`integration`, "Synthesis"): the eight macros it
+  uses have gate-level simulation models (``rtl/tech/asap7/sim/``), run on a netlist only by
+  ``make gl-reset`` (reset with idle inputs, no RAM traffic). They drive the read word unknown after
+  any edge without a read, as the Liberty times the output; the one-port mapping with
+  ``ReadHold = 0`` assumes the output holds until the next write of the lane, so a ``ReadHold = 0``
+  user that takes the word later than the cycle after the read (not checked for the acquisition's
+  coherent copies; the sample buffer takes it in that cycle) reads unknown in a gate-level
+  simulation.
 - ASAP7 synchronizers and clock gate: mapped to ``DFFASRHQNx1_ASAP7_75t_R`` and
-  ``ICGx1_ASAP7_75t_R`` with ``keep`` and ``dont_touch`` attributes; OpenROAD does not read the
-  attributes, and ``syn/`` has no ``set_dont_touch`` for the synchronizer flops yet (needed
-  before placement and repair, :doc:`integration`). The synchronizer mapping went through
-  ``make synth`` of the wearable front end (:doc:`integration`); the clock gate now has one
-  instance per gated unit at ``acg_top`` (:doc:`units/pwr`, "Clock gates"), but no synthesis
-  has been run with them, so its mapping was only linted.
+  ``ICGx1_ASAP7_75t_R`` with ``keep`` and ``dont_touch`` attributes. OpenROAD takes the
+  attribute as an instance flag that stops clock-tree synthesis and placement buffering, so the
+  layout flow clears it and sets the nets between synchronizer stages dont_touch instead
+  (``syn/dont_touch.tcl``, :doc:`integration`, "Synchronizers and clock gates"); the stage
+  flops are protected from resizing only because the platform has one size of them and the
+  flow one threshold voltage, which ``syn/signoff.tcl`` checks.
 - Crossings, reset window: a side sees the other side's reset ``Stages`` to ``Stages + 1`` of
   its clock edges after the assertion (the price of never resetting a flop from another domain):
   a FIFO destination may deliver for those cycles words completed before a source reset, and a
@@ -572,7 +573,21 @@ Targets not yet measured
   when a pattern matches it): ``top_lock_handset``, the lock test of ``top_lock_wearable`` on
   the handset top, ran for more than 90 minutes on this machine under load without finishing
   (the wearable run takes about 11 minutes); not yet run to completion.
-- ``make pnr``: not yet run; ``make synth``: see :doc:`integration`, "Synthesis".
+- ``make pnr`` (wearable, unit by unit; :doc:`integration`, "Layout and sign-off"): only
+  ``acg_axil_sub`` and ``acg_pwr`` have been run to sign-off (both pass: routed, no router DRC
+  violation, setup and hold slack positive at both corners with recovery and removal); the
+  glue, ``acg_snap``, ``acg_frontend``, ``acg_sched``, ``acg_regs``, ``acg_sbuf``,
+  ``acg_lock``, ``acg_dma``, ``acg_loop``, ``acg_lane`` and the acquisition engine's parts have
+  not, so the target has not passed. Units past the release flow's 40,000 cells each (loop
+  engine, lane, DMA, acquisition parts) are laid out whole, each one flow run.
+- Wearable ``acg_top`` timing (``make synth CONFIG=wearable``, commit ``5b4efe5``): +118.8 ps
+  at the core clock as synthesized, -172.5 ps after the pre-placement buffering on
+  ``u_loop.u_filt.ka_q[1]`` -> ``u_loop.u_filt.bkn_q[24]`` (66 cells), with 114 max-transition
+  and max-capacitance violations left by that buffering; not fixed (:doc:`integration`,
+  "Synthesis").
+- Gate-level check of the release: ``make gl-reset`` (the wearable netlist from unknown state in
+  Icarus leaves reset with every control output known) passes on the netlist of ``5b4efe5``;
+  the netlist in one top-level test is not built.
 
 Fixed in the sample path
 ------------------------
