@@ -796,7 +796,8 @@ Gate-level reset check (``make gl-reset``)
   cycles that the 17 control outputs (the AXI4-Lite ready and valid outputs, the AXI4 valid and
   ready outputs, the Q-Channel answers and the interrupts) are known. On the netlist of commit
   ``5b4efe5``: ``GL-RESET PASS``, 2.5 minutes of simulation after 1.3 minutes of compilation.
-  With the resets never asserted (a copy of the testbench, not kept) the macro models report
-  writes and reads with unknown controls from the first edge on and the check does not pass.
+  With the resets never asserted (a copy of the testbench, not kept) the check fails: ``GL-RESET
+  FAIL``, 2,800 unknown control-output samples (``s_axil_bvalid_o``, ``m_axi_awvalid_o`` and
+  others), and the macro models report writes and reads with unknown controls.
   Not built: the wearable netlist in one of the top-level tests (the cocotb tests run on
   Verilator builds of the RTL).
