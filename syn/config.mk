@@ -120,16 +120,18 @@ export ADDITIONAL_LIBS = $(foreach m,$(ACG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export SYNTH_MEMORY_MAX_BITS = 12800
 
 # ---- Layout (make pnr: the flow's steps after synthesis) ------------------------------------
-export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 # The glue (syn/units.mk) is some 640 um^2 of cells with about 31,600 port bits in the wearable
 # configuration (the ports of every unit it connects). The pin placer puts at most one pin per
 # two tracks of M4 (horizontal edges) or M5 (vertical edges), 0.048 um each, about 10 pins per um
-# of edge, so its die is sized by its pins (7,900 a side) rather than by CORE_UTILIZATION.
+# of edge, so its die is sized by its pins (7,900 a side) rather than by CORE_UTILIZATION
+# (the flow takes one of the two ways of sizing the floorplan).
 ifeq ($(ACG_UNIT),glue)
   export DIE_AREA  = 0 0 800 800
   export CORE_AREA = 2 2 798 798
+else
+  export CORE_UTILIZATION = 40
 endif
 # The synchronizer chains set dont_touch before the floorplan's repair and placement.
 export PRE_FLOORPLAN_TCL = $(ACG_ROOT)/syn/dont_touch.tcl
