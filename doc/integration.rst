@@ -778,12 +778,15 @@ Results (``make pnr``)
   step's hold repair inserted 427 buffers in ``acg_pwr`` (401 end points below the margin, the
   worst -104.4 ps, most of them inputs with the unit budget's 0 ps minimum).
 
-  Not run to sign-off: ``glue`` (started last, in its floorplan when these figures were
-  written; its run is in ``build/pnr/wearable/glue/`` and prints its line into
-  ``acg_pnr.txt`` there), and ``acg_snap``, ``acg_frontend``, ``acg_sched``, ``acg_regs``,
-  ``acg_sbuf``, ``acg_lock``, ``acg_dma``, ``acg_loop``, ``acg_lane`` and the three parts of
-  ``acg_acq``: at the one core and the machine's load of this session (the two small units took
-  34 and 46 minutes, most of it in detailed routing) they did not fit. ``make pnr`` as a whole
+  Stopped before sign-off: ``glue``, in its floorplan (both a die area and a utilization were
+  set; the die area alone since ``9befce4``, whose run was not finished when these figures were
+  written), and ``acg_snap``, in the clock-tree step's hold repair, which reached the resizer's
+  buffer limit after 1,787 hold buffers (RSZ-0060): most of its end points are inputs with the
+  unit budget's 0 ps minimum delay, against the propagated clock latency of the capturing flop.
+  Not run: ``acg_frontend``, ``acg_sched``, ``acg_regs``, ``acg_sbuf``, ``acg_lock``,
+  ``acg_dma``, ``acg_loop``, ``acg_lane`` and the three parts of ``acg_acq`` (at one core and
+  the machine's load, the two small units took 34 and 46 minutes, most of it in detailed
+  routing). ``make pnr`` as a whole
   therefore has not passed.
 
 Gate-level reset check (``make gl-reset``)

@@ -575,8 +575,10 @@ Targets not yet measured
   (the wearable run takes about 11 minutes); not yet run to completion.
 - ``make pnr`` (wearable, unit by unit; :doc:`integration`, "Layout and sign-off"): only
   ``acg_axil_sub`` and ``acg_pwr`` have been run to sign-off (both pass: routed, no router DRC
-  violation, setup and hold slack positive at both corners with recovery and removal); the
-  glue, ``acg_snap``, ``acg_frontend``, ``acg_sched``, ``acg_regs``, ``acg_sbuf``,
+  violation, setup and hold slack positive at both corners with recovery and removal);
+  ``acg_snap`` stops in the clock-tree step's hold repair at the resizer's buffer limit
+  (RSZ-0060 after 1,787 hold buffers, the unit budget's 0 ps minimum input delay against the
+  propagated clock latency); the glue, ``acg_frontend``, ``acg_sched``, ``acg_regs``, ``acg_sbuf``,
   ``acg_lock``, ``acg_dma``, ``acg_loop``, ``acg_lane`` and the acquisition engine's parts have
   not, so the target has not passed. Units past the release flow's 40,000 cells each (loop
   engine, lane, DMA, acquisition parts) are laid out whole, each one flow run.
