@@ -776,18 +776,18 @@ Results (``make pnr``)
   ``cg_act_i[4]`` -> ``cg_en_o[4]``, 10 cells; hold (removal) ``rst_bus_ni`` -> the reset pins
   of the wake synchronizer's stages; recovery ``rst_ni`` -> ``u_cg.hold_q[53]``. The clock-tree
   step's hold repair inserted 427 buffers in ``acg_pwr`` (401 end points below the margin, the
-  worst -104.4 ps, most of them inputs with the unit budget's 0 ps minimum).
+  worst -104.4 ps, on ``u_cg.hold_q[20]``).
 
   Stopped before sign-off: ``glue``, in its floorplan (both a die area and a utilization were
   set; the die area alone since ``9befce4``, whose run was not finished when these figures were
   written), and ``acg_snap``, in the clock-tree step's hold repair, which reached the resizer's
-  buffer limit after 1,787 hold buffers (RSZ-0060): most of its end points are inputs with the
-  unit budget's 0 ps minimum delay, against the propagated clock latency of the capturing flop.
+  buffer limit after 1,787 hold buffers (RSZ-0060); the unit budget's 0 ps minimum input delay
+  against the propagated clock latency of the capturing flops is the likely cause, not checked
+  path by path.
   Not run: ``acg_frontend``, ``acg_sched``, ``acg_regs``, ``acg_sbuf``, ``acg_lock``,
   ``acg_dma``, ``acg_loop``, ``acg_lane`` and the three parts of ``acg_acq`` (at one core and
   the machine's load, the two small units took 34 and 46 minutes, most of it in detailed
-  routing). ``make pnr`` as a whole
-  therefore has not passed.
+  routing). ``make pnr`` as a whole therefore has not passed.
 
 Gate-level reset check (``make gl-reset``)
   The wearable netlist of ``make synth CONFIG=wearable`` (``GL_NETLIST``) in Icarus with the

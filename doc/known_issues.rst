@@ -577,8 +577,8 @@ Targets not yet measured
   ``acg_axil_sub`` and ``acg_pwr`` have been run to sign-off (both pass: routed, no router DRC
   violation, setup and hold slack positive at both corners with recovery and removal);
   ``acg_snap`` stops in the clock-tree step's hold repair at the resizer's buffer limit
-  (RSZ-0060 after 1,787 hold buffers, the unit budget's 0 ps minimum input delay against the
-  propagated clock latency); the glue, ``acg_frontend``, ``acg_sched``, ``acg_regs``, ``acg_sbuf``,
+  (RSZ-0060 after 1,787 hold buffers; likely the unit budget's 0 ps minimum input delay against
+  the propagated clock latency, not checked path by path); the glue, ``acg_frontend``, ``acg_sched``, ``acg_regs``, ``acg_sbuf``,
   ``acg_lock``, ``acg_dma``, ``acg_loop``, ``acg_lane`` and the acquisition engine's parts have
   not, so the target has not passed. Units past the release flow's 40,000 cells each (loop
   engine, lane, DMA, acquisition parts) are laid out whole, each one flow run.
