@@ -417,9 +417,8 @@ Results, handset (``make synth CONFIG=handset``, unit by unit)
   Each unit of ``syn/units.mk`` run on its own with ``make synth CONFIG=handset UNIT=<unit>``
   (the same runs as ``UNIT=all``, one at a time of one core, ``SYNTH_JOBS=1``; the acquisition
   engine two parts at a time), on the commit of its row: ``5b4efe5``, or for the acquisition
-  engine ``a363a05``, whose sources and settings give it the same netlist and setup figures
-  (the changes between them touch no source of the unit and change its ports' minimum delays
-  only). Slow corner, data pins, worst setup slack in ps per clock of the unit (``clk_core``
+  engine ``a363a05`` (not re-run on ``5b4efe5``: the changes between the two touch no source of
+  the unit, and of its constraints only the ports' minimum delays). Slow corner, data pins, worst setup slack in ps per clock of the unit (``clk_core``
   2,443.8, ``clk_bus`` 2,500.0, ``clk_rf_<p>`` 12,218.9; "crossings": the ``set_max_delay``
   group; "none": the unit has no such clock or path); "after repair": the worst slack after
   ``repair_design -pre_placement``, reported where the netlist as synthesized has max-transition
