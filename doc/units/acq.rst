@@ -429,7 +429,7 @@ Quiesce drain
 descriptor fetch (ACQ_TAIL stays; a fetch in flight completes into the queue). Dispatch goes
 on, so the descriptors already in the queue and the job in progress run to their end with
 their records; a handover such a job makes while draining is refused before the scheduler
-(:doc:`pwr`, "Scheduler ports and today's wiring"), so the job tries its other candidates and
+(:doc:`pwr`, "Scheduler ports and wiring"), so the job tries its other candidates and
 ends with ``NoChannel``. ``idle_o`` (ACQ_STATUS idle) is power control's drained term. When
 ``drain_i`` falls the queue fetches again from ACQ_TAIL.
 

@@ -300,8 +300,8 @@ Per-channel enables
    ``ChanRunning`` or ``ChanStarting``, and a RAM command other than ``ChanRamStart`` names a
    channel that is running or starting, or answers a host READ or SHADOW.
 
-Scheduler ports and today's wiring
-----------------------------------
+Scheduler ports and wiring
+--------------------------
 
 The scheduler's ports for the drain (``drain_i``: no slot that begins a new epoch is granted, START
 and handover refused, SHADOW/READ/STOP executed; ``parked_o``: registered, no slot granted or in

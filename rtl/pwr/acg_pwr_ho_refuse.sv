@@ -3,8 +3,9 @@
 // Function: per lane, a handover command of the acquisition unit offered while refuse_i is high
 // is taken here (ready) and answered refused the next cycle, never reaching the arbiter; a
 // command already offered to the arbiter before refuse_i rose stays offered until the arbiter
-// takes it, and its answers pass through. This is the refusal that the schedulers' drain
-// input gives once they have it (doc/units/pwr.rst, "Scheduler ports and today's wiring").
+// takes it, and its answers pass through. The schedulers' drain input refuses a HANDOVER as
+// well; this refusal answers it before the arbiter (doc/units/pwr.rst, "Scheduler ports and
+// wiring").
 // Latency: a refused answer one cycle after the command is taken. Handshakes: valid/ready
 // commands (valid held until ready, payload stable); answers one-cycle pulses.
 `include "acg/registers.svh"

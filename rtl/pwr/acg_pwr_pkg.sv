@@ -20,7 +20,7 @@ package acg_pwr_pkg;
   typedef enum logic [1:0] {
     DenyNone      = 2'd0,  // no deny since the last accept
     DenyRingError = 2'd1,  // a DMA ring is stopped on an error
-    DenyRingFull  = 2'd2,  // a running ring has no free slot and a record waits
+    DenyRingFull  = 2'd2,  // a running ring has no free slot while a record is offered
     DenyLimit     = 2'd3   // the drain did not complete within PWR_DRAIN_LIMIT
   } deny_reason_e;
 

@@ -1004,8 +1004,8 @@ module acg_top #(
   `ACG_FF(block_idle_q, block_idle_d, 1'b1, clk_core_i, rst_core_n)
   `ACG_FF(parked_q, parked_d, 1'b0, clk_core_i, rst_core_n)
 
-  // Handover commands offered while draining or quiesced are refused before the arbiters, as
-  // the schedulers' drain input will refuse them.
+  // Handover commands offered while draining or quiesced are refused before the arbiters (the
+  // schedulers' drain input refuses any that passed the arbiter before the refusal rose).
   acg_pwr_ho_refuse #(
     .NumLanes(NumLanes)
   ) u_ho_refuse (

@@ -100,20 +100,25 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   windows forwarded to their units.
 - Power control (`rtl/pwr`): AMBA Q-Channel device with a draining quiesce (new work refused,
   the acquisition job and the DMA's records completed, every write response received, then
-  the bands stopped with cause quiesce; denied on a stopped or full ring or at a programmable
-  bound), the reset state of the QREQn level, QACTIVE from the bus clock for an access while
+  the bands stopped with cause quiesce; denied on an error-stopped ring, on a running ring with
+  no free slot while a record is offered, or at a programmable bound taken at the request; no
+  accept after a blocking condition seen up to the last drained cycle), the reset state of the QREQn level, QACTIVE from the bus clock for an access while
   quiesced, and a clock gate per band buffer, lane, acquisition unit, loop engine with lock
   unit and DMA core side with per-lane gated-cycle counters, wired to the scheduler's drain
-  ports (the lanes park at epoch boundaries); the duty-cycled idle is not built. Since those
-  ports were connected, the quiesce with channels running and the limit, full-ring and
-  errored-burst denies fail their top-level tests (`doc/known_issues.rst`); the idle quiesce,
-  the error-stop deny, the wake, the reset states and the clock gates pass theirs.
-- Clock-domain crossings: each side reset only by its own reset, a one-sided reset reaching
-  the other side through a clear handshake (`doc/common_cells.rst`); a port reset stops its
+  ports (the lanes park at epoch boundaries); the duty-cycled idle is not built. Tested at the
+  top: the quiesce with channels running, every deny, the quiesce during an errored burst swept
+  across the flush (wearable and handset), the drain limit at 0, at the drain's length and
+  written during a drain, the wake, the reset states and the clock gates.
+- Clock-domain crossings: each flop reset only by its own domain's reset, a one-sided reset
+  reaching the other side as data through a clear handshake or a reset report
+  (`doc/common_cells.rst`), checked at the consumers with resets placed between their clock
+  edges; every synchronizer input driven by a flop (checked by `make elab`); a port reset stops its
   running band with a cause in `BAND_STATUS`; a test-mode pin into every crossing.
 - ASAP7 technology mapping (synthesis): RAM wrappers on the platform's one- and two-port macros,
   synchronizer flops kept together, the clock gate on the integrated clock-gate cell, and
-  simulation models of the macros for gate-level simulation (not yet run on a netlist).
+  simulation models of the macros for gate-level simulation (`make gl-reset`: the wearable
+  netlist leaves reset from unknown state with every control output known; no top-level test
+  runs on a netlist yet).
 - Register description: the whole map in SystemRDL, `rtl/regs/acg_regs.rdl` (every field's
   reset value, access type and encoding, both configurations by its parameters), compiled by
   systemrdl-compiler; `make regs` writes the C header `sw/include/acg_regs.h` (PeakRDL-cheader)
@@ -132,7 +137,8 @@ Built, wired into `acg_top` and tested (the unit pages in `doc/units/` say what 
   top-level tests through a bridge to the register bus (`dv/fw`).
 
 Not yet built (listed with reasons in `doc/known_issues.rst`): the duty-cycled tracking idle
-of power control.
+of power control; a top-level test on the synthesized netlist. Not met: the release layout
+(`make pnr`) and the wearable core clock after pre-placement buffering.
 
 ## Configurations
 
@@ -156,6 +162,10 @@ Tools: Verilator 5.040 or newer, slang, Verible, Yosys with read_slang, Python 3
 
 - Main top-level scenario (four closed-loop GPS L1 C/A channels on port 0, records checked
   against the model, summary printed): `make scenario`
+- ASAP7 synthesis and timing: `make synth CONFIG=wearable` (whole design) or
+  `make synth CONFIG=handset` (unit by unit); release layout of the wearable unit by unit:
+  `make pnr`; reset of the synthesized wearable netlist in Icarus: `make gl-reset`
+  (OpenROAD flow in `$FLOW_HOME`, Icarus 13)
 
 ## Measured results
 
@@ -182,7 +192,8 @@ in `doc/known_issues.rst`.
 | acquisition engine busy fraction, long jobs | 97.4 % handset, 97.9 % wearable (unit harness); 97.7 % at `acg_top` | at least 90 % | `make test TESTS='acq_busy*'`, `make test TESTS=top_acq_busy` |
 | acquisition engine busy fraction, short jobs and handover jobs (unit harness) | short 93.7 % handset (80.8 % wearable); handover 88.5 % handset (75.3 % wearable): misses listed in `doc/known_issues.rst` | at least 90 % | `make test TESTS='acq_busy_*'` |
 | handover, confirmation to first slot grant, at `acg_top` | 27 core cycles with lightly loaded lanes on the rebuilt scheduler (21 before it); 201 with 120 channels running on noise (`top_acq_handover_loaded`, CI on `d5fe8dc`; 59 to 61 before the rebuild) | one epoch plus 200 (6,549 cycles in these tests) | `make test TESTS='top_acq_handover*'` |
-| acquisition engine, handset, post-synthesis: gate equivalents per parallel search bin | 99.76 over 16,384 bins (37.29 without the RAM macros; the 256 KiB of integration memory alone is 62.5 as mapped, 61.4 at the macros' area per bit); 142,980 um^2, 472,308 cells, 28,834 flops; slack +544.9 ps at 409.2 MHz after pre-placement buffering; misses the target, listed in `doc/known_issues.rst` | below 21 | `make synth CONFIG=handset UNIT=acg_acq` |
-| acquisition engine, wearable, post-synthesis: gate equivalents per parallel search bin | 648.42 (582.18 without RAM macros) over 512 bins; slack +597.6 ps at 409.2 MHz | below 21 (handset) | `make synth CONFIG=wearable UNIT=acg_acq` |
-| post-synthesis timing, wearable configuration, slow corner | see `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
-| post-synthesis timing, handset configuration unit by unit, slow corner | every unit of the tracking path, DMA and registers meets timing except the sample buffer as synthesized (-445.6 ps on unbuffered RAM-macro nets, +975.4 ps after pre-placement buffering); acquisition engine -15,338.7 ps as synthesized on unbuffered RAM-macro address nets, +544.9 ps after pre-placement buffering; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
+| acquisition engine, handset, post-synthesis: gate equivalents per parallel search bin (commit `a363a05`; no acquisition source changed since) | 99.91 over 16,384 bins (37.44 without the RAM macros); 143,191.5 um^2, 474,511 cells, 28,842 flops; slack -15,338.7 ps as synthesized on unbuffered RAM-macro address nets, +626.7 ps after pre-placement buffering; misses the target, listed in `doc/known_issues.rst` | below 21 | `make synth CONFIG=handset UNIT=acg_acq` |
+| post-synthesis timing, wearable configuration, whole `acg_top`, slow corner (commit `5b4efe5`) | 495,897 cells, 79,752 flops; as synthesized core +118.8 ps, bus +283.1 ps, sample +7,263.2 ps; after pre-placement buffering the core clock misses by -172.5 ps (loop filter, listed in `doc/known_issues.rst`) | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=wearable` |
+| post-synthesis timing, handset configuration unit by unit with the top-level glue, slow corner (commit `5b4efe5`) | every unit, snapshot and power control included, and the glue meet timing after pre-placement buffering; as synthesized the acquisition engine (-15,338.7 ps) and the lock unit (-1,794.2 ps) fail on unbuffered RAM-macro nets; per-unit cells, area, flops and slack in `doc/integration.rst`, "Synthesis" | 409.2 / 400 / 81.84 MHz | `make synth CONFIG=handset` |
+| release layout, wearable unit by unit, routed and signed off at both corners (commit `5b4efe5`) | `acg_axil_sub` and `acg_pwr` pass (every net routed, no router DRC violation, setup and hold slack positive at WC and BC, recovery and removal timed); `acg_snap` stops in the clock-tree hold repair; the other units not run: the target does not pass (`doc/known_issues.rst`) | the requirements' sign-off criteria | `make pnr` |
+| gate-level reset, wearable synthesized netlist from unknown state (Icarus) | every control output known after reset | | `make gl-reset` |
