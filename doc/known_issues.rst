@@ -387,9 +387,9 @@ Limits of the implementation
   check's subtract, the kept-record and drop counters of the map and snapshot inputs).
 - Handset ``acg_top`` build: Verilator writes about 88 MB of C++ with the acquisition unit
   (per-channel scheduler logic of 128 channels, the unit's wide datapaths);
-  ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. ``.ci/run`` took 30 minutes 35
-  seconds on eight cores shared with other work (20 minutes 43 seconds before the acquisition
-  unit) against the aim of ten minutes.
+  ``dv/run_tests.py`` compiles it at -O1 and allows 40 minutes. ``.ci/run`` took about 61
+  minutes on eight cores on commit ``7d3f323`` (the handset errored-burst and drain-limit tests
+  at the top ran last, about 17 minutes each) against the aim of ten minutes.
 
 - Verilator 5.052 stopped once with an internal fault (signal 11) verilating the handset top
   with the assumptions compiled out (``top_fires_*_handset``), eight verilation threads, on a

@@ -1727,6 +1727,14 @@ model's (the harness scoreboard).
 What was run
 ------------
 
+The whole suite ran in ``.ci/run`` on a clean clone of commit ``7d3f323`` (the scheduler's
+command check, the quiesce drain ordering and limit, the one-sided reset crossings, the
+synthesis units and port budget) with an empty ``HOME``: ``make lint test elab``, the elaboration
+with the synchronizer-input check. Lint and elab clean; pytest 638 passed (one expected
+failure); of the 551 tests of ``dv/testlist.py`` (the three bench entries left out and named)
+541 passed and 0 failed, with 10 known failures (:doc:`known_issues`), in about 61 minutes of
+wall time on eight cores, a layout run of the glue on two of them. The earlier runs follow.
+
 The whole suite ran in ``.ci/run`` on a clean clone of commit ``d5fe8dc`` (power control,
 snapshot capture, the register description and driver, the rebuilt scheduler and the
 rearranged correlator on main) with an empty ``HOME``: ``make lint test elab``. Lint and elab
